@@ -1,0 +1,4 @@
+../../../rtl/gsi_pkg.sv
+../../../rtl/gsi_regs.sv
+../../../rtl/gsi_decomp.sv
+tb_regs_decomp.sv

@@ -1,0 +1,91 @@
+/* Greipstad-IFU register map (APB4, 32-bit registers, byte offsets from the block base) */
+#ifndef GSI_IFU_REGS_H
+#define GSI_IFU_REGS_H
+
+#include <stdint.h>
+
+#define GSI_IFU_REG(base, offset) (*(volatile uint32_t *)((uintptr_t)(base) + (offset)))
+
+/* identification and build */
+#define GSI_IFU_ID_OFFSET                 0x000u
+#define GSI_IFU_ID_VALUE                  0x47534901u
+
+#define GSI_IFU_BUILD_OFFSET              0x004u
+#define GSI_IFU_BUILD_KEYSTREAM_EN        (1u << 0)
+#define GSI_IFU_BUILD_DECOMP_EN           (1u << 1)
+#define GSI_IFU_BUILD_XIP_EN              (1u << 2)
+#define GSI_IFU_BUILD_TCM_BANK_KIB_SHIFT  16u
+#define GSI_IFU_BUILD_TCM_BANK_KIB_MASK   0xFFFF0000u
+
+/* control and status */
+#define GSI_IFU_CTRL_OFFSET               0x008u
+#define GSI_IFU_CTRL_RESET                0x00000006u
+#define GSI_IFU_CTRL_STATIC_ALL           (1u << 0)
+#define GSI_IFU_CTRL_PREFETCH_EN          (1u << 1)
+#define GSI_IFU_CTRL_LBUF_EN              (1u << 2)
+
+#define GSI_IFU_STATUS_OFFSET             0x00Cu
+#define GSI_IFU_STATUS_HELD               (1u << 0)
+#define GSI_IFU_STATUS_QSTOPPED           (1u << 1)
+#define GSI_IFU_STATUS_PARKED             (1u << 2)
+
+/* fault record */
+#define GSI_IFU_FAULT_ADDR_OFFSET         0x010u
+#define GSI_IFU_FAULT_ADDR_RESET          0x00000000u
+
+#define GSI_IFU_FAULT_INFO_OFFSET         0x014u
+#define GSI_IFU_FAULT_INFO_RESET          0x00000000u
+#define GSI_IFU_FAULT_INFO_CODE_SHIFT     0u
+#define GSI_IFU_FAULT_INFO_CODE_MASK      0x00000007u
+#define GSI_IFU_FAULT_INFO_VALID          (1u << 31) /* write 1 to clear */
+
+#define GSI_IFU_FAULT_NONE                0u
+#define GSI_IFU_FAULT_BUS                 1u
+#define GSI_IFU_FAULT_KEY                 2u
+#define GSI_IFU_FAULT_REGION              3u
+#define GSI_IFU_FAULT_LOOP                4u
+#define GSI_IFU_FAULT_ILLEGAL             5u
+
+/* code regions, n = 0..3, all reset to 0 */
+#define GSI_IFU_REGIONS                   4u
+#define GSI_IFU_REGION_BASE_OFFSET(n)     (0x020u + 0x10u * (n))
+#define GSI_IFU_REGION_LIMIT_OFFSET(n)    (0x024u + 0x10u * (n))
+#define GSI_IFU_REGION_ATTR_OFFSET(n)     (0x028u + 0x10u * (n))
+#define GSI_IFU_REGION_NONCE_OFFSET(n)    (0x02Cu + 0x10u * (n))
+#define GSI_IFU_REGION_PAGE_SHIFT         12u
+#define GSI_IFU_REGION_PAGE_MASK          0xFFFFF000u
+#define GSI_IFU_REGION_ATTR_EN            (1u << 0)
+#define GSI_IFU_REGION_ATTR_STATIC        (1u << 1)
+#define GSI_IFU_REGION_ATTR_ENC           (1u << 2)
+#define GSI_IFU_REGION_ATTR_KEY_SLOT      (1u << 3)
+
+/* instruction cache */
+#define GSI_IFU_CACHE_LOCK_OFFSET         0x060u
+#define GSI_IFU_CACHE_LOCK_WAY0           (1u << 0)
+#define GSI_IFU_CACHE_LOCK_WAY1           (1u << 1)
+
+#define GSI_IFU_CACHE_INV_OFFSET          0x064u
+#define GSI_IFU_CACHE_INV_LINE            (1u << 0)
+#define GSI_IFU_CACHE_INV_ALL             (1u << 1)
+#define GSI_IFU_CACHE_INV_ADDR_MASK       0xFFFFFFE0u
+
+#define GSI_IFU_CACHE_STATUS_OFFSET       0x068u
+#define GSI_IFU_CACHE_STATUS_INV_BUSY     (1u << 0)
+
+/* key slots, s = 0..1, w = 0..2 */
+#define GSI_IFU_KEY_STATUS_OFFSET         0x070u
+#define GSI_IFU_KEY_STATUS_LOADED(s)      (1u << (s))
+#define GSI_IFU_KEY_STATUS_ZEROIZED(s)    (1u << (4u + (s)))
+
+#define GSI_IFU_KEY_ZEROIZE_OFFSET        0x074u
+#define GSI_IFU_KEY_ZEROIZE_SLOT(s)       (1u << (s))
+
+#define GSI_IFU_KEY_SLOTS                 2u
+#define GSI_IFU_KEY_WORD_OFFSET(s, w)     (0x080u + 0x10u * (s) + 4u * (w))
+#define GSI_IFU_KEY_W2_MASK               0x0000FFFFu
+
+/* dictionary, i = 0..255 */
+#define GSI_IFU_DICT_ENTRIES              256u
+#define GSI_IFU_DICT_OFFSET(i)            (0x400u + 4u * (i))
+
+#endif /* GSI_IFU_REGS_H */
