@@ -1,0 +1,777 @@
+// Reference model of the instruction fetch unit: bundle stream and static-mode timing
+/* verilator lint_off DECLFILENAME */
+// The API takes whole integers and words and uses only the fields it needs
+/* verilator lint_off UNUSEDSIGNAL */
+package gsi_model_pkg;
+
+  typedef struct {
+    bit [31:0] addr;
+    bit [3:0]  len;
+    bit [15:0] header;
+    bit [31:0] slot[4];
+    bit [3:0]  slot_valid;
+    bit [2:0]  fault;
+    bit [2:0]  kind;
+    bit        hint;
+    bit [1:0]  wait_kind;
+    bit [1:0]  loop_pop;
+    bit [31:0] seq_next;
+    bit [31:0] direct_target;
+    bit        static_mode;
+  } exp_bundle_t;
+
+  // fault codes
+  localparam bit [2:0] FAULT_CODE_NONE = 3'd0;
+  localparam bit [2:0] FAULT_CODE_BUS = 3'd1;
+  localparam bit [2:0] FAULT_CODE_KEY = 3'd2;
+  localparam bit [2:0] FAULT_CODE_REGION = 3'd3;
+  localparam bit [2:0] FAULT_CODE_LOOP = 3'd4;
+  localparam bit [2:0] FAULT_CODE_ILLEGAL = 3'd5;
+
+  // control kinds
+  localparam bit [2:0] KIND_NONE = 3'd0;
+  localparam bit [2:0] KIND_BRANCH = 3'd1;
+  localparam bit [2:0] KIND_JUMP = 3'd2;
+  localparam bit [2:0] KIND_CALL = 3'd3;
+  localparam bit [2:0] KIND_RETURN = 3'd4;
+  localparam bit [2:0] KIND_INDIRECT = 3'd5;
+  localparam bit [2:0] KIND_LOOP = 3'd6;
+  localparam bit [2:0] KIND_RESERVED = 3'd7;
+
+  // wait kinds
+  localparam bit [1:0] WAIT_KIND_NONE = 2'd0;
+  localparam bit [1:0] WAIT_KIND_SLEEP = 2'd1;
+  localparam bit [1:0] WAIT_KIND_FRAME = 2'd2;
+  localparam bit [1:0] WAIT_KIND_RESERVED = 2'd3;
+
+  localparam int unsigned LOOP_LEVEL_LIMIT = 3;
+  localparam int unsigned INFLIGHT_LIMIT = 16;
+
+  // PRESENT
+
+  // S-box as printed in PRESENT: An Ultra-Lightweight Block Cipher, section 3 (sBoxLayer),
+  // input 0 first
+  localparam bit [63:0] PRESENT_SBOX_TABLE = 64'hC56B_90AD_3EF8_4712;
+
+  function automatic bit [3:0] present_sbox(bit [3:0] x);
+    return PRESENT_SBOX_TABLE[60 - 4 * int'(x) +: 4];
+  endfunction
+
+  // pLayer of the same section: bit i moves to 16*i mod 63, bit 63 stays
+  function automatic int unsigned present_permutation(int unsigned i);
+    return (i == 63) ? 63 : (16 * i) % 63;
+  endfunction
+
+  function automatic bit [63:0] present_sbox_layer(bit [63:0] state);
+    bit [63:0] result;
+    for (int nibble = 0; nibble < 16; nibble++) begin
+      result[4*nibble+:4] = present_sbox(state[4*nibble+:4]);
+    end
+    return result;
+  endfunction
+
+  function automatic bit [63:0] present_p_layer(bit [63:0] state);
+    bit [63:0] result;
+    for (int i = 0; i < 64; i++) begin
+      result[present_permutation(i)] = state[i];
+    end
+    return result;
+  endfunction
+
+  function automatic bit [63:0] present80_encrypt(bit [63:0] plaintext, bit [79:0] key);
+    bit [63:0] state;
+    bit [79:0] key_register;
+    state = plaintext;
+    key_register = key;
+    for (int round = 1; round <= 31; round++) begin
+      state = state ^ key_register[79:16];
+      state = present_sbox_layer(state);
+      state = present_p_layer(state);
+
+      // key schedule: rotate left by 61, S-box on the top nibble, round counter into 19:15
+      key_register = {key_register[18:0], key_register[79:19]};
+      key_register[79:76] = present_sbox(key_register[79:76]);
+      key_register[19:15] = key_register[19:15] ^ 5'(round);
+    end
+    return state ^ key_register[79:16];
+  endfunction
+
+  function automatic bit [63:0] ctr_keystream(bit [31:0] nonce, bit [31:0] byte_addr, bit [79:0] key);
+    return present80_encrypt({nonce, byte_addr >> 3}, key);
+  endfunction
+
+  function automatic bit kind_is_direct(bit [2:0] kind);
+    return (kind == KIND_BRANCH) || (kind == KIND_JUMP) || (kind == KIND_CALL);
+  endfunction
+
+  function automatic bit kind_is_transfer(bit [2:0] kind);
+    return (kind >= KIND_BRANCH) && (kind <= KIND_INDIRECT);
+  endfunction
+
+  typedef struct {
+    bit [19:0] base_page;
+    bit [19:0] limit_page;
+    bit        enable;
+    bit        static_mode;
+    bit        encrypted;
+    bit        key_slot;
+    bit [31:0] nonce;
+  } model_region_t;
+
+  typedef struct {
+    bit [31:0]   start;
+    bit [31:0]   loop_end;
+    int unsigned count;
+    bit          buffered;
+  } model_loop_level_t;
+
+  typedef model_loop_level_t model_loop_stack_t[$];
+
+  class gsi_model;
+    // build
+    bit has_keystream;
+    bit has_decomp;
+    bit has_xip;
+    int unsigned bank_bytes;
+    bit [31:0] tcm_start;
+
+    // Switches for an RTL without loop control or the external path. With loops_enabled
+    // clear a loop setup is a plain bundle, and with xip_built clear every fetch outside the
+    // TCM is a region fault.
+    bit loops_enabled = 0;
+    bit xip_built = 0;
+
+    // memory image and configuration
+    protected bit [7:0] memory[bit [31:0]];
+    protected bit [31:0] dictionary[256];
+    protected model_region_t regions[4];
+    protected bit static_all;
+    protected bit [79:0] keys[2];
+    protected bit key_loaded[2];
+    protected bit key_zeroized[2];
+    protected bit bus_error_beat[bit [31:0]];
+
+    // architectural state
+    protected bit [31:0] arch_pc;
+    protected bit stream_ended;
+    protected bit [31:0] return_stack[$];
+    protected model_loop_level_t loop_stack[$];  // last entry is the innermost level
+
+    function new(bit keystream_en = 1, bit decomp_en = 1, bit xip_en = 1,
+                 int unsigned tcm_bank_bytes = 65536, bit [31:0] tcm_base = 32'h0);
+      has_keystream = keystream_en;
+      has_decomp = decomp_en;
+      has_xip = xip_en;
+      bank_bytes = tcm_bank_bytes;
+      tcm_start = tcm_base;
+      foreach (dictionary[i]) dictionary[i] = 32'h0;
+      foreach (regions[n]) regions[n] = '{default: 0};
+      static_all = 0;
+      foreach (keys[slot]) begin
+        keys[slot] = 80'h0;
+        key_loaded[slot] = 0;
+        key_zeroized[slot] = 0;
+      end
+      arch_pc = 32'h0;
+      stream_ended = 0;
+    endfunction
+
+    // Memory image
+
+    function void write_byte(bit [31:0] addr, bit [7:0] data);
+      memory[addr] = data;
+    endfunction
+
+    function bit [7:0] read_byte(bit [31:0] addr);
+      return memory.exists(addr) ? memory[addr] : 8'h00;
+    endfunction
+
+    function void write_parcel(bit [31:0] addr, bit [15:0] parcel);
+      write_byte(addr, parcel[7:0]);
+      write_byte(addr + 1, parcel[15:8]);
+    endfunction
+
+    function void clear_memory();
+      memory.delete();
+    endfunction
+
+    // Stores the bus image of plaintext code: the byte is encrypted with the keystream of its
+    // own address under the region and key that apply now.
+    function void write_plain_byte(bit [31:0] addr, bit [7:0] data);
+      write_byte(addr, data ^ keystream_byte(addr));
+    endfunction
+
+    function void write_dict(int unsigned index, bit [31:0] word);
+      dictionary[index[7:0]] = word;
+    endfunction
+
+    function bit [31:0] read_dict(int unsigned index);
+      return dictionary[index[7:0]];
+    endfunction
+
+    function void set_region(int unsigned n, bit [19:0] base_page, bit [19:0] limit_page, bit enable,
+                             bit static_mode, bit encrypted, bit key_slot, bit [31:0] nonce);
+      regions[n].base_page = base_page;
+      regions[n].limit_page = limit_page;
+      regions[n].enable = enable;
+      regions[n].static_mode = static_mode;
+      regions[n].encrypted = encrypted;
+      regions[n].key_slot = key_slot;
+      regions[n].nonce = nonce;
+    endfunction
+
+    function void set_static_all(bit value);
+      static_all = value;
+    endfunction
+
+    function void set_key(int unsigned slot, bit [79:0] key);
+      keys[slot] = key;
+      key_loaded[slot] = 1;
+    endfunction
+
+    function void zeroize_key(int unsigned slot);
+      keys[slot] = 80'h0;
+      key_zeroized[slot] = 1;
+    endfunction
+
+    // a bus error on the 8-byte beat that holds addr
+    function void set_bus_error(bit [31:0] addr, bit value);
+      bus_error_beat[addr >> 3] = value;
+    endfunction
+
+    // Address map
+
+    function bit in_tcm(bit [31:0] addr);
+      bit [32:0] offset;
+      offset = {1'b0, addr} - {1'b0, tcm_start};
+      return (addr >= tcm_start) && (offset < 33'(2 * longint'(bank_bytes)));
+    endfunction
+
+    // lowest-numbered enabled region holding addr, or -1
+    function int region_of(bit [31:0] addr);
+      for (int n = 0; n < 4; n++) begin
+        if (regions[n].enable && (addr[31:12] >= regions[n].base_page)
+            && (addr[31:12] <= regions[n].limit_page)) begin
+          return n;
+        end
+      end
+      return -1;
+    endfunction
+
+    function bit static_at(bit [31:0] addr);
+      int n;
+      n = region_of(addr);
+      return static_all || ((n >= 0) && regions[n].static_mode);
+    endfunction
+
+    function bit key_usable(bit slot);
+      return has_keystream && key_loaded[slot] && !key_zeroized[slot];
+    endfunction
+
+    function bit [7:0] keystream_byte(bit [31:0] addr);
+      int n;
+      bit [63:0] beat;
+      n = region_of(addr);
+      if (in_tcm(addr) || (n < 0) || !regions[n].encrypted || !key_usable(regions[n].key_slot)) begin
+        return 8'h00;
+      end
+      beat = ctr_keystream(regions[n].nonce, addr, keys[regions[n].key_slot]);
+      return beat[8*addr[2:0]+:8];
+    endfunction
+
+    // fetch fault of the parcel at addr
+    function bit [2:0] parcel_fault(bit [31:0] addr);
+      int n;
+      if (in_tcm(addr)) return FAULT_CODE_NONE;
+      if (!xip_built || !has_xip) return FAULT_CODE_REGION;
+      n = region_of(addr);
+      if (n < 0) return FAULT_CODE_REGION;
+      if (regions[n].encrypted && !key_usable(regions[n].key_slot)) return FAULT_CODE_KEY;
+      if (bus_error_beat.exists(addr >> 3) && bus_error_beat[addr >> 3]) return FAULT_CODE_BUS;
+      return FAULT_CODE_NONE;
+    endfunction
+
+    // parcel as the aligner sees it, after decryption
+    function bit [15:0] parcel_at(bit [31:0] addr);
+      bit [7:0] low;
+      bit [7:0] high;
+      low = read_byte(addr) ^ keystream_byte(addr);
+      high = read_byte(addr + 1) ^ keystream_byte(addr + 1);
+      return {high, low};
+    endfunction
+
+    // Bundle decode
+
+    function exp_bundle_t faulted_bundle(bit [31:0] addr, bit [2:0] fault);
+      exp_bundle_t bundle;
+      bundle = '{default: 0};
+      bundle.addr = addr;
+      bundle.fault = fault;
+      return bundle;
+    endfunction
+
+    function bit header_illegal(bit [15:0] header);
+      bit [1:0] slots_m1;
+      bit [3:0] cmask;
+      bit [2:0] kind;
+      bit [3:0] present;
+      slots_m1 = header[1:0];
+      cmask = header[5:2];
+      kind = header[8:6];
+      present = 4'b1111 >> (3 - slots_m1);
+      if (kind == KIND_RESERVED) return 1;
+      if (header[11:10] == WAIT_KIND_RESERVED) return 1;
+      if ((cmask & ~present) != 0) return 1;
+      if (!has_decomp && (cmask != 0)) return 1;
+      if ((kind != KIND_NONE) && cmask[slots_m1]) return 1;
+      if ((kind != KIND_NONE) && (header[11:10] != WAIT_KIND_NONE)) return 1;
+      if (header[9] && !kind_is_direct(kind)) return 1;
+      if ((header[13:12] != 0) && !kind_is_transfer(kind)) return 1;
+      return 0;
+    endfunction
+
+    // The bundle at addr from the memory image alone. Loop faults need the loop stack and are
+    // added by peek().
+    function exp_bundle_t decode(bit [31:0] addr);
+      exp_bundle_t bundle;
+      bit [15:0] header;
+      bit [2:0] fault;
+      int parcel;
+      bit [31:0] last_slot;
+
+      fault = parcel_fault(addr);
+      if (fault != FAULT_CODE_NONE) return faulted_bundle(addr, fault);
+      header = parcel_at(addr);
+
+      bundle = '{default: 0};
+      bundle.addr = addr;
+      bundle.header = header;
+      bundle.kind = header[8:6];
+      bundle.hint = header[9];
+      bundle.wait_kind = header[11:10];
+      bundle.loop_pop = header[13:12];
+      bundle.static_mode = static_at(addr);
+
+      // slots
+      parcel = 1;
+      for (int slot = 0; slot <= int'(header[1:0]); slot++) begin
+        bit [15:0] low;
+        bit [15:0] high;
+        bundle.slot_valid[slot] = 1;
+        low = parcel_at(addr + 2 * parcel);
+        if (header[2+slot]) begin
+          bundle.slot[slot] = dictionary[low[15:8]] ^ {24'h0, low[7:0]};
+          parcel = parcel + 1;
+        end else begin
+          high = parcel_at(addr + 2 * (parcel + 1));
+          bundle.slot[slot] = {high, low};
+          parcel = parcel + 2;
+        end
+      end
+      bundle.len = 4'(parcel);
+      bundle.seq_next = addr + 2 * parcel;
+
+      // fetch faults, first faulted parcel in address order
+      for (int i = 1; i < parcel; i++) begin
+        fault = parcel_fault(addr + 2 * i);
+        if (fault != FAULT_CODE_NONE) return faulted_bundle(addr, fault);
+      end
+
+      if (header_illegal(header)) return faulted_bundle(addr, FAULT_CODE_ILLEGAL);
+      last_slot = bundle.slot[header[1:0]];
+      if ((bundle.kind == KIND_LOOP) && (last_slot[31:27] != 0)) begin
+        return faulted_bundle(addr, FAULT_CODE_ILLEGAL);
+      end
+
+      if (kind_is_direct(bundle.kind)) begin
+        bundle.direct_target = addr + {{7{last_slot[23]}}, last_slot[23:0], 1'b0};
+      end
+      return bundle;
+    endfunction
+
+    // Loops
+
+    function int unsigned loop_depth();
+      return loop_stack.size();
+    endfunction
+
+    function model_loop_level_t loop_level(int unsigned level);
+      return loop_stack[level];
+    endfunction
+
+    // interrupt entry takes the loop stack away, interrupt return puts one back
+    function model_loop_stack_t save_loop_stack();
+      model_loop_stack_t saved;
+      saved = loop_stack;
+      loop_stack.delete();
+      return saved;
+    endfunction
+
+    function void load_loop_stack(model_loop_stack_t saved);
+      loop_stack = saved;
+    endfunction
+
+    function void clear_stacks();
+      return_stack.delete();
+      loop_stack.delete();
+    endfunction
+
+    function bit [2:0] loop_fault(exp_bundle_t bundle);
+      bit [31:0] last_slot;
+      if (!loops_enabled || (bundle.fault != FAULT_CODE_NONE)) return FAULT_CODE_NONE;
+      last_slot = bundle.slot[bundle.header[1:0]];
+      if (bundle.kind == KIND_LOOP) begin
+        if (last_slot[15:0] == 0) return FAULT_CODE_LOOP;
+        if (last_slot[25:16] == 0) return FAULT_CODE_LOOP;
+        if (loop_stack.size() >= LOOP_LEVEL_LIMIT) return FAULT_CODE_LOOP;
+      end
+      if (kind_is_transfer(bundle.kind) && (int'(bundle.loop_pop) > loop_stack.size())) begin
+        return FAULT_CODE_LOOP;
+      end
+      if (bundle.kind != KIND_NONE) begin
+        foreach (loop_stack[level]) begin
+          if (loop_stack[level].loop_end == bundle.seq_next) return FAULT_CODE_LOOP;
+        end
+      end
+      return FAULT_CODE_NONE;
+    endfunction
+
+    // Where a bundle that falls through to seq_next goes: the innermost matching level above
+    // count one loops back, matching levels at count one are left. The walk stops at the first
+    // level that does not match, so a stack never loses an inner level under an outer one.
+    function bit [31:0] loop_end_next(bit [31:0] seq_next, bit update);
+      int level;
+      level = loop_stack.size() - 1;
+      while ((level >= 0) && (loop_stack[level].loop_end == seq_next)) begin
+        if (loop_stack[level].count > 1) begin
+          if (update) loop_stack[level].count = loop_stack[level].count - 1;
+          return loop_stack[level].start;
+        end
+        if (update) void'(loop_stack.pop_back());
+        level = level - 1;
+      end
+      return seq_next;
+    endfunction
+
+    // Architectural stream
+
+    function void restart(bit [31:0] target);
+      arch_pc = target;
+      stream_ended = 0;
+    endfunction
+
+    function bit [31:0] pc();
+      return arch_pc;
+    endfunction
+
+    // a faulted bundle was retired: nothing follows until restart()
+    function bit ended();
+      return stream_ended;
+    endfunction
+
+    function exp_bundle_t peek();
+      exp_bundle_t bundle;
+      bit [2:0] fault;
+      bundle = decode(arch_pc);
+      fault = loop_fault(bundle);
+      if (fault != FAULT_CODE_NONE) return faulted_bundle(arch_pc, fault);
+      return bundle;
+    endfunction
+
+    function void retire(bit taken, bit [31:0] indirect_target);
+      exp_bundle_t bundle;
+      bit [31:0] next;
+      bit transfer_taken;
+      bundle = peek();
+      if (bundle.fault != FAULT_CODE_NONE) begin
+        stream_ended = 1;
+        return;
+      end
+
+      next = bundle.seq_next;
+      transfer_taken = 0;
+      case (bundle.kind)
+        KIND_BRANCH: begin
+          if (taken) next = bundle.direct_target;
+          transfer_taken = taken;
+        end
+        KIND_JUMP: begin
+          next = bundle.direct_target;
+          transfer_taken = 1;
+        end
+        KIND_CALL: begin
+          return_stack.push_back(bundle.seq_next);
+          next = bundle.direct_target;
+          transfer_taken = 1;
+        end
+        KIND_RETURN: begin
+          next = (return_stack.size() > 0) ? return_stack.pop_back() : indirect_target;
+          transfer_taken = 1;
+        end
+        KIND_INDIRECT: begin
+          next = indirect_target;
+          transfer_taken = 1;
+        end
+        KIND_LOOP: begin
+          if (loops_enabled) begin
+            bit [31:0] last_slot;
+            model_loop_level_t level;
+            last_slot = bundle.slot[bundle.header[1:0]];
+            level.start = bundle.seq_next;
+            level.loop_end = bundle.seq_next + 2 * last_slot[25:16];
+            level.count = int'(last_slot[15:0]);
+            level.buffered = last_slot[26];
+            loop_stack.push_back(level);
+          end
+        end
+        default: ;
+      endcase
+
+      if (loops_enabled) begin
+        if (transfer_taken) begin
+          repeat (int'(bundle.loop_pop)) void'(loop_stack.pop_back());
+        end else begin
+          next = loop_end_next(next, 1);
+        end
+      end
+      arch_pc = next;
+    endfunction
+
+    // Static mode predicts a direct transfer taken exactly when its hint is set. Loop ends
+    // follow the loop stack, which is exact for the bundle at pc().
+    function bit [31:0] static_pred_next(exp_bundle_t b);
+      if (b.fault != FAULT_CODE_NONE) return b.seq_next;
+      if (kind_is_direct(b.kind) && b.hint) return b.direct_target;
+      if (loops_enabled && (b.addr == arch_pc) && !kind_is_transfer(b.kind)) begin
+        return loop_end_next(b.seq_next, 0);
+      end
+      return b.seq_next;
+    endfunction
+  endclass
+
+  // Static-mode timing
+
+  typedef struct {
+    bit        rst_n;
+    bit        bundle_ready;
+    bit        exe_valid;
+    bit        exe_redirect;
+    bit [31:0] exe_target;
+    bit        wake;
+    bit        exe_again;
+  } timing_inputs_t;
+
+  typedef struct {
+    bit [31:0]       addr;
+    longint unsigned cycle;
+  } timing_record_t;
+
+  // Cycle-exact model of the cut, X and D stages for TCM code in static mode. The testbench
+  // calls expect_valid() and expect_bundle() for the port values of the current cycle, then
+  // step() once with the inputs of that cycle.
+  class gsi_timing_model;
+    protected gsi_model model;
+    protected longint unsigned cycle;
+
+    // fetch side
+    protected bit fetch_on;
+    protected bit [31:0] fetch_pc;
+    protected longint unsigned earliest_cut;
+    protected bit fetch_ended;
+    protected bit parked;
+    protected longint unsigned park_start;
+    protected bit wake_latch;
+
+    // Every cut bundle gets a serial number, so a redirect can tell whether the wait bundle
+    // whose park used the wake latch is dropped, in which case the latch is set again.
+    protected int unsigned next_serial;
+    protected int unsigned park_serial;
+    protected bit latch_owner_valid;
+    protected int unsigned latch_owner;
+
+    // stages and the in-flight queue
+    protected bit x_valid;
+    protected exp_bundle_t x_bundle;
+    protected int unsigned x_serial;
+    protected bit d_valid;
+    protected exp_bundle_t d_bundle;
+    protected int unsigned d_serial;
+    protected bit d_logged;
+    protected int unsigned inflight[$];
+
+    // a cut bundle that is outside the static TCM timing rules
+    bit out_of_scope;
+    timing_record_t presented_log[$];
+
+    function new(gsi_model source_model);
+      model = source_model;
+      reset();
+      cycle = 0;
+    endfunction
+
+    function void reset();
+      fetch_on = 0;
+      fetch_pc = 32'h0;
+      earliest_cut = 0;
+      fetch_ended = 0;
+      parked = 0;
+      park_start = 0;
+      wake_latch = 0;
+      next_serial = 0;
+      park_serial = 0;
+      latch_owner_valid = 0;
+      latch_owner = 0;
+      x_valid = 0;
+      x_serial = 0;
+      d_valid = 0;
+      d_serial = 0;
+      d_logged = 0;
+      inflight.delete();
+      out_of_scope = 0;
+    endfunction
+
+    function longint unsigned now();
+      return cycle;
+    endfunction
+
+    function bit expect_valid();
+      return d_valid && (inflight.size() < INFLIGHT_LIMIT);
+    endfunction
+
+    function exp_bundle_t expect_bundle();
+      return d_bundle;
+    endfunction
+
+    function bit expect_parked();
+      return parked;
+    endfunction
+
+    // after reset before the first redirect, or parked
+    function bit expect_held();
+      return !fetch_on || parked;
+    endfunction
+
+    function bit expect_wake_latch();
+      return wake_latch;
+    endfunction
+
+    function int unsigned expect_unresolved();
+      return inflight.size();
+    endfunction
+
+    protected function void cut();
+      exp_bundle_t bundle;
+      bundle = model.decode(fetch_pc);
+      x_bundle = bundle;
+      x_valid = 1;
+      x_serial = next_serial;
+      next_serial = next_serial + 1;
+      if (!model.in_tcm(fetch_pc)) out_of_scope = 1;
+
+      if (bundle.fault != FAULT_CODE_NONE) begin
+        fetch_ended = 1;
+      end else if (!bundle.static_mode) begin
+        out_of_scope = 1;
+        fetch_pc = bundle.seq_next;
+        earliest_cut = cycle + 1;
+      end else if ((bundle.wait_kind == WAIT_KIND_SLEEP) || (bundle.wait_kind == WAIT_KIND_FRAME)) begin
+        // the correction with park is raised in X (cycle + 1), parked from the cycle after
+        fetch_pc = bundle.seq_next;
+        parked = 1;
+        park_start = cycle + 2;
+        park_serial = x_serial;
+        earliest_cut = cycle + 3;
+      end else if (kind_is_direct(bundle.kind) && bundle.hint) begin
+        fetch_pc = bundle.direct_target;
+        earliest_cut = cycle + 3;
+      end else begin
+        fetch_pc = bundle.seq_next;
+        earliest_cut = cycle + 1;
+      end
+    endfunction
+
+    protected function bit dropped_by_redirect(int unsigned serial, timing_inputs_t in);
+      if (x_valid && (x_serial == serial)) return 1;
+      if (d_valid && (d_serial == serial)) return 1;
+      foreach (inflight[i]) begin
+        // the resolved bundle itself is dropped only when it runs again
+        if ((inflight[i] == serial) && ((i != 0) || !in.exe_valid || in.exe_again)) return 1;
+      end
+      return 0;
+    endfunction
+
+    protected function void wake(bit event_now);
+      if (parked && (cycle >= park_start) && (event_now || wake_latch)) begin
+        latch_owner_valid = wake_latch;
+        latch_owner = park_serial;
+        wake_latch = 0;
+        parked = 0;
+        earliest_cut = cycle + 1;
+      end else if (event_now) begin
+        wake_latch = 1;
+      end
+    endfunction
+
+    function void step(timing_inputs_t in);
+      bit presented;
+      bit accepted;
+
+      if (!in.rst_n) begin
+        reset();
+        cycle = cycle + 1;
+        return;
+      end
+
+      presented = expect_valid();
+      if (presented && !d_logged) begin
+        presented_log.push_back('{addr: d_bundle.addr, cycle: cycle});
+        d_logged = 1;
+      end
+
+      // A wake in a redirect cycle is taken first. The redirect then drops every stage,
+      // including the bundle presented now.
+      if (in.exe_redirect) begin
+        wake(in.wake);
+        if (latch_owner_valid && dropped_by_redirect(latch_owner, in)) wake_latch = 1;
+        latch_owner_valid = 0;
+        x_valid = 0;
+        d_valid = 0;
+        d_logged = 0;
+        inflight.delete();
+        parked = 0;
+        fetch_ended = 0;
+        fetch_on = 1;
+        fetch_pc = in.exe_target;
+        earliest_cut = cycle + 2;
+        cycle = cycle + 1;
+        return;
+      end
+
+      // delivery and resolve
+      accepted = presented && in.bundle_ready;
+      if (in.exe_valid && (inflight.size() > 0)) void'(inflight.pop_front());
+      if (accepted) begin
+        inflight.push_back(d_serial);
+        d_valid = 0;
+        d_logged = 0;
+      end
+
+      wake(in.wake);
+
+      // X to D
+      if (x_valid && !d_valid) begin
+        d_bundle = x_bundle;
+        d_serial = x_serial;
+        d_valid = 1;
+        d_logged = 0;
+        x_valid = 0;
+      end
+
+      // cut into X
+      if (!x_valid && fetch_on && !fetch_ended && !parked && (cycle >= earliest_cut)) cut();
+
+      cycle = cycle + 1;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1 @@
+gsi_model_pkg.sv

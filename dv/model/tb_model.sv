@@ -1,0 +1,625 @@
+// Self-test of the reference model
+// Helpers take whole integers and words and keep only the fields they encode
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_model;
+  import gsi_model_pkg::*;
+
+  int failures = 0;
+  int checks = 0;
+  int known_issues = 0;
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  function automatic bit [15:0] make_header(int slots, bit [3:0] cmask, bit [2:0] kind,
+                                            bit hint = 0, bit [1:0] wait_kind = 0,
+                                            bit [1:0] loop_pop = 0, bit [1:0] decode = 0);
+    bit [1:0] slots_m1;
+    slots_m1 = 2'(slots - 1);
+    return {decode, loop_pop, wait_kind, hint, kind, cmask, slots_m1};
+  endfunction
+
+  // writes a bundle and returns its length in parcels
+  function automatic int put_bundle(gsi_model model, bit [31:0] addr, bit [15:0] header,
+                                    bit [31:0] slot0 = 0, bit [31:0] slot1 = 0,
+                                    bit [31:0] slot2 = 0, bit [31:0] slot3 = 0);
+    bit [31:0] slots[4];
+    int parcel;
+    slots = '{slot0, slot1, slot2, slot3};
+    model.write_parcel(addr, header);
+    parcel = 1;
+    for (int slot = 0; slot <= int'(header[1:0]); slot++) begin
+      model.write_parcel(addr + 2 * parcel, slots[slot][15:0]);
+      parcel++;
+      if (!header[2+slot]) begin
+        model.write_parcel(addr + 2 * parcel, slots[slot][31:16]);
+        parcel++;
+      end
+    end
+    return parcel;
+  endfunction
+
+  function automatic bit [31:0] direct_slot(int offset_parcels, bit [7:0] core_bits = 8'h00);
+    bit [31:0] offset;
+    offset = offset_parcels;
+    return {core_bits, offset[23:0]};
+  endfunction
+
+  function automatic bit [31:0] loop_slot(int count, int length, bit buffered = 0, bit [4:0] reserved = 0);
+    return {reserved, buffered, 10'(length), 16'(count)};
+  endfunction
+
+  // PRESENT-80 test vectors
+
+  task automatic test_present();
+    // PRESENT: An Ultra-Lightweight Block Cipher, appendix (test vectors)
+    bit [63:0] plaintexts[4];
+    bit [79:0] keys[4];
+    bit [63:0] ciphertexts[4];
+    plaintexts = '{64'h0, 64'h0, 64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF};
+    keys = '{80'h0, {80{1'b1}}, 80'h0, {80{1'b1}}};
+    ciphertexts = '{64'h5579_C138_7B22_8445, 64'hE72C_46C0_F594_5049,
+                    64'hA112_FFC7_2F68_417B, 64'h3333_DCD3_2132_10D2};
+    foreach (plaintexts[i]) begin
+      bit [63:0] result;
+      result = present80_encrypt(plaintexts[i], keys[i]);
+      check(result == ciphertexts[i],
+            $sformatf("PRESENT-80 vector %0d: got %016h, expected %016h", i, result, ciphertexts[i]));
+    end
+
+    check(ctr_keystream(32'h1234_5678, 32'h0000_0A3F, 80'h1) ==
+          present80_encrypt(64'h1234_5678_0000_0147, 80'h1), "counter block of ctr_keystream");
+  endtask
+
+  // S-box design criteria
+
+  function automatic int walsh(bit [3:0] a, bit [3:0] b);
+    int sum;
+    sum = 0;
+    for (int x = 0; x < 16; x++) begin
+      bit parity;
+      parity = ^(b & present_sbox(4'(x))) ^ ^(a & 4'(x));
+      sum += parity ? -1 : 1;
+    end
+    return sum;
+  endfunction
+
+  task automatic test_sbox(bit strict_walsh);
+    bit [15:0] seen;
+    int walsh_literal_misses;
+    seen = 0;
+
+    for (int x = 0; x < 16; x++) begin
+      check(present_sbox(4'(x)) != 4'(x), $sformatf("S-box fixed point at %h", x));
+      seen[present_sbox(4'(x))] = 1;
+    end
+    check(seen == 16'hFFFF, "S-box is a permutation");
+
+    // differential criteria
+    for (int delta_in = 1; delta_in < 16; delta_in++) begin
+      for (int delta_out = 1; delta_out < 16; delta_out++) begin
+        int solutions;
+        solutions = 0;
+        for (int x = 0; x < 16; x++) begin
+          if ((present_sbox(4'(x)) ^ present_sbox(4'(x ^ delta_in))) == 4'(delta_out)) solutions++;
+        end
+        check(solutions <= 4, $sformatf("differential %h -> %h has %0d solutions", delta_in,
+                                        delta_out, solutions));
+        if (($countones(delta_in) == 1) && ($countones(delta_out) == 1)) begin
+          check(solutions == 0, $sformatf("single-bit differential %h -> %h has %0d solutions",
+                                          delta_in, delta_out, solutions));
+        end
+      end
+    end
+
+    // linear criteria
+    walsh_literal_misses = 0;
+    for (int a = 1; a < 16; a++) begin
+      for (int b = 1; b < 16; b++) begin
+        int coefficient;
+        coefficient = walsh(4'(a), 4'(b));
+        check((coefficient <= 8) && (coefficient >= -8),
+              $sformatf("Walsh coefficient S^W_%h(%h) = %0d", b, a, coefficient));
+        if (($countones(a) == 1) && ($countones(b) == 1) && (coefficient != 4) && (coefficient != -4)) begin
+          walsh_literal_misses++;
+          $display("%s: S^W_%0h(%0h) = %0d, the criterion asks for +4 or -4",
+                   strict_walsh ? "FAIL" : "KNOWN ISSUE", b, a, coefficient);
+        end
+      end
+    end
+
+    // The printed S-box does not meet the single-bit Walsh criterion as the paper and the
+    // slides state it (eight of the sixteen pairs give 0). We report it and fail only with
+    // +strict_walsh, so the other checks keep guarding the model.
+    if (walsh_literal_misses != 0) begin
+      if (strict_walsh) begin
+        failures++;
+      end else begin
+        known_issues++;
+        $display("KNOWN ISSUE: single-bit Walsh criterion unmet for %0d of 16 pairs",
+                 walsh_literal_misses);
+      end
+    end
+  endtask
+
+  // Bundle decode
+
+  task automatic test_decode();
+    gsi_model model;
+    exp_bundle_t bundle;
+    bit [31:0] addr;
+    int len;
+
+    model = new();
+    model.set_static_all(1);
+    model.write_dict(32'h05, 32'hDEAD_BE00);
+    model.write_dict(32'hFF, 32'h1234_5678);
+    model.write_dict(32'h00, 32'hCAFE_F00D);
+
+    // one full slot
+    void'(put_bundle(model, 32'h100, make_header(1, 4'b0000, KIND_NONE, 0, 0, 0, 2'b10), 32'h1122_3344));
+    model.restart(32'h100);
+    bundle = model.peek();
+    check(bundle.fault == FAULT_CODE_NONE, "plain bundle has no fault");
+    check(bundle.len == 3, $sformatf("plain bundle length %0d", bundle.len));
+    check(bundle.slot[0] == 32'h1122_3344, "plain bundle slot 0");
+    check(bundle.slot_valid == 4'b0001, "plain bundle slot_valid");
+    check(bundle.slot[1] == 0 && bundle.slot[2] == 0 && bundle.slot[3] == 0, "absent slots are zero");
+    check(bundle.seq_next == 32'h106, "plain bundle seq_next");
+    check(bundle.header[15:14] == 2'b10, "decode bits kept in the header");
+    check(bundle.static_mode, "STATIC_ALL gives static mode");
+
+    // mixed slots, compressed expansion
+    len = put_bundle(model, 32'h200, make_header(4, 4'b0101, KIND_NONE),
+                     32'h0000_050F, 32'hAAAA_BBBB, 32'h0000_FFA5, 32'hCCCC_DDDD);
+    check(len == 7, "mixed bundle written length");
+    model.restart(32'h200);
+    bundle = model.peek();
+    check(bundle.len == 7, $sformatf("mixed bundle length %0d", bundle.len));
+    check(bundle.slot[0] == 32'hDEAD_BE0F, $sformatf("compressed slot 0 %08h", bundle.slot[0]));
+    check(bundle.slot[1] == 32'hAAAA_BBBB, "full slot 1");
+    check(bundle.slot[2] == 32'h1234_56DD, $sformatf("compressed slot 2 %08h", bundle.slot[2]));
+    check(bundle.slot[3] == 32'hCCCC_DDDD, "full slot 3");
+    check(bundle.slot_valid == 4'b1111, "mixed slot_valid");
+
+    // every slot count and compressed mask, at an odd parcel
+    for (int slots = 1; slots <= 4; slots++) begin
+      for (int cmask = 0; cmask < (1 << slots); cmask++) begin
+        int expected_len;
+        addr = 32'h1002 + 32'h40 * (slots * 16 + cmask);
+        expected_len = 1;
+        for (int slot = 0; slot < slots; slot++) expected_len += cmask[slot] ? 1 : 2;
+        void'(put_bundle(model, addr, make_header(slots, 4'(cmask), KIND_NONE),
+                         32'h0000_0001, 32'h0011_0002, 32'h0022_0003, 32'h0033_0004));
+        model.restart(addr);
+        bundle = model.peek();
+        check(bundle.fault == FAULT_CODE_NONE && bundle.len == 4'(expected_len)
+              && bundle.seq_next == addr + 2 * expected_len
+              && bundle.slot_valid == 4'((1 << slots) - 1),
+              $sformatf("slots %0d cmask %b: len %0d fault %0d", slots, cmask, bundle.len, bundle.fault));
+        for (int slot = 0; slot < slots; slot++) begin
+          bit [31:0] expected_slot;
+          expected_slot = cmask[slot] ? (32'hCAFE_F00D ^ 32'(slot + 1))
+                                      : {16'(slot * 16'h11), 16'(slot + 1)};
+          check(bundle.slot[slot] == expected_slot,
+                $sformatf("slots %0d cmask %b slot %0d: %08h", slots, cmask, slot, bundle.slot[slot]));
+        end
+      end
+    end
+
+    // direct targets and sign extension
+    void'(put_bundle(model, 32'h3000, make_header(1, 0, KIND_JUMP), direct_slot(-16, 8'hAB)));
+    model.restart(32'h3000);
+    bundle = model.peek();
+    check(bundle.kind == KIND_JUMP && bundle.direct_target == 32'h2FE0,
+          $sformatf("negative jump target %08h", bundle.direct_target));
+
+    void'(put_bundle(model, 32'h3010, make_header(2, 0, KIND_BRANCH, 1), 32'h0, direct_slot(32'h7F_FFFF)));
+    model.restart(32'h3010);
+    bundle = model.peek();
+    check(bundle.direct_target == 32'h3010 + 32'hFF_FFFE,
+          $sformatf("largest forward offset %08h", bundle.direct_target));
+    check(model.static_pred_next(bundle) == bundle.direct_target, "hinted branch predicted taken");
+
+    void'(put_bundle(model, 32'h3030, make_header(1, 0, KIND_BRANCH), direct_slot(32'h80_0000, 8'hFF)));
+    model.restart(32'h3030);
+    bundle = model.peek();
+    check(bundle.direct_target == 32'h3030 - 32'h100_0000,
+          $sformatf("largest backward offset %08h", bundle.direct_target));
+    check(model.static_pred_next(bundle) == bundle.seq_next, "unhinted branch predicted sequential");
+
+    // call and return through the architectural return stack
+    void'(put_bundle(model, 32'h4000, make_header(2, 4'b0001, KIND_CALL), 32'h0000_0001, direct_slot(32'h80)));
+    void'(put_bundle(model, 32'h4100, make_header(1, 0, KIND_RETURN), 32'h0));
+    void'(put_bundle(model, 32'h4008, make_header(1, 0, KIND_RETURN), 32'h0));
+    model.restart(32'h4000);
+    bundle = model.peek();
+    check(bundle.len == 4 && bundle.direct_target == 32'h4100, "call bundle");
+    model.retire(1, 32'h0);
+    check(model.pc() == 32'h4100, "call goes to its target");
+    model.retire(1, 32'h9999_0000);
+    check(model.pc() == 32'h4008, $sformatf("return pops the call's return address, pc %08h", model.pc()));
+    model.retire(1, 32'h5000);
+    check(model.pc() == 32'h5000, "return with an empty stack takes the indirect target");
+
+    // branches
+    model.restart(32'h3030);
+    model.retire(0, 32'h0);
+    check(model.pc() == 32'h3036, "branch not taken");
+    model.restart(32'h3030);
+    model.retire(1, 32'h0);
+    check(model.pc() == 32'h3030 - 32'h100_0000, "branch taken");
+  endtask
+
+  // Illegal encodings
+
+  task automatic expect_fault(gsi_model model, bit [31:0] addr, bit [2:0] fault, string what);
+    exp_bundle_t bundle;
+    model.restart(addr);
+    bundle = model.peek();
+    check(bundle.fault == fault && bundle.addr == addr,
+          $sformatf("%s: fault %0d at %08h, expected %0d", what, bundle.fault, bundle.addr, fault));
+  endtask
+
+  task automatic test_illegal();
+    gsi_model model;
+    gsi_model plain_model;
+    exp_bundle_t bundle;
+
+    model = new();
+    void'(put_bundle(model, 32'h100, make_header(1, 0, KIND_RESERVED), 32'h0));
+    expect_fault(model, 32'h100, FAULT_CODE_ILLEGAL, "reserved control kind");
+    void'(put_bundle(model, 32'h120, make_header(1, 0, KIND_NONE, 0, WAIT_KIND_RESERVED), 32'h0));
+    expect_fault(model, 32'h120, FAULT_CODE_ILLEGAL, "reserved wait kind");
+    void'(put_bundle(model, 32'h140, make_header(2, 4'b0100, KIND_NONE), 32'h0, 32'h0));
+    expect_fault(model, 32'h140, FAULT_CODE_ILLEGAL, "compressed bit of an absent slot");
+    void'(put_bundle(model, 32'h160, make_header(2, 4'b0010, KIND_JUMP), 32'h0, 32'h0));
+    expect_fault(model, 32'h160, FAULT_CODE_ILLEGAL, "transfer in a compressed slot");
+    void'(put_bundle(model, 32'h180, make_header(1, 0, KIND_JUMP, 0, WAIT_KIND_SLEEP), 32'h10));
+    expect_fault(model, 32'h180, FAULT_CODE_ILLEGAL, "transfer with a wait kind");
+    void'(put_bundle(model, 32'h1A0, make_header(1, 0, KIND_LOOP, 0, WAIT_KIND_FRAME), loop_slot(1, 4)));
+    expect_fault(model, 32'h1A0, FAULT_CODE_ILLEGAL, "loop setup with a wait kind");
+    void'(put_bundle(model, 32'h1C0, make_header(1, 0, KIND_NONE, 1), 32'h0));
+    expect_fault(model, 32'h1C0, FAULT_CODE_ILLEGAL, "hint without a transfer");
+    void'(put_bundle(model, 32'h1E0, make_header(1, 0, KIND_RETURN, 1), 32'h0));
+    expect_fault(model, 32'h1E0, FAULT_CODE_ILLEGAL, "hint on a return");
+    void'(put_bundle(model, 32'h200, make_header(1, 0, KIND_INDIRECT, 1), 32'h0));
+    expect_fault(model, 32'h200, FAULT_CODE_ILLEGAL, "hint on an indirect transfer");
+    void'(put_bundle(model, 32'h220, make_header(1, 0, KIND_NONE, 0, 0, 2'd1), 32'h0));
+    expect_fault(model, 32'h220, FAULT_CODE_ILLEGAL, "loop_pop without a transfer");
+    void'(put_bundle(model, 32'h240, make_header(1, 0, KIND_LOOP, 0, 0, 2'd2), loop_slot(1, 4)));
+    expect_fault(model, 32'h240, FAULT_CODE_ILLEGAL, "loop_pop on a loop setup");
+    void'(put_bundle(model, 32'h260, make_header(1, 0, KIND_LOOP), loop_slot(1, 4, 1, 5'b00100)));
+    expect_fault(model, 32'h260, FAULT_CODE_ILLEGAL, "loop setup with bits 31:27 set");
+
+    // legal neighbours of the cases above
+    void'(put_bundle(model, 32'h280, make_header(1, 0, KIND_JUMP, 1, 0, 2'd3), direct_slot(8)));
+    expect_fault(model, 32'h280, FAULT_CODE_NONE, "hinted jump with loop_pop (loops not built)");
+    void'(put_bundle(model, 32'h2A0, make_header(2, 4'b0001, KIND_INDIRECT, 0, 0, 2'd1), 32'h1, 32'h0));
+    expect_fault(model, 32'h2A0, FAULT_CODE_NONE, "compressed slot before an indirect transfer");
+    void'(put_bundle(model, 32'h2C0, make_header(1, 0, KIND_LOOP), loop_slot(0, 0, 1)));
+    expect_fault(model, 32'h2C0, FAULT_CODE_NONE, "loop setup is a plain bundle while loops are not built");
+    void'(put_bundle(model, 32'h2E0, make_header(1, 0, KIND_NONE, 0, WAIT_KIND_FRAME), 32'h0));
+    model.restart(32'h2E0);
+    bundle = model.peek();
+    check(bundle.fault == FAULT_CODE_NONE && bundle.wait_kind == WAIT_KIND_FRAME, "wait-for-frame bundle");
+
+    // compressed slots in a build without the decompressor
+    plain_model = new(1, 0, 1);
+    void'(put_bundle(plain_model, 32'h100, make_header(2, 4'b0001, KIND_NONE), 32'h1, 32'h2));
+    expect_fault(plain_model, 32'h100, FAULT_CODE_ILLEGAL, "compressed slot without the decompressor");
+    void'(put_bundle(plain_model, 32'h120, make_header(2, 4'b0000, KIND_NONE), 32'h1, 32'h2));
+    expect_fault(plain_model, 32'h120, FAULT_CODE_NONE, "full slots without the decompressor");
+  endtask
+
+  // Regions, faults and the external path
+
+  task automatic test_regions();
+    gsi_model model;
+    exp_bundle_t bundle;
+    bit [63:0] keystream;
+
+    model = new();
+    void'(put_bundle(model, 32'h1_FFFC, make_header(4, 0, KIND_NONE), 32'h1, 32'h2, 32'h3, 32'h4));
+    expect_fault(model, 32'h1_FFFC, FAULT_CODE_REGION, "bundle straddling the end of the TCM");
+    expect_fault(model, 32'h2_0000, FAULT_CODE_REGION, "fetch outside the TCM");
+    model.retire(1, 32'h0);
+    check(model.ended(), "a faulted bundle ends the stream");
+    check(model.pc() == 32'h2_0000, "a faulted bundle does not advance the pc");
+    model.restart(32'h100);
+    check(!model.ended(), "restart resumes the stream");
+
+    // small TCM of the layout build at a nonzero base
+    model = new(0, 1, 0, 8192, 32'h8000_0000);
+    void'(put_bundle(model, 32'h8000_3FFA, make_header(1, 0, KIND_NONE), 32'h1));
+    expect_fault(model, 32'h8000_3FFA, FAULT_CODE_NONE, "last bundle of a 16 KiB TCM");
+    expect_fault(model, 32'h8000_4000, FAULT_CODE_REGION, "first byte after a 16 KiB TCM");
+    expect_fault(model, 32'h7FFF_FFFE, FAULT_CODE_REGION, "last byte before the TCM");
+
+    // region modes: lowest-numbered match wins, TCM outside every region is dynamic
+    model = new();
+    model.set_region(1, 20'h00001, 20'h00002, 1, 0, 0, 0, 32'h0);
+    model.set_region(2, 20'h00002, 20'h00003, 1, 1, 0, 0, 32'h0);
+    void'(put_bundle(model, 32'h0FFE, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(model, 32'h2FFE, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(model, 32'h3FFE, make_header(1, 0, KIND_NONE), 32'h0));
+    model.restart(32'h0FFE);
+    check(!model.peek().static_mode, "TCM outside every region is dynamic");
+    model.restart(32'h2FFE);
+    check(!model.peek().static_mode, "lowest-numbered region applies");
+    model.restart(32'h3FFE);
+    check(model.peek().static_mode, "static region, mode of the first parcel");
+
+    // external path as specified, with keys and bus errors
+    model = new();
+    model.xip_built = 1;
+    model.set_region(0, 20'h10000, 20'h10000, 1, 1, 1, 0, 32'hA5A5_0001);
+    model.set_region(1, 20'h10001, 20'h10001, 1, 1, 1, 1, 32'hA5A5_0002);
+    model.set_region(2, 20'h10002, 20'h10002, 1, 1, 0, 0, 32'h0);
+    model.set_key(0, 80'h0123_4567_89AB_CDEF_0F1E);
+    check(model.parcel_fault(32'h1000_0000) == FAULT_CODE_NONE, "encrypted region with a loaded key");
+    expect_fault(model, 32'h1000_1000, FAULT_CODE_KEY, "encrypted region with an empty key slot");
+    expect_fault(model, 32'h1000_3000, FAULT_CODE_REGION, "external code outside every region");
+
+    for (int i = 0; i < 6; i++) begin
+      bit [15:0] parcel;
+      parcel = (i == 0) ? make_header(2, 0, KIND_NONE) : 16'(16'h1111 * i);
+      model.write_plain_byte(32'h1000_0006 + 2 * i, parcel[7:0]);
+      model.write_plain_byte(32'h1000_0007 + 2 * i, parcel[15:8]);
+    end
+    model.restart(32'h1000_0006);
+    bundle = model.peek();
+    check(bundle.fault == FAULT_CODE_NONE && bundle.len == 5 && bundle.slot[0] == 32'h2222_1111
+          && bundle.slot[1] == 32'h4444_3333, "decrypted bundle across two beats");
+    keystream = ctr_keystream(32'hA5A5_0001, 32'h1000_0008, 80'h0123_4567_89AB_CDEF_0F1E);
+    check(model.read_byte(32'h1000_0008) == (8'h11 ^ keystream[7:0]), "bus image of byte 0 of a beat");
+    check(model.read_byte(32'h1000_000F) == (8'h44 ^ keystream[63:56]), "bus image of byte 7 of a beat");
+
+    model.set_bus_error(32'h1000_0010, 1);
+    expect_fault(model, 32'h1000_0006, FAULT_CODE_NONE, "bus error on a beat after the bundle");
+    model.set_bus_error(32'h1000_000E, 1);
+    expect_fault(model, 32'h1000_0006, FAULT_CODE_BUS, "bus error on the second beat");
+    model.zeroize_key(0);
+    expect_fault(model, 32'h1000_0006, FAULT_CODE_KEY, "zeroized key slot");
+
+    model = new(0, 1, 1);
+    model.xip_built = 1;
+    model.set_region(0, 20'h10000, 20'h10000, 1, 1, 1, 0, 32'h0);
+    model.set_key(0, 80'h1);
+    expect_fault(model, 32'h1000_0000, FAULT_CODE_KEY, "encrypted region in a build without keystream");
+    model = new(1, 1, 0);
+    model.xip_built = 1;
+    model.set_region(0, 20'h10000, 20'h10000, 1, 1, 0, 0, 32'h0);
+    expect_fault(model, 32'h1000_0000, FAULT_CODE_REGION, "external fetch in a TCM-only build");
+  endtask
+
+  // Loops
+
+  task automatic test_loops();
+    gsi_model model;
+    bit [31:0] trace[$];
+    bit [31:0] expected[$];
+
+    model = new();
+    model.loops_enabled = 1;
+
+    // outer loop of 2 around an inner loop of 3 with a shared end at 0x118
+    void'(put_bundle(model, 32'h100, make_header(1, 0, KIND_LOOP), loop_slot(2, 9)));
+    void'(put_bundle(model, 32'h106, make_header(1, 0, KIND_LOOP), loop_slot(3, 6, 1)));
+    void'(put_bundle(model, 32'h10C, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(model, 32'h112, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(model, 32'h118, make_header(1, 0, KIND_NONE), 32'h0));
+    model.restart(32'h100);
+    repeat (16) begin
+      trace.push_back(model.pc());
+      model.retire(0, 32'h0);
+    end
+    expected = '{32'h100, 32'h106, 32'h10C, 32'h112, 32'h10C, 32'h112, 32'h10C, 32'h112,
+                 32'h106, 32'h10C, 32'h112, 32'h10C, 32'h112, 32'h10C, 32'h112, 32'h118};
+    check(trace == expected, "nested loops with a shared end");
+    check(model.loop_depth() == 0, "both levels left after the shared end");
+
+    // loop faults
+    void'(put_bundle(model, 32'h200, make_header(1, 0, KIND_LOOP), loop_slot(0, 4)));
+    expect_fault(model, 32'h200, FAULT_CODE_LOOP, "loop count zero");
+    void'(put_bundle(model, 32'h210, make_header(1, 0, KIND_LOOP), loop_slot(4, 0)));
+    expect_fault(model, 32'h210, FAULT_CODE_LOOP, "loop length zero");
+    void'(put_bundle(model, 32'h220, make_header(1, 0, KIND_JUMP, 0, 0, 2'd1), direct_slot(4)));
+    expect_fault(model, 32'h220, FAULT_CODE_LOOP, "loop_pop beyond the depth");
+
+    // fourth level, pop on a taken exit, transfer at the last parcel of a body
+    void'(put_bundle(model, 32'h300, make_header(1, 0, KIND_LOOP), loop_slot(2, 24)));
+    void'(put_bundle(model, 32'h306, make_header(1, 0, KIND_LOOP), loop_slot(2, 20)));
+    void'(put_bundle(model, 32'h30C, make_header(1, 0, KIND_LOOP), loop_slot(2, 16)));
+    void'(put_bundle(model, 32'h312, make_header(1, 0, KIND_LOOP), loop_slot(2, 4)));
+    void'(put_bundle(model, 32'h318, make_header(1, 0, KIND_BRANCH, 0, 0, 2'd3), direct_slot(16)));
+    void'(put_bundle(model, 32'h330, make_header(1, 0, KIND_JUMP), direct_slot(-24)));
+    model.restart(32'h300);
+    model.retire(0, 0);
+    model.retire(0, 0);
+    model.retire(0, 0);
+    check(model.loop_depth() == 3, "three levels");
+    expect_fault(model, 32'h312, FAULT_CODE_LOOP, "fourth loop level");
+    model.restart(32'h318);
+    model.retire(1, 0);
+    check(model.pc() == 32'h338 && model.loop_depth() == 0, "taken branch pops three levels");
+    model.restart(32'h300);
+    model.retire(0, 0);
+    expect_fault(model, 32'h330, FAULT_CODE_LOOP, "jump at the last parcel of a body");
+  endtask
+
+  // Worked examples of the bundle format and the counter block
+
+  task automatic test_examples();
+    gsi_model model;
+    exp_bundle_t bundle;
+    bit [7:0] bytes[8];
+    model_loop_level_t level;
+
+    model = new();
+    bytes = '{8'h09, 8'h00, 8'h78, 8'h56, 8'h34, 8'h12, 8'h07, 8'h21};
+    foreach (bytes[i]) model.write_byte(32'h40 + i, bytes[i]);
+    model.write_dict(32'h21, 32'hA0B0_C0D0);
+    model.restart(32'h40);
+    bundle = model.peek();
+    check(bundle.fault == FAULT_CODE_NONE && bundle.len == 4 && bundle.slot[0] == 32'h1234_5678
+          && bundle.slot[1] == 32'hA0B0_C0D7 && bundle.slot_valid == 4'b0011, "mixed slot example");
+
+    model.write_parcel(32'h100, 16'h0280);
+    model.write_parcel(32'h102, 16'hFFFA);
+    model.write_parcel(32'h104, 16'h00FF);
+    model.restart(32'h100);
+    bundle = model.peek();
+    check(bundle.len == 3 && bundle.kind == KIND_JUMP && bundle.hint && bundle.direct_target == 32'hF4,
+          "hinted jump example");
+
+    model.loops_enabled = 1;
+    model.write_parcel(32'h200, 16'h0180);
+    model.write_parcel(32'h202, 16'h0064);
+    model.write_parcel(32'h204, 16'h040C);
+    model.restart(32'h200);
+    model.retire(0, 0);
+    level = model.loop_level(0);
+    check(model.pc() == 32'h206 && model.loop_depth() == 1 && level.start == 32'h206
+          && level.loop_end == 32'h21E && level.count == 100 && level.buffered, "loop setup example");
+
+    check(ctr_keystream(32'h1234_5678, 32'h8000_0A08, 80'h0) ==
+          present80_encrypt(64'h1234_5678_1000_0141, 80'h0), "counter block example");
+  endtask
+
+  // Static-mode timing
+
+  task automatic test_timing();
+    gsi_model model;
+    gsi_timing_model timing;
+    timing_inputs_t inputs;
+    bit [31:0] seen_addr[$];
+    longint unsigned seen_cycle[$];
+    bit [31:0] expected_addr[$];
+    longint unsigned expected_cycle[$];
+
+    model = new();
+    model.set_static_all(1);
+    void'(put_bundle(model, 32'h102, make_header(1, 0, KIND_NONE), 32'h0));          // 0x102
+    void'(put_bundle(model, 32'h108, make_header(4, 0, KIND_NONE), 32'h0));          // 0x108
+    void'(put_bundle(model, 32'h11A, make_header(1, 0, KIND_JUMP, 1), direct_slot(32'h173)));
+    void'(put_bundle(model, 32'h400, make_header(2, 4'b0011, KIND_NONE), 32'h0, 32'h0));
+    void'(put_bundle(model, 32'h406, make_header(1, 0, KIND_NONE, 0, WAIT_KIND_SLEEP), 32'h0));
+    void'(put_bundle(model, 32'h40C, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(model, 32'h412, make_header(1, 0, KIND_BRANCH), direct_slot(-9)));
+    void'(put_bundle(model, 32'h418, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(model, 32'h41E, make_header(1, 0, KIND_NONE), 32'h0));
+    timing = new(model);
+
+    // reset 3 cycles, redirect in cycle 5, wake in cycle 20, decode stalls in 24 and 25,
+    // every bundle resolved two cycles after it is taken
+    for (int cycle = 0; cycle < 32; cycle++) begin
+      check(timing.now() == longint'(cycle), "cycle count");
+      inputs = '{default: 0};
+      inputs.rst_n = cycle >= 3;
+      inputs.bundle_ready = !(cycle inside {24, 25});
+      inputs.exe_redirect = cycle == 5;
+      inputs.exe_target = 32'h102;
+      inputs.wake = cycle == 20;
+      inputs.exe_valid = timing.expect_unresolved() > 1;
+      if (timing.expect_valid()) begin
+        if ((seen_addr.size() == 0) || (seen_addr[$] != timing.expect_bundle().addr)) begin
+          seen_addr.push_back(timing.expect_bundle().addr);
+          seen_cycle.push_back(longint'(cycle));
+        end
+      end
+      timing.step(inputs);
+    end
+
+    // redirect +4, hinted jump +3 (two bubbles), wake +3, stall without an added bubble
+    expected_addr = '{32'h102, 32'h108, 32'h11A, 32'h400, 32'h406, 32'h40C, 32'h412, 32'h418,
+                      32'h41E};
+    expected_cycle = '{9, 10, 11, 14, 15, 23, 24, 27, 28};
+    // the image after 0x41E is zero, a run of plain three-parcel bundles
+    check(seen_addr.size() >= expected_addr.size(), "timing: bundle count");
+    foreach (expected_addr[i]) begin
+      check((seen_addr[i] == expected_addr[i]) && (seen_cycle[i] == expected_cycle[i]),
+            $sformatf("timing: bundle %0d at %08h in cycle %0d, expected %08h in cycle %0d", i,
+                      seen_addr[i], seen_cycle[i], expected_addr[i], expected_cycle[i]));
+    end
+    foreach (seen_addr[i]) $display("  timing: %08h presented in cycle %0d", seen_addr[i], seen_cycle[i]);
+    check(!timing.out_of_scope, "timing: every bundle in scope");
+    check(timing.presented_log.size() == seen_addr.size(), "timing: log size");
+
+    // A wake before the wait bundle is latched and releases the park in its first parked
+    // cycle. A redirect that drops that wait bundle sets the latch again, so the next wait
+    // bundle costs two bubbles without a wake.
+    timing = new(model);
+    seen_addr.delete();
+    seen_cycle.delete();
+    for (int cycle = 0; cycle < 30; cycle++) begin
+      inputs = '{default: 0};
+      inputs.rst_n = 1;
+      inputs.bundle_ready = 1;
+      inputs.exe_redirect = (cycle == 0) || (cycle == 14);
+      inputs.exe_target = (cycle == 0) ? 32'h400 : 32'h406;
+      inputs.wake = cycle == 1;
+      if (timing.expect_valid()) begin
+        seen_addr.push_back(timing.expect_bundle().addr);
+        seen_cycle.push_back(longint'(cycle));
+      end
+      if (cycle == 13) check(!timing.expect_wake_latch(), "timing: latch used by the park");
+      if (cycle == 15) check(timing.expect_wake_latch(), "timing: latch restored by the redirect");
+      timing.step(inputs);
+    end
+    // 0x400 in 4, sleep 0x406 in 5 (in X in 4), 0x40C in 8; redirect in 14 to 0x406: 0x406
+    // in 18, 0x40C in 21
+    expected_addr = '{32'h400, 32'h406, 32'h40C, 32'h412, 32'h418, 32'h41E, 32'h424, 32'h42A,
+                      32'h430, 32'h406, 32'h40C};
+    expected_cycle = '{4, 5, 8, 9, 10, 11, 12, 13, 14, 18, 21};
+    check(seen_addr.size() >= expected_addr.size(), "timing: bundle count after the latch test");
+    foreach (expected_addr[i]) begin
+      check((seen_addr[i] == expected_addr[i]) && (seen_cycle[i] == expected_cycle[i]),
+            $sformatf("timing: latched wake, bundle %0d at %08h in cycle %0d, expected %08h in cycle %0d",
+                      i, seen_addr[i], seen_cycle[i], expected_addr[i], expected_cycle[i]));
+    end
+
+    // sixteen unresolved bundles stop delivery
+    timing = new(model);
+    model.set_static_all(1);
+    for (int i = 0; i < 64; i++) void'(put_bundle(model, 32'h800 + 4 * i, make_header(1, 4'b0001, KIND_NONE), 32'h0));
+    for (int cycle = 0; cycle < 30; cycle++) begin
+      inputs = '{default: 0};
+      inputs.rst_n = 1;
+      inputs.bundle_ready = 1;
+      inputs.exe_redirect = cycle == 0;
+      inputs.exe_target = 32'h800;
+      inputs.exe_valid = cycle == 25;
+      timing.step(inputs);
+    end
+    check(timing.presented_log.size() == 17, $sformatf("timing: %0d bundles presented with 16 unresolved",
+                                                        timing.presented_log.size()));
+    check(timing.presented_log[16].cycle == 26, "timing: delivery resumes the cycle after a resolve");
+  endtask
+
+  initial begin
+    bit strict_walsh;
+    strict_walsh = $test$plusargs("strict_walsh");
+    test_present();
+    test_sbox(strict_walsh);
+    test_decode();
+    test_illegal();
+    test_regions();
+    test_loops();
+    test_examples();
+    test_timing();
+    if (failures != 0) begin
+      $display("tb_model: %0d of %0d checks failed", failures, checks);
+      $display("FAILED");
+      $fatal(1, "tb_model failed");
+    end
+    $display("tb_model: %0d checks, %0d known issue(s)", checks, known_issues);
+    $display("PASSED");
+    $finish;
+  end
+endmodule
