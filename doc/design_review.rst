@@ -1,0 +1,210 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work began by reviewers who had no part
+in it. They worked concrete cases through it and reported only faults they could
+show with a failing case. A second review covered the loop, interrupt and sleep rules
+that the specification adds. Each fault below is fixed in the specification.
+
+The last column names the test in the test list, or says that it is planned and not
+yet written. The status column records what was run.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-1
+     - A block that starts in the last packet of a 4 KiB page used the first
+       page's region for both packets. The second page's line was decrypted
+       with the wrong key and nonce, recorded under the wrong key slot, and a
+       region or key fault was missed.
+     - high
+     - Region attributes are looked up per packet. A bundle takes the mode of
+       its first parcel, and a fill takes the attributes of its own line.
+     - planned, not yet written (``xip_region_boundary``)
+     - open
+   * - DR-2
+     - A zeroize killed the keystream of a fill while ``RREADY`` held its beat,
+       so the R channel hung and quiesce was never accepted. A prefetch beat
+       held off by ``RREADY`` also delayed a demand miss by five cycles.
+     - high
+     - ``RREADY`` stays high, beats wait in per-read ciphertext buffers, and
+       keystream entries are pending, ready or killed. Killed beats are
+       accepted, dropped and faulted, and their line is not installed.
+     - planned, not yet written (``keystream_zeroize``,
+       ``xip_decrypt_latency``)
+     - open
+   * - DR-3
+     - A wait-for-frame bundle at the end of a loop parked on the fall-through
+       block, so the wake resumed after the loop with iterations lost.
+     - high
+     - The front end parks on the wait bundle's predicted successor, and in
+       replay the replay sequencer holds. Wake to bundle is three cycles in
+       both cases.
+     - ``wake`` for waits outside loops. Waits at loop ends planned, not yet
+       written (``loop_wait``).
+     - open
+   * - DR-4
+     - The FTG loop predictor was not restored on a redirect or partial flush,
+       so it predicted an exit too early after a mispredicted branch inside a
+       loop run from fetch. A buffered loop whose capture was dropped was
+       never handed to it.
+     - high
+     - The FTG loop predictor is checkpointed in every FTQ and in-flight entry
+       and restored on every flush and redirect. Levels left by a dropped
+       capture are loaded into it, and an assertion compares it with the loop
+       stack at every delivered loop end.
+     - planned, not yet written (``loop_fetch``, ``loop_redirect``)
+     - open
+   * - DR-5
+     - A faulted bundle at a loop end counted the loop down, and its retry
+       counted it again. A redirect with nothing unresolved, as during sleep,
+       had no entry to restore from.
+     - high
+     - A faulted bundle changes no state. In-flight entries hold the state
+       before their bundle, a redirect says whether its bundle runs again, and
+       a redirect with nothing unresolved keeps the live state.
+     - planned, not yet written (``wake_interrupt``, ``loop_fault``).
+       ``random_dynamic`` and ``static_timing`` raise random interrupts but do
+       not aim one at a parked front end.
+     - open
+   * - DR-6
+     - A taken bundle whose target lay in the second packet of an aligned
+       32-byte block and ran into the next block cost two bubbles, because the
+       lookup of the next packet came a cycle late.
+     - high
+     - A fetch block is the 32-byte window that starts at the target's
+       packet, and the fetch and the BTB lookup cover the same two packets.
+     - ``btb_bubble``
+     - open
+   * - DR-7
+     - With three loops sharing one end, the two inner ones at count one
+       popped and the outer one was never checked, so its loop-back was lost
+       and the next setup faulted on a fourth level.
+     - high
+     - All three levels are checked in one cycle. Matching levels at count one
+       pop from the innermost outward, and the first matching level above one
+       loops back.
+     - planned, not yet written (``loop_shared_end``)
+     - open
+   * - DR-8
+     - A taken branch from the TCM into a cache hit cost two bubbles with an
+       empty FTQ and one with a full one, because a cache hit took a cycle
+       longer than a TCM read.
+     - high
+     - Both ways' data macros are read in A while the flop tags are compared,
+       and the way is selected in L.
+     - planned, not yet written (``cache_timing``)
+     - open
+   * - DR-9
+     - After a wait bundle the whole IFU was quiesced, so a wake had to wait
+       for the Q-Channel exit through the synchronizer and took six cycles or
+       more.
+     - high
+     - The Q-Channel covers the AXI master only. Dictionary and region writes
+       need the stopped state and held delivery.
+     - ``wake`` measures the wake with the Q-Channel running, and ``regs``
+       wakes after writes made while parked and stopped. A wake measured while
+       stopped and quiesce during replay are planned, not yet written
+       (``quiesce_wake``, ``quiesce_replay``).
+     - open
+   * - DR-10
+     - With four packets and a credit from registered state, 18-byte bundles
+       arrived at 16 bytes a cycle, a bubble every nine cycles. A credit using
+       the current cut made a 2.25 ns path from the SRAM to the TCM enable.
+     - high
+     - The fetch reads one or two packets a cycle, as many as were free at the
+       start of the cycle. The aligner frees at most two, so at least two
+       packets are always held or in flight.
+     - ``throughput``. The timing of the credit path from ``make synth``.
+     - open
+   * - DR-11
+     - The in-flight queue, cache tags and dictionary are over 4,096 bits and
+       need several accesses a cycle, which a single-port macro cannot give.
+     - medium
+     - Only single-port arrays over 4,096 bits map to macros. Multi-port
+       arrays stay in flops, and the BTB is 1R1W.
+     - ``make elab``, memory mapping report of ``make synth``
+     - open
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Rule now in the specification
+     - Covered by
+     - Status
+   * - R2-1
+     - A taken branch that leaves a loop body early left the loop's level on
+       the stack. A later bundle at that address looped back into the dead
+       loop, and the next setup faulted on a fourth level.
+     - high
+     - A taken transfer pops ``loop_pop`` levels (header bits 13:12). A
+       mispredicted transfer is recomputed from its resolved direction.
+     - planned, not yet written (``loop_pop``)
+     - open
+   * - R2-2
+     - A branch whose bundle ends a loop body asks for both the loop-back and
+       its own target, and the loop stack, replay and FTG disagreed on which
+       one applies.
+     - medium
+     - A control transfer or loop setup whose last parcel is the last body
+       parcel of an active loop is a loop fault.
+     - planned, not yet written (``loop_fault``)
+     - open
+   * - R2-3
+     - An interrupt inside a loop left the loop stack live, so the handler
+       matched the interrupted loop's end or ran out of levels, and the
+       interrupted loop was lost on return.
+     - high
+     - An interrupt entry saves the loop stack on ``o_loop_stack`` and clears
+       it. An interrupt return loads ``i_exe_loop_stack`` and drops the
+       capture.
+     - planned, not yet written (``loop_interrupt``)
+     - open
+   * - R2-4
+     - A wake that arrived before the wait bundle reached predecode was lost,
+       and the core slept until the next frame. A wait bundle dropped by a
+       redirect after it used a wake lost that wake too.
+     - high
+     - ``i_wake`` is latched when the front end is not parked. A wait bundle
+       uses the latch, and a redirect that drops it sets the latch again.
+     - ``wake`` for the latched wake. The restore after a dropped wait bundle
+       planned, not yet written (``wake_restore``).
+     - open
+   * - R2-5
+     - A dictionary write while parked in replay left bundles expanded with
+       the old dictionary in the loop buffer, and replay delivered them after
+       the wake.
+     - high
+     - A dictionary or region write while a capture is held drops it. The
+       successor block is loaded into T so the wake still takes three cycles,
+       and the loop is captured again from fetch.
+     - planned, not yet written (``loop_dict_write``)
+     - open
+   * - R2-6
+     - After a redirect inside a buffered loop the capture was gone and the
+       loop ran from fetch to its end, so a loop that resumed after an
+       interrupt lost its zero-overhead timing.
+     - medium
+     - The buffered flag stays in the loop stack. After a redirect a buffered
+       level starts a new capture at its next loop-back and replays from the
+       iteration after.
+     - planned, not yet written (``loop_redirect``)
+     - open

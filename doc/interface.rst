@@ -1,0 +1,1174 @@
+=============================
+Greipstad-IFU interface
+=============================
+
+The top level is ``gsi_ifu``. It has one clock, one reset and six groups of ports:
+the bundle port to decode, the execute port, the loader AXI4 slave, the external
+fetch AXI4 master, the APB4 register slave and the Q-Channel. Timing rules and the
+meaning of the bundle fields are given in the specification. This page lists what a
+testbench sees at the pins and in the registers.
+
+All ports are sampled and driven on the rising edge of ``i_clk``. "Idle" is the value
+an output holds while ``i_rst_n`` is low, from the first clock edge of the reset on.
+Valid and ready outputs are low in every cycle in which ``i_rst_n`` is low. An idle
+value of "any" means the output is qualified by a valid that is low.
+
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``KEYSTREAM_EN``
+     - 1
+     - Keystream engine and key slots are present.
+   * - ``DECOMP_EN``
+     - 1
+     - Dictionary decompressor is present.
+   * - ``XIP_EN``
+     - 1
+     - Instruction cache, external fetch port and prefetcher are present.
+   * - ``TCM_BANK_BYTES``
+     - 65,536
+     - Bytes in one TCM bank. The TCM holds two banks.
+   * - ``TCM_BASE``
+     - 0x0000_0000
+     - First byte of the TCM, aligned to twice ``TCM_BANK_BYTES``.
+
+The shipped combinations are listed under Builds in the specification.
+
+
+Ports
+=====
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock of the IFU, the core, the AXI ports and the APB port.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+
+Bundle port
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 8 50 12
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+     - Idle
+   * - ``o_bundle_valid``
+     - out
+     - 1
+     - A bundle is presented.
+     - 0
+   * - ``i_bundle_ready``
+     - in
+     - 1
+     - Decode takes the bundle.
+     -
+   * - ``o_bundle_addr``
+     - out
+     - 32
+     - Byte address of the header parcel.
+     - any
+   * - ``o_bundle_len``
+     - out
+     - 4
+     - Length in parcels, 2 to 9.
+     - any
+   * - ``o_bundle_header``
+     - out
+     - 16
+     - Header parcel as fetched.
+     - any
+   * - ``o_bundle_slot``
+     - out
+     - 4 x 32
+     - Slot i in bits 32i+31 to 32i, compressed slots expanded. Slots that
+       are not present are zero.
+     - any
+   * - ``o_bundle_slot_valid``
+     - out
+     - 4
+     - Bit i set when slot i is present.
+     - any
+   * - ``o_bundle_pred_next``
+     - out
+     - 32
+     - Predicted byte address of the next bundle.
+     - any
+   * - ``o_bundle_fault``
+     - out
+     - 3
+     - Fault code: 0 none, 1 bus error, 2 key, 3 region, 4 loop, 5 illegal
+       encoding.
+     - any
+
+A bundle is delivered in a cycle in which ``o_bundle_valid`` and ``i_bundle_ready``
+are high and ``i_exe_redirect`` is low. A bundle presented in the cycle of a redirect
+is dropped by both sides. Once raised, ``o_bundle_valid`` and the fields stay stable
+until the bundle is delivered or dropped by a redirect. ``o_bundle_valid`` does not
+depend on ``i_bundle_ready`` in the same cycle. For a faulted bundle only
+``o_bundle_addr`` and ``o_bundle_fault`` are defined.
+
+A delivered bundle is unresolved from the next cycle until the execute port resolves
+it. ``o_bundle_valid`` stays low while 16 bundles are unresolved.
+
+Execute port
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 8 50 12
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+     - Idle
+   * - ``i_exe_valid``
+     - in
+     - 1
+     - Resolves the oldest unresolved bundle.
+     -
+   * - ``i_exe_redirect``
+     - in
+     - 1
+     - Redirect the front end to ``i_exe_target``.
+     -
+   * - ``i_exe_target``
+     - in
+     - 32
+     - Architectural next byte address. Used by a redirect and by training.
+     -
+   * - ``i_exe_taken``
+     - in
+     - 1
+     - The resolved bundle's transfer was taken.
+     -
+   * - ``i_exe_train``
+     - in
+     - 1
+     - Train the predictors with this resolve.
+     -
+   * - ``i_exe_again``
+     - in
+     - 1
+     - The resolved bundle will be executed again.
+     -
+   * - ``i_exe_loop_save``
+     - in
+     - 1
+     - Interrupt entry: save the loop stack and clear it.
+     -
+   * - ``i_exe_loop_restore``
+     - in
+     - 1
+     - Interrupt return: load ``i_exe_loop_stack``.
+     -
+   * - ``i_exe_loop_stack``
+     - in
+     - 240
+     - Loop stack to load, in the layout below.
+     -
+   * - ``o_loop_stack``
+     - out
+     - 240
+     - Loop stack saved by the last ``i_exe_loop_save``.
+     - 0
+   * - ``i_wake``
+     - in
+     - 1
+     - Wake event for a sleep or wait-for-frame bundle.
+     -
+
+The core must follow these rules, and testbench assertions check them:
+
+* ``i_exe_valid`` is high only while at least one bundle is unresolved, and resolves
+  them strictly in delivery order.
+* ``i_exe_taken`` and ``i_exe_train`` count only with ``i_exe_valid``.
+* ``i_exe_again`` is high only together with ``i_exe_valid`` and ``i_exe_redirect``.
+* ``i_exe_redirect`` without ``i_exe_valid`` is a redirect not tied to a bundle, for
+  example an interrupt.
+* ``i_exe_loop_save`` and ``i_exe_loop_restore`` are high only with
+  ``i_exe_redirect``, and never both. ``i_exe_loop_stack`` is sampled in the cycle of a
+  restore.
+* ``i_wake`` is a one-cycle event.
+
+The loop stack ports carry three levels of 80 bits. Level 0 in bits 79:0 is the
+outermost, and levels are filled from 0 upward. Within a level:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 79
+     - ``valid``
+     - The level is active.
+   * - 78
+     - ``buffered``
+     - Buffered flag of its loop setup.
+   * - 77:47
+     - ``start``
+     - Parcel address (byte address bits 31:1) of the first body bundle.
+   * - 46:16
+     - ``loop_end``
+     - Parcel address of the first parcel after the body.
+   * - 15:0
+     - ``count``
+     - Iterations left, the current one included.
+
+``o_loop_stack`` is loaded in the cycle after a save and holds its value until the
+next save.
+
+Loader AXI4 slave
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 52 12
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+     - Idle
+   * - ``i_s_awid``
+     - in
+     - 4
+     - Write ID.
+     -
+   * - ``i_s_awaddr``
+     - in
+     - 32
+     - Write address.
+     -
+   * - ``i_s_awlen``
+     - in
+     - 8
+     - Beats minus one.
+     -
+   * - ``i_s_awsize``
+     - in
+     - 3
+     - Beat size, 0 to 3.
+     -
+   * - ``i_s_awburst``
+     - in
+     - 2
+     - INCR or WRAP.
+     -
+   * - ``i_s_awvalid``
+     - in
+     - 1
+     - Write address valid.
+     -
+   * - ``o_s_awready``
+     - out
+     - 1
+     - Write address accepted.
+     - 0
+   * - ``i_s_wdata``
+     - in
+     - 64
+     - Write data.
+     -
+   * - ``i_s_wstrb``
+     - in
+     - 8
+     - Byte strobes.
+     -
+   * - ``i_s_wlast``
+     - in
+     - 1
+     - Last beat of the burst.
+     -
+   * - ``i_s_wvalid``
+     - in
+     - 1
+     - Write data valid.
+     -
+   * - ``o_s_wready``
+     - out
+     - 1
+     - Write data accepted.
+     - 0
+   * - ``o_s_bid``
+     - out
+     - 4
+     - Response ID.
+     - any
+   * - ``o_s_bresp``
+     - out
+     - 2
+     - OKAY or SLVERR.
+     - any
+   * - ``o_s_bvalid``
+     - out
+     - 1
+     - Write response valid.
+     - 0
+   * - ``i_s_bready``
+     - in
+     - 1
+     - Write response accepted.
+     -
+   * - ``i_s_arid``
+     - in
+     - 4
+     - Read ID.
+     -
+   * - ``i_s_araddr``
+     - in
+     - 32
+     - Read address.
+     -
+   * - ``i_s_arlen``
+     - in
+     - 8
+     - Beats minus one.
+     -
+   * - ``i_s_arsize``
+     - in
+     - 3
+     - Beat size, 0 to 3.
+     -
+   * - ``i_s_arburst``
+     - in
+     - 2
+     - INCR or WRAP.
+     -
+   * - ``i_s_arvalid``
+     - in
+     - 1
+     - Read address valid.
+     -
+   * - ``o_s_arready``
+     - out
+     - 1
+     - Read address accepted.
+     - 0
+   * - ``o_s_rid``
+     - out
+     - 4
+     - Read ID.
+     - any
+   * - ``o_s_rdata``
+     - out
+     - 64
+     - Read data.
+     - any
+   * - ``o_s_rresp``
+     - out
+     - 2
+     - OKAY or SLVERR.
+     - any
+   * - ``o_s_rlast``
+     - out
+     - 1
+     - Last beat.
+     - any
+   * - ``o_s_rvalid``
+     - out
+     - 1
+     - Read data valid.
+     - 0
+   * - ``i_s_rready``
+     - in
+     - 1
+     - Read data accepted.
+     -
+
+The slave serves the TCM only. Bytes are in little-endian order on the 64-bit bus.
+The rules for bursts, errors and ordering are in `Loader slave behaviour`_.
+
+External fetch AXI4 master
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 52 12
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+     - Idle
+   * - ``o_m_arid``
+     - out
+     - 2
+     - 0 and 1 for demand reads, 2 and 3 for prefetch reads.
+     - any
+   * - ``o_m_araddr``
+     - out
+     - 32
+     - Byte address of the critical beat, 8-byte aligned.
+     - any
+   * - ``o_m_arlen``
+     - out
+     - 8
+     - Always 3 (four beats).
+     - any
+   * - ``o_m_arsize``
+     - out
+     - 3
+     - Always 3 (8 bytes).
+     - any
+   * - ``o_m_arburst``
+     - out
+     - 2
+     - Always WRAP (2).
+     - any
+   * - ``o_m_arcache``
+     - out
+     - 4
+     - Always 0010b.
+     - any
+   * - ``o_m_arprot``
+     - out
+     - 3
+     - Always 100b (instruction, secure, unprivileged).
+     - any
+   * - ``o_m_arvalid``
+     - out
+     - 1
+     - Read address valid.
+     - 0
+   * - ``i_m_arready``
+     - in
+     - 1
+     - Read address accepted.
+     -
+   * - ``i_m_rid``
+     - in
+     - 2
+     - Read ID.
+     -
+   * - ``i_m_rdata``
+     - in
+     - 64
+     - Read data, ciphertext in an encrypted region.
+     -
+   * - ``i_m_rresp``
+     - in
+     - 2
+     - Bit 1 set marks a bus error.
+     -
+   * - ``i_m_rlast``
+     - in
+     - 1
+     - Last beat, expected on the fourth.
+     -
+   * - ``i_m_rvalid``
+     - in
+     - 1
+     - Read data valid.
+     -
+   * - ``o_m_rready``
+     - out
+     - 1
+     - High whenever ``i_rst_n`` is high.
+     - 0
+
+At most one read per ID is outstanding. Beats of different IDs can arrive in any order
+and interleaved, and the beats of one read arrive in burst order. In a build without
+``XIP_EN`` the master never raises ``o_m_arvalid``.
+
+APB4 register slave
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 52 12
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+     - Idle
+   * - ``i_psel``
+     - in
+     - 1
+     - Select.
+     -
+   * - ``i_penable``
+     - in
+     - 1
+     - Access phase.
+     -
+   * - ``i_pwrite``
+     - in
+     - 1
+     - Write.
+     -
+   * - ``i_paddr``
+     - in
+     - 12
+     - Byte offset of the register.
+     -
+   * - ``i_pwdata``
+     - in
+     - 32
+     - Write data.
+     -
+   * - ``i_pstrb``
+     - in
+     - 4
+     - Write strobes. Writes need all four.
+     -
+   * - ``i_pprot``
+     - in
+     - 3
+     - Ignored.
+     -
+   * - ``o_prdata``
+     - out
+     - 32
+     - Read data.
+     - any
+   * - ``o_pready``
+     - out
+     - 1
+     - High whenever ``i_rst_n`` is high (no wait states).
+     - 0
+   * - ``o_pslverr``
+     - out
+     - 1
+     - Error response.
+     - 0
+
+Every transfer completes in its access phase. A write takes effect at the end of the
+access phase, so a read in the next transfer returns the new value.
+
+Q-Channel
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 52 12
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+     - Idle
+   * - ``i_qreq_n``
+     - in
+     - 1
+     - Quiesce request for the AXI master, asynchronous.
+     -
+   * - ``o_qaccept_n``
+     - out
+     - 1
+     - Low once the request is accepted and no read is outstanding.
+     - 0
+   * - ``o_qdeny``
+     - out
+     - 1
+     - Always low.
+     - 0
+   * - ``o_qactive``
+     - out
+     - 1
+     - A demand miss waits for the master.
+     - 0
+
+The interface leaves reset in the stopped state. The handshake timing is given under
+Quiesce in the specification.
+
+
+Loader slave behaviour
+======================
+
+The slave takes INCR and WRAP bursts of 1 to 8 bytes a beat. A FIXED burst, a beat
+size above 8 bytes, or a WRAP burst whose length is not 2, 4, 8 or 16 beats or whose
+address is not aligned to the beat size gets SLVERR on every beat and changes nothing.
+A beat outside the TCM gets SLVERR, and the other beats of the burst are served. A
+write burst gets one response, SLVERR when any of its beats failed.
+
+One write burst and one read burst are served at a time. Two full-strobe beats that
+fill one 128-bit row are written together, and any other write to a row is a
+read-modify-write. The write response is raised after the last row of the burst is
+written, so a read that the loader issues after it has seen the response returns the
+new data.
+
+
+Registers
+=========
+
+The registers sit on the APB4 port at the offsets below. Offsets are byte offsets,
+and bits 1:0 of ``i_paddr`` must be zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 10 16 36
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4753_4901
+     - Identification.
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - by build
+     - Build parameters.
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0x0000_0006
+     - Static mode, prefetch and loop buffer enables.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x0000_0003
+     - Held, stopped and parked state.
+   * - 0x010
+     - ``FAULT_ADDR``
+     - RO
+     - 0
+     - Address of the last faulted bundle.
+   * - 0x014
+     - ``FAULT_INFO``
+     - RW1C
+     - 0
+     - Code of the last fault.
+   * - 0x020 + 0x10 n
+     - ``REGIONn_BASE``
+     - RW*
+     - 0
+     - First page of region n (n = 0 to 3).
+   * - 0x024 + 0x10 n
+     - ``REGIONn_LIMIT``
+     - RW*
+     - 0
+     - Last page of region n.
+   * - 0x028 + 0x10 n
+     - ``REGIONn_ATTR``
+     - RW*
+     - 0
+     - Attributes of region n.
+   * - 0x02C + 0x10 n
+     - ``REGIONn_NONCE``
+     - RW*
+     - 0
+     - Counter-mode nonce of region n.
+   * - 0x060
+     - ``CACHE_LOCK``
+     - RW
+     - 0
+     - Way locks.
+   * - 0x064
+     - ``CACHE_INV``
+     - WO
+     - -
+     - Cache invalidate.
+   * - 0x068
+     - ``CACHE_STATUS``
+     - RO
+     - 0
+     - Invalidate in progress.
+   * - 0x070
+     - ``KEY_STATUS``
+     - RO
+     - 0
+     - Key slot state.
+   * - 0x074
+     - ``KEY_ZEROIZE``
+     - WO
+     - -
+     - Key zeroize.
+   * - 0x080, 0x084, 0x088
+     - ``KEY0_W0`` to ``KEY0_W2``
+     - WO
+     - -
+     - Key of slot 0.
+   * - 0x090, 0x094, 0x098
+     - ``KEY1_W0`` to ``KEY1_W2``
+     - WO
+     - -
+     - Key of slot 1.
+   * - 0x400 + 4 i
+     - ``DICT[i]``
+     - RW*
+     - undefined
+     - Dictionary word i (i = 0 to 255).
+
+Access rules
+------------
+
+Reads never fail on a mapped offset. Write-only registers read zero. The transfer gets
+``o_pslverr`` and changes nothing in these cases:
+
+* any access to an unmapped offset, or with ``i_paddr`` bits 1:0 not zero (read
+  data zero),
+* a write to a read-only register,
+* a write with ``i_pstrb`` other than 1111b,
+* a write to a RW* register (regions and dictionary) unless the Q-Channel is stopped
+  and delivery is held (``STATUS.QSTOPPED`` and ``STATUS.HELD`` both set),
+* a write to a key word of a slot that is loaded or zeroized.
+
+The registers of a unit that the build removes read zero and ignore writes without an
+error: the dictionary without ``DECOMP_EN``, the cache registers without ``XIP_EN``,
+and the key registers without ``KEYSTREAM_EN``.
+
+ID
+--
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 31:0
+     - ``ID``
+     - RO
+     - 0x4753_4901
+     - Identifies the IFU.
+
+BUILD
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``KEYSTREAM_EN``
+     - RO
+     - parameter
+     - Keystream engine present.
+   * - 1
+     - ``DECOMP_EN``
+     - RO
+     - parameter
+     - Decompressor present.
+   * - 2
+     - ``XIP_EN``
+     - RO
+     - parameter
+     - Cache and external port present.
+   * - 15:3
+     - reserved
+     - RO
+     - 0
+     -
+   * - 31:16
+     - ``TCM_BANK_KIB``
+     - RO
+     - parameter
+     - ``TCM_BANK_BYTES`` / 1,024 (64 by default).
+
+CTRL
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``STATIC_ALL``
+     - RW
+     - 0
+     - Static prediction mode everywhere.
+   * - 1
+     - ``PREFETCH_EN``
+     - RW
+     - 1
+     - Prefetch enable. No effect without ``XIP_EN``.
+   * - 2
+     - ``LBUF_EN``
+     - RW
+     - 1
+     - Loop buffer enable. While clear, buffered loops run from fetch.
+   * - 31:3
+     - reserved
+     - RO
+     - 0
+     -
+
+``CTRL`` can be written at any time. ``STATIC_ALL`` applies to blocks the FTG selects
+after the write, ``LBUF_EN`` to loop setups delivered after it, and ``PREFETCH_EN`` to
+prefetches not yet issued. Software that needs exact timing writes ``CTRL`` while
+delivery is held.
+
+STATUS
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``HELD``
+     - RO
+     - 1
+     - Delivery is held: after reset until the first redirect, or while
+       parked.
+   * - 1
+     - ``QSTOPPED``
+     - RO
+     - 1
+     - ``o_qaccept_n`` is low.
+   * - 2
+     - ``PARKED``
+     - RO
+     - 0
+     - Parked on a sleep or wait-for-frame bundle.
+   * - 31:3
+     - reserved
+     - RO
+     - 0
+     -
+
+FAULT_ADDR and FAULT_INFO
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 10 10 48
+
+   * - Register, bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - ``FAULT_ADDR`` 31:0
+     - ``ADDR``
+     - RO
+     - 0
+     - Byte address of the last delivered faulted bundle.
+   * - ``FAULT_INFO`` 2:0
+     - ``CODE``
+     - RO
+     - 0
+     - Fault code of that bundle.
+   * - ``FAULT_INFO`` 30:3
+     - reserved
+     - RO
+     - 0
+     -
+   * - ``FAULT_INFO`` 31
+     - ``VALID``
+     - RW1C
+     - 0
+     - Set when a faulted bundle is delivered. Writing 1 clears it.
+
+Every delivered faulted bundle loads ``ADDR`` and ``CODE`` and sets ``VALID``, also
+when ``VALID`` was already set. Clearing ``VALID`` leaves ``ADDR`` and ``CODE`` as
+they are. When a fault is delivered in the cycle of a clearing write, the fault wins
+and ``VALID`` stays set.
+
+REGIONn_BASE, REGIONn_LIMIT, REGIONn_ATTR, REGIONn_NONCE
+--------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 10 10 48
+
+   * - Register, bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - ``BASE`` 31:12
+     - ``PAGE``
+     - RW*
+     - 0
+     - First 4 KiB page of the region.
+   * - ``BASE`` 11:0
+     - reserved
+     - RO
+     - 0
+     -
+   * - ``LIMIT`` 31:12
+     - ``PAGE``
+     - RW*
+     - 0
+     - Last 4 KiB page of the region, inclusive.
+   * - ``LIMIT`` 11:0
+     - reserved
+     - RO
+     - 0
+     -
+   * - ``ATTR`` 0
+     - ``EN``
+     - RW*
+     - 0
+     - Region enabled.
+   * - ``ATTR`` 1
+     - ``STATIC``
+     - RW*
+     - 0
+     - Static prediction mode.
+   * - ``ATTR`` 2
+     - ``ENC``
+     - RW*
+     - 0
+     - External code in the region is encrypted.
+   * - ``ATTR`` 3
+     - ``KEY_SLOT``
+     - RW*
+     - 0
+     - Key slot used for decryption.
+   * - ``ATTR`` 31:4
+     - reserved
+     - RO
+     - 0
+     -
+   * - ``NONCE`` 31:0
+     - ``NONCE``
+     - RW*
+     - 0
+     - Bits 63:32 of every counter block in the region.
+
+For example, region 0 covering 0x8000_0000 to 0x8000_FFFF has ``BASE`` 0x8000_0000 and
+``LIMIT`` 0x8000_F000. The region bits stay writable in every build. Without
+``KEYSTREAM_EN`` no key slot is ever loaded, so an encrypted external region delivers
+key faults.
+
+CACHE_LOCK, CACHE_INV, CACHE_STATUS
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 10 10 48
+
+   * - Register, bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - ``CACHE_LOCK`` 0
+     - ``WAY0``
+     - RW
+     - 0
+     - Way 0 takes no new lines.
+   * - ``CACHE_LOCK`` 1
+     - ``WAY1``
+     - RW
+     - 0
+     - Way 1 takes no new lines.
+   * - ``CACHE_INV`` 0
+     - ``INV_LINE``
+     - WO
+     - -
+     - Invalidate the line at the address in bits 31:5.
+   * - ``CACHE_INV`` 1
+     - ``INV_ALL``
+     - WO
+     - -
+     - Invalidate every line. Wins over ``INV_LINE``.
+   * - ``CACHE_INV`` 31:5
+     - ``LINE``
+     - WO
+     - -
+     - Line address for ``INV_LINE``.
+   * - ``CACHE_STATUS`` 0
+     - ``INV_BUSY``
+     - RO
+     - 0
+     - Fills that an invalidate covered are still in flight.
+
+An invalidate clears its lines in the cycle of the write. ``INV_BUSY`` is set from
+that write until every fill that was in flight at the write and that the invalidate
+covered has completed on the bus. A write to ``CACHE_INV`` while ``INV_BUSY`` is set
+is accepted and applied in the same way. Locked lines still hit and are still
+invalidated.
+
+KEY_STATUS, KEY_ZEROIZE and the key words
+-----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 10 10 48
+
+   * - Register, bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - ``KEY_STATUS`` 1:0
+     - ``LOADED``
+     - RO
+     - 0
+     - Bit n set when slot n holds a complete key.
+   * - ``KEY_STATUS`` 5:4
+     - ``ZEROIZED``
+     - RO
+     - 0
+     - Bit n set when slot n was zeroized.
+   * - ``KEY_ZEROIZE`` 1:0
+     - ``SLOT``
+     - WO
+     - -
+     - Writing 1 to bit n zeroizes slot n.
+   * - ``KEYn_W0`` 31:0
+     - ``K31_0``
+     - WO
+     - -
+     - Key bits k31 to k0.
+   * - ``KEYn_W1`` 31:0
+     - ``K63_32``
+     - WO
+     - -
+     - Key bits k63 to k32.
+   * - ``KEYn_W2`` 15:0
+     - ``K79_64``
+     - WO
+     - -
+     - Key bits k79 to k64. Bits 31:16 are ignored.
+
+A slot becomes loaded, and locked until reset, in the cycle after the last of its
+three words has been written since reset. Before that a word can be written again,
+and the last write counts. A zeroize clears the key and any words written so far, sets
+``ZEROIZED`` and clears ``LOADED``, and the slot stays locked until reset. A zeroize of
+a slot that is already zeroized changes nothing. The key cannot be read back.
+
+DICT
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 10 10 48
+
+   * - Register, bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - ``DICT[i]`` 31:0
+     - ``WORD``
+     - RW*
+     - undefined
+     - Expansion of compressed index i.
+
+The dictionary is not reset, and its words keep their values across a reset.
+
+
+Requests that meet
+==================
+
+The table gives the outcome wherever two requests can meet on one address or
+resource. Where it says the order is free, a test must accept either order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Meeting
+     - Outcome
+   * - Fetch and the loader on one TCM bank and half
+     - See `TCM bank and row conflicts`_.
+   * - Loader write to code that is already fetched
+     - The IFU does not snoop. Bundles fetched before the write completes can
+       carry the old bytes, so software redirects after its loads complete.
+   * - Resolve and redirect in one cycle
+     - The redirect is tied to the resolved bundle. That bundle trains if
+       ``i_exe_train`` is set, every younger bundle is dropped, and the state
+       is restored as in the specification.
+   * - Redirect and a presented bundle in one cycle
+     - The bundle is not delivered on either side.
+   * - Execute redirect and front-end correction in one cycle
+     - The execute redirect wins, and the correction is dropped with its
+       bundle.
+   * - Training and a BTB invalidate from predecode on one entry in one cycle
+     - The training wins.
+   * - Redirect while capturing
+     - The capture is dropped. A buffered level left on the stack captures
+       again at its next loop-back.
+   * - Redirect while replaying
+     - Replay stops, the capture is dropped, and the loop stack is restored
+       as for any redirect. The fetch side restarts at the target.
+   * - Redirect and wake in one cycle
+     - The wake is taken first and the redirect after it (see Sleep and wake
+       in the specification).
+   * - Invalidate by line or all against a fill in flight to a covered line
+     - The fill completes on the bus and still serves the bundle waiting for
+       it, is not installed, and sets ``INV_BUSY`` until it completes. A new
+       miss to the line issues a new read.
+   * - Invalidate and a line install in one cycle on the same line
+     - The invalidate wins and the line is not installed.
+   * - Zeroize against a fill in flight under that slot
+     - Every keystream entry of the slot is killed, a read issued in the same
+       cycle included. The beats are accepted and dropped, the line is not
+       installed, and a bundle that uses them gets the key fault.
+   * - Zeroize and a key word write in one cycle
+     - These are two APB transfers and cannot meet.
+   * - Key word write to a loaded or zeroized slot
+     - SLVERR, no change.
+   * - Dictionary or region write outside the stopped and held state
+     - SLVERR, no change.
+   * - Dictionary or region write while a capture is held
+     - The capture is dropped (see Sleep and wake in the specification).
+   * - Fault delivered in the cycle of a ``FAULT_INFO`` clear
+     - The fault wins.
+   * - Q-Channel request with fills outstanding
+     - No new read is presented. The outstanding reads complete and are
+       installed as usual, and ``o_qaccept_n`` falls after the last one.
+   * - Cache miss while the Q-Channel is requested, stopped or exiting
+     - The miss waits with ``o_qactive`` high and issues after the exit.
+   * - Demand miss and prefetch ready to issue in one cycle
+     - The demand miss goes first.
+   * - Fetch read and line write on one cache data macro
+     - The fetch goes first, and the write waits in its fill buffer.
+
+TCM bank and row conflicts
+--------------------------
+
+Fetch always wins a TCM half (the even or the odd packets of one bank). A loader
+access waits while fetch reads the half it needs, and proceeds in any cycle in which
+fetch does not use that half. It never waits because of fetch to the other bank or to
+the other half. Fetch reads one row of a half per cycle, so a fetch and a loader write
+to the same row cannot happen in one cycle. A fetch that reads a row before the write
+sees the old bytes, and one after it the new bytes. Between the loader's own write and
+read bursts on one half, the write goes first.

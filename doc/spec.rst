@@ -1,0 +1,813 @@
+===============================
+Greipstad-IFU specification
+===============================
+
+Greipstad-IFU is the instruction fetch subsystem of our hearing-aid DSP. It is a
+decoupled front end that hands one VLIW bundle of up to 128 bits a cycle to decode.
+A fetch target generator (FTG) predicts a stream of 32-byte fetch blocks into a fetch
+target queue (FTQ). The fetch side reads each block from the instruction TCM or from
+an instruction cache over encrypted external flash, an aligner cuts bundles out of
+the fetched bytes, and a decompressor expands compressed slots through a dictionary.
+A loop buffer takes over delivery while a short loop runs, and the fetch side stays
+idle meanwhile. The core resolves every delivered bundle in order and can redirect
+the front end.
+
+Firmware timing is computed offline from cycle counts, so every cost in this document
+is a fixed number. Code regions can be switched to static prediction, and in the
+TCM-only static mode the cycle of every bundle follows from the rules in `Pipeline and
+timing`_.
+
+Everything runs on one clock (``i_clk``, 400 MHz in the reference flow) with one
+synchronous active-low reset (``i_rst_n``). The ports and registers are listed in the
+interface document.
+
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Unit
+     - Module
+     - Job
+   * - Fetch target generator
+     - ``gsi_ftg``
+     - Selects the next fetch block, holds the BTB, gshare, return stack and
+       the FTG loop predictor, looks up regions and static mode.
+   * - Fetch target queue
+     - ``gsi_fetch``
+     - Eight blocks with their per-packet attributes and prediction
+       metadata, full and partial flush.
+   * - TCM controller
+     - ``gsi_tcm``
+     - Two banks of SRAM macros and the 64-bit AXI4 loader slave.
+   * - Fetch buffer and aligner
+     - ``gsi_fetch``
+     - Four 128-bit packets, cuts one bundle a cycle at any parcel, runs
+       predecode and raises front-end corrections.
+   * - Dictionary decompressor
+     - ``gsi_decomp``
+     - 256-word dictionary with four read ports and the output register
+       that drives the bundle port.
+   * - Loop control and loop buffer
+     - ``gsi_loop``
+     - Three-level loop stack, capture and replay of up to 64 expanded
+       bundles.
+   * - Instruction cache
+     - ``gsi_icache``
+     - 8 KiB, two ways, 32-byte lines, two demand fill buffers.
+   * - External fetch port
+     - ``gsi_xfetch``
+     - AXI4 64-bit read master with four reads in flight.
+   * - Keystream engine
+     - ``gsi_keystream``
+     - PRESENT-80 in counter mode, one 64-bit block a cycle, two key slots.
+   * - Prefetcher and sleep stop
+     - ``gsi_prefetch``
+     - Next-two-line prefetch and the Q-Channel handshake.
+   * - In-flight queue
+     - ``gsi_inflight``
+     - One entry per delivered, unresolved bundle (16 entries) with the
+       state needed to restore the front end.
+   * - Registers
+     - ``gsi_regs``
+     - APB4 slave.
+
+
+Bundle format
+=============
+
+Code is a stream of 16-bit parcels in little-endian order. The parcel at byte address
+A is ``{mem[A+1], mem[A]}``, and a 128-bit packet at a 16-byte aligned address holds
+parcel i in bits 16i+15 to 16i. A bundle is one header parcel followed by one to four
+slots. A slot is either a full 32-bit instruction (two parcels, low half first) or a
+16-bit compressed slot. A bundle is therefore 2 to 9 parcels (4 to 18 bytes) long,
+and it can start on any parcel.
+
+Header parcel
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``slots_m1``
+     - Number of slots minus one.
+   * - 5:2
+     - ``cmask``
+     - Bit i set means slot i is compressed, clear means it is a full slot.
+   * - 8:6
+     - ``ctrl``
+     - Control kind: 0 none, 1 conditional branch, 2 jump, 3 call,
+       4 return, 5 indirect, 6 loop setup, 7 reserved.
+   * - 9
+     - ``hint``
+     - Static taken hint of a direct transfer.
+   * - 11:10
+     - ``wait_kind``
+     - 0 none, 1 sleep, 2 wait-for-frame, 3 reserved.
+   * - 13:12
+     - ``loop_pop``
+     - Number of innermost loop levels left when this transfer is taken.
+   * - 15:14
+     - ``decode``
+     - Passed to decode unchanged.
+
+The slots follow the header in order, slot 0 first. The bundle length in parcels is
+one plus one for every present compressed slot and two for every present full slot.
+
+Slots
+-----
+
+A full slot is passed to decode as it is. A compressed slot holds a dictionary index
+in bits 15:8 and an operand in bits 7:0, and it expands to the dictionary word with
+the operand XORed into bits 7:0 (``dict[index] ^ {24'b0, operand}``).
+
+A control transfer or a loop setup (``ctrl`` 1 to 6) lives in the last slot, which
+must be a full slot. The IFU reads that slot as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Kind
+     - Last slot
+   * - Branch, jump, call
+     - Bits 23:0 are a signed offset in parcels from the bundle's own address,
+       so the target is ``addr + 2 * sext(offset)``. Bits 31:24 go to the
+       core unchanged.
+   * - Return, indirect
+     - The core's instruction. The IFU does not read it.
+   * - Loop setup
+     - Bits 15:0 are the iteration count, bits 25:16 the body length in
+       parcels, bit 26 the buffered flag, and bits 31:27 must be zero.
+
+The body of a loop starts at the next bundle (``addr + 2 * len``), and the loop end is
+the first parcel after the body. The count is the number of times the body runs, so
+a count of one runs it once. The assembler sets the buffered flag when the body holds
+at most 64 bundles and no control transfer.
+
+A wait kind marks a sleep or wait-for-frame bundle. The IFU treats both alike (see
+`Sleep and wake`_), and decode sees the kind in the header.
+
+Illegal encodings
+-----------------
+
+A bundle with any of the following is delivered with the illegal-encoding fault:
+
+* ``ctrl`` 7,
+* ``wait_kind`` 3,
+* a ``cmask`` bit set for a slot that is not present,
+* any compressed slot in a build without the decompressor,
+* ``ctrl`` 1 to 6 with a compressed last slot,
+* ``ctrl`` 1 to 6 together with a wait kind other than none,
+* ``hint`` set on a kind other than branch, jump or call,
+* ``loop_pop`` nonzero on ``ctrl`` none or loop setup,
+* a loop setup slot with bits 31:27 not zero.
+
+Every other combination is legal. The ``decode`` bits and bits 31:24 of a direct
+transfer slot can take any value.
+
+Examples
+--------
+
+A bundle with a full slot 0 and a compressed slot 1 and no control has the header
+0x0009 (``slots_m1`` 1, ``cmask`` 0010b) and is four parcels long. With slot 0 equal
+to 0x1234_5678 and the compressed slot 0x2107, the bytes in memory are
+``09 00 78 56 34 12 07 21``. If dictionary word 0x21 holds 0xA0B0_C0D0, decode
+receives slot 1 as 0xA0B0_C0D7.
+
+A hinted jump back by six parcels is a one-slot bundle with the header 0x0280
+(``ctrl`` 2, ``hint`` 1) and the slot 0x00FF_FFFA. At address 0x0000_0100 it is three
+parcels long and jumps to 0x0000_00F4.
+
+A buffered loop of 100 iterations over a 12-parcel body has the header 0x0180 and the
+slot 0x040C_0064. At address 0x0000_0200 the body runs from 0x0000_0206 to
+0x0000_021D, and the loop end is 0x0000_021E.
+
+
+Address map and regions
+=======================
+
+Addresses are 32-bit byte addresses, and code addresses have bit 0 clear. The TCM
+holds ``2 * TCM_BANK_BYTES`` bytes (128 KiB by default) from ``TCM_BASE``, which must
+be aligned to the TCM size. Address bit log2(``TCM_BANK_BYTES``), bit 16 by default,
+selects the bank. Every other address belongs to the external window, which is
+fetched through the instruction cache.
+
+Four code regions give attributes to pages of 4 KiB. A region has a base page and an
+inclusive limit page (address bits 31:12), an enable, a static-mode bit, an encrypted
+bit, a key slot and a 32-bit nonce. A region matches an address when it is enabled
+and the address's page lies between base and limit. The lowest-numbered matching
+region applies. These are the four cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Address
+     - Fetch
+   * - TCM, in a region
+     - From the TCM, in the region's prediction mode. Encryption does not
+       apply to the TCM.
+   * - TCM, in no region
+     - From the TCM, in dynamic mode.
+   * - External, in a region
+     - Through the cache, decrypted when the region is encrypted.
+   * - External, in no region
+     - Nothing is read. The bundle is delivered with the region fault.
+
+Attributes are looked up for each packet, because a fetch block can cross a page
+boundary. A bundle takes the prediction mode of its first parcel, and a fill takes the
+attributes of its own line. ``CTRL.STATIC_ALL`` forces static mode everywhere.
+
+
+Pipeline and timing
+===================
+
+Fetch blocks
+------------
+
+A fetch block is the 32-byte window that starts at a packet boundary. After a
+redirect or a taken exit it starts at the packet that holds the target, and otherwise
+it is the previous block plus 32 bytes. The fetch reads exactly the two packets of the
+block, and the BTB lookup covers exactly the same two packets. A bundle of at most 18
+bytes that starts in the first packet always ends in the second, so the first read
+after a redirect always holds the whole first bundle.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - Work
+   * - T
+     - The FTG selects the next block (execute redirect, front-end
+       correction, loop-end prediction, predicted target, sequential) and
+       registers it.
+   * - A
+     - The block address drives the TCM macros, or the cache data macros of
+       both ways while the flop tags are compared.
+   * - L
+     - The SRAM data reaches the aligner, which cuts the bundle at its head
+       pointer into the raw bundle register.
+   * - X
+     - Predecode reads the header, and the decompressor expands the slots
+       into the output register.
+   * - D
+     - The bundle is presented on the bundle port.
+
+The FTG has its own two-cycle loop. It registers a block in T, reads the BTB and
+gshare in the next cycle and resolves the prediction in the cycle after that. While
+the FTQ holds no block waiting to be fetched, the block in T is read in the same
+cycle. Otherwise the FTG runs ahead by up to eight blocks.
+
+The fetch buffer holds four packets. In each cycle the fetch side reads one or two
+packets, as many as were free at the start of the cycle after counting those in
+flight, so a block can be read in two parts. The aligner frees at most two packets a
+cycle. Together the buffer and the packets in flight never hold fewer than two packets,
+and these always contain the next bundle.
+
+Cycle rules
+-----------
+
+We say a bundle is cut in cycle c when the aligner loads it into the raw bundle
+register at the end of c. It is then in X from c+1 and can be presented from c+2.
+Each of X and D holds one bundle, and they move as follows:
+
+* D leaves at the end of a cycle in which its bundle is accepted
+  (``o_bundle_valid`` and ``i_bundle_ready`` high, no redirect).
+* A redirect empties D, X, the aligner and the fetch side at the end of its cycle.
+* X moves to D at the end of a cycle in which D is empty or leaves.
+* The aligner cuts at the end of a cycle in which X is empty or moves, all parcels of
+  the bundle are in the fetch buffer or arrive from the SRAM in that cycle, and the
+  earliest cut cycle of the bundle has been reached.
+
+The earliest cut cycle depends on how the bundle was reached:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Bundle
+     - Earliest cut
+   * - Sequential successor of a bundle cut in c (TCM or cache hit)
+     - c+1
+   * - First bundle after a redirect sampled in cycle t
+     - t+2
+   * - Target of a predicted taken exit (BTB or loop-back from fetch) whose
+       bundle was cut in c
+     - c+2
+   * - Target of a front-end correction raised by a bundle first in X in
+       cycle x
+     - x+2
+   * - Successor of a wait bundle, released by a wake in cycle w
+     - w+1
+
+With decode always ready these rules give the fixed costs below, the same for every
+bundle length, alignment and compression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Event
+     - Cost
+   * - Sequential bundles from the TCM or the cache
+     - one bundle a cycle
+   * - Redirect into the TCM or a cache hit, to its first bundle presented
+     - 4 cycles
+   * - Predicted taken exit (BTB in dynamic mode)
+     - 1 bubble
+   * - Loop-back of a loop run from fetch, the first one included
+     - 1 bubble
+   * - Loop-back of a buffered loop, and every loop exit
+     - none
+   * - Hinted direct transfer in static mode
+     - 2 bubbles
+   * - Unpredicted direct jump or call, or a BTB hit that matches no bundle,
+       in dynamic mode
+     - 2 bubbles
+   * - Wake while parked, to the successor presented
+     - 3 cycles
+
+As an example, a redirect in cycle 10 into the TCM gives its first bundle in cycle 14.
+If that bundle is a hinted jump in static mode, it is in X in cycle 13, presented in
+cycle 14, and the jump target is cut in cycle 15 and presented in cycle 17.
+
+The front-end correction and the bubble of a predicted taken exit come from the FTG.
+A correction restarts the FTG, so the target is two cycles behind the sequential
+case. A predicted taken exit kills the sequential block the FTG has already put into
+T. When the FTQ runs ahead this bubble would vanish, so the aligner does not cut in
+the cycle after it cuts a bundle that ends at a predicted taken exit or a loop-back
+from fetch. The penalty is then one bubble in every case.
+
+Under backpressure the stages hold their bundles, and the rules above still apply.
+A bubble is absorbed when the stage it would leave empty is blocked anyway, and no
+bubble is added once decode is ready again. Delivery also stops while 16 bundles are
+unresolved, which acts like backpressure.
+
+Static mode and the TCM-only timing model
+-----------------------------------------
+
+In static mode the BTB, gshare and return stack are neither read nor trained.
+Predecode takes a direct transfer whose hint is set, and everything else runs on
+sequentially. Returns and indirect transfers are therefore predicted not taken, and
+the core corrects them with a redirect. The FTG loop predictor and the loop buffer
+work in static mode as in dynamic mode.
+
+In static mode, for code in the TCM, the cut cycle of every bundle follows from the
+movement rules, the earliest cut cycles, the loop rules, the redirects and wakes and
+the decode ready signal. The reference model computes it this way. No rule depends
+on predictor state or on the depth of the FTQ.
+
+
+Prediction
+==========
+
+Dynamic mode uses three predictors, all read in the FTG's lookup cycle.
+
+BTB
+---
+
+The BTB has two banks selected by packet parity (address bit 4), 64 sets a bank
+(address bits 10:5) and two ways, so any two consecutive packets are looked up
+together. An entry holds a 12-bit partial tag (address bits 22:11), the exit parcel
+(the last parcel of the transfer bundle within its packet), the kind and the target
+as a parcel address. An entry lives in the packet that holds the last parcel of its
+transfer bundle.
+
+A block's lookup reads the set of each of its two packets. Of the valid candidates
+whose exit parcel lies at or after the block's entry parcel, taken in address order,
+the first one predicted taken ends the block. Jumps, calls, returns and indirect
+transfers are predicted taken. A branch is predicted taken when its gshare counter is
+2 or 3.
+
+A taken transfer updates its own entry (same tag and exit parcel) when there is one.
+Otherwise it allocates the lowest-numbered invalid way of the set, or else the set's
+victim way. Every allocation or update points the victim at the other way.
+
+gshare
+------
+
+gshare has 1,024 two-bit counters, which reset to 2 (weakly taken). The index is
+address bits 10:1 of the exit parcel XORed with the 10-bit global history. The history shifts left by
+one for every taken conditional branch and takes in at bit 0 the XOR of address bits
+4:1 of the branch's exit parcel. Not-taken branches leave it unchanged, so a block
+changes it at most once.
+
+Return stack
+------------
+
+The return stack has eight entries, a pointer and a checkpoint of its top entry. A
+predicted call pushes the address after its bundle, and a predicted return pops and
+predicts the popped address. The stack is circular, so a push onto a full stack
+overwrites the oldest entry and a pop from an empty one predicts a stale entry, which
+the core then corrects.
+
+Training
+--------
+
+The core trains with a resolve that has ``i_exe_train`` set. A branch moves its gshare
+counter, at the index formed with the history from before the bundle, up when taken
+and down when not taken, saturating at 0 and 3. A taken transfer allocates or
+updates its BTB entry with the target ``i_exe_target``, and return targets are not
+stored. A bundle that a BTB entry predicted taken and that resolves not taken removes
+that entry, except for a conditional branch. Bundles fetched in static mode do not
+train.
+
+Front-end corrections
+---------------------
+
+Predecode in X raises a correction for a hinted direct transfer in static mode, for an
+unpredicted direct jump or call in dynamic mode, and for a BTB hit that does not match
+the end of a bundle, which also removes the entry. A correction drops every younger
+block from the FTQ and restarts the FTG at the correct address with the state after
+the bundle.
+
+Restore on redirect
+-------------------
+
+A redirect drops every bundle younger than the resolved one and restores the global
+history, return stack, loop stack and FTG loop predictor in one cycle:
+
+* when the resolved bundle will run again (``i_exe_again``), to the state before it,
+* otherwise to the state before it with the bundle's own effect applied in its
+  resolved direction: a taken branch shifts the history, a call pushes, a return
+  pops, and a taken transfer pops ``loop_pop`` loop levels,
+* when the redirect is not tied to a bundle, to the state before the oldest unresolved
+  bundle, or the live state when none is unresolved.
+
+The second case equals the state before the next bundle whenever the resolved bundle
+was predicted correctly. A faulted bundle changes no history, return-stack or loop
+state.
+
+
+Loops
+=====
+
+Loop stack
+----------
+
+Loop state changes when a bundle is delivered, and only then. A loop setup pushes a
+level with its start, end, count and buffered flag, and the stack has three levels.
+The setup is delivered like any other bundle and costs no cycle, and the body follows
+it directly. A loop with a count of one runs its body once and never loops back.
+A delivered transfer that is predicted taken pops ``loop_pop`` innermost levels, and a
+redirect recomputes this from the resolved direction.
+
+When a delivered bundle ends at a loop end, all levels are checked in the same cycle.
+Working outward from the innermost, each level whose end matches and whose count is
+one pops, and the first matching level whose count is above one loops back and
+counts down. The check stops at the first level whose end does not match. The replay
+sequencer and the FTG loop predictor use the same rule. For example, with three loops
+that share one end and counts 1, 1 and 2, the two inner levels pop and the outer one
+loops back, all at one delivered bundle.
+
+Loop faults
+-----------
+
+The setup or transfer bundle is delivered with the loop fault in these cases:
+
+* a count of zero,
+* a body length of zero,
+* a fourth nested level,
+* a ``loop_pop`` larger than the current depth,
+* a control transfer or loop setup whose last parcel is the last body parcel of an
+  active loop.
+
+Loops run from fetch
+--------------------
+
+A loop without the buffered flag, a buffered loop while ``CTRL.LBUF_EN`` is clear, and
+a buffered loop whose capture was dropped run from fetch. The FTG loop predictor
+holds them and tracks their counts in fetch order. Its state is checkpointed in every
+FTQ and in-flight entry and restored on every flush and redirect. A loop is handed to
+the FTG when its setup is predecoded. If the FTG has already passed the loop end, the
+FTQ is flushed behind the block that holds the end and the FTG restarts at the loop
+start. Every loop-back, the first one included, is then a predicted taken exit and
+costs one bubble, and the exit costs nothing. With decode always ready, N bundles
+run M times take N x M + M - 1 cycles, counted from the presentation of the first body
+bundle to that of the fall-through bundle. An assertion checks at every delivered loop end that the FTG's
+prediction agrees with the loop stack.
+
+Buffered loops
+--------------
+
+A buffered loop is captured during its first iteration, which runs from fetch, and
+replayed from the loop buffer from the second. The buffer holds 64 expanded bundles.
+The replay sequencer reads one cycle ahead of delivery, so replay delivers one bundle
+a cycle. During replay the aligner stays parked on the fall-through bundle and the
+FTG, the fetch side, the TCM, the cache and the decompressor are idle. At the exit the
+fall-through bundle is already in the fetch buffer. Neither the first loop-back nor
+the exit costs a cycle, so N bundles run M times take exactly N x M cycles.
+
+In cycle terms, from the last bundle of the first iteration to the fall-through
+bundle, every bundle is presented in the cycle after its predecessor is accepted, and
+the replay holds while decode is not ready. The bundles after the fall-through follow
+the cut rules as if the fall-through had been cut two cycles before it was presented.
+
+Loops nested inside a captured loop are captured with it and replay from the same
+capture. Each delivered buffered setup starts a new capture that replaces the
+previous one. If the body turns out to hold more than 64 bundles or a control
+transfer, the capture is dropped and its levels continue from fetch.
+
+Any redirect drops the capture. The buffered flag stays in the loop stack, so after
+the redirect a buffered level starts a new capture at its next loop-back and replays
+from the iteration after that. A write to the dictionary or to a region register
+while a capture is held also drops it (see `Sleep and wake`_).
+
+Interrupts
+----------
+
+A redirect with ``i_exe_loop_save`` is an interrupt entry. The loop stack as restored
+by that redirect appears on ``o_loop_stack`` in the next cycle and stays there until
+the next save, and the live loop stack is cleared, so the handler starts with three
+free levels. A redirect with ``i_exe_loop_restore`` is an interrupt return and loads
+``i_exe_loop_stack`` as the loop stack. Both drop any capture.
+
+
+Instruction cache
+=================
+
+The cache holds 8 KiB in two ways of 128 sets with 32-byte lines. The tags are flops
+banked by set parity, so a block that crosses a line boundary looks up both lines in
+one cycle. Each line keeps a valid bit and the key slot it was decrypted with, and
+each set keeps an LRU bit. A hit takes as long as a TCM read, because both ways' data
+macros are read in A while the tags are compared and the way is selected in L.
+
+A miss allocates one of two demand fill buffers and issues a read that starts at the
+critical beat, the beat that holds the first parcel the fetch needs from that line.
+Beats are forwarded to the aligner as they are decrypted, and fetch of other lines
+goes on while fills are in flight. A lookup that finds its line in a fill buffer or in
+a prefetch read waits for that read instead of issuing its own. A line is installed
+when its last beat has arrived, if no beat had an error and none was killed. It goes
+to an invalid way, else the LRU way, and never to a locked way. With both ways of the
+set locked, the line is forwarded but not installed. When a fetch read and a line
+write need the same data macro in one cycle, the fetch goes first and the write waits
+in its fill buffer.
+
+Invalidate by line clears the line that holds a given address, and invalidate all
+clears every line, in the cycle of the register write, locked ways included. A fill
+in flight that the invalidate covers completes on the bus, keeps serving the bundle
+waiting for it, and is not installed. A later miss to the same line issues a new read.
+The cache does not track region writes, so software invalidates it after changing a
+region that covers cached code.
+
+
+External path
+=============
+
+Reads
+-----
+
+The external fetch port is an AXI4 read master with a 64-bit data bus and four reads
+in flight, each with its own ID: IDs 0 and 1 serve the two demand fill buffers and IDs
+2 and 3 the two prefetches. Every read is a WRAP burst of four 8-byte beats (``ARLEN``
+3, ``ARSIZE`` 3) whose address is that of the critical beat, with ``ARCACHE`` 0010b and
+``ARPROT`` 100b. A demand read is presented in the cycle after its miss is found in A,
+unless a rule below delays it. The beat at byte address A carries byte A in bits 7:0
+and byte A+7 in bits 63:56. Beats of different reads can arrive in any order and
+interleaved.
+
+``RREADY`` is high whenever the IFU is out of reset, so the R channel never stalls.
+Each read has a ciphertext buffer where a beat waits until its keystream is ready.
+``RRESP`` with bit 1 set (SLVERR or DECERR) marks the beat's eight bytes as faulted.
+
+Bus errors are precise. A read with an error beat is not installed, and its error
+bits travel with its bytes. A bundle built from any such byte is delivered with the
+bus-error fault, and bytes that are never delivered raise nothing. A prefetched line
+with an error that is never used is simply dropped. A demand fetch that later needs
+the line misses and reads it again.
+
+Decryption
+----------
+
+For an encrypted region the keystream of a beat is the PRESENT-80 encryption of its
+counter block under the region's key slot. The counter block holds the region nonce
+in bits 63:32 and the beat's byte address divided by eight in bits 31:0, and the
+plaintext is the beat XOR the keystream. For example, with the nonce 0x1234_5678 the
+beat at 0x8000_0A08 uses the counter block 0x1234_5678_1000_0141. The cipher state
+bit b0 is bit 0 of the beat, and the key k79..k0 is written in three register words
+(see the interface document).
+
+The keystream engine takes the four counter blocks of a line in beat order, one a
+cycle, starting in the cycle the read issues (``ARVALID`` and ``ARREADY``). The
+keystream for beat k of a read issued in cycle i is ready in cycle i+8+k. For this
+reason reads of encrypted lines issue at least four cycles apart, which costs no
+bandwidth because a line takes four beats. A decrypted beat reaches the aligner in
+the same cycle as a plaintext beat accepted in the same cycle would, whenever its
+keystream is ready by the cycle it is accepted. Decryption therefore adds no cycle
+to a sequential miss whose first beat returns eight or more cycles after the read
+issues.
+
+Each keystream entry is pending, ready or killed. A zeroize of a key slot clears the
+key, kills every pipeline stage and keystream entry that used it (a read issued in
+the same cycle included) and invalidates every cache line filled under it. A killed
+beat is accepted and dropped, its read completes on the bus and is not installed, and
+a bundle that uses its bytes is delivered with the key fault. A fetch into an
+encrypted region whose key slot is not loaded also delivers the key fault and issues
+nothing.
+
+PRESENT-80
+----------
+
+The engine implements PRESENT with an 80-bit key as defined in *PRESENT: An
+Ultra-Lightweight Block Cipher*, section 3. We take from it the 64-bit block, the
+S-box, the bit permutation and the key schedule. The cipher has 31 rounds of round-key
+addition, S-box layer and permutation layer, followed by a final addition of the 32nd
+round key (key whitening). Each round key is the top 64 bits of the 80-bit key
+register. After each round key is taken, the register is rotated left by 61 bits, the
+S-box is applied to its top nibble, and the round counter is XORed into bits 19 to 15.
+The paper's appendix gives the test vectors. The S-box design criteria are in its
+section 4, and a model test checks the model's S-box against them.
+
+The engine has eight pipeline stages of four round slots each, 32 slots for the 31
+rounds and the whitening. The key schedule is computed beside the data in every stage,
+so the engine takes one block a cycle and a block keeps the key it entered with.
+
+Prefetch
+--------
+
+The prefetcher keeps lines L+1 and L+2 in flight, where L is the line of the latest
+demand fetch in the external window. It issues a prefetch read for a line when the
+line is absent from the cache and the fill buffers, lies in the same region as L, a
+prefetch ID is free and ``CTRL.PREFETCH_EN`` is set. Prefetch reads start at beat 0.
+The prefetcher issues nothing:
+
+* from the predecode of a sleep or wait-for-frame bundle until the next wake or
+  redirect,
+* past the end of the region,
+* into an encrypted region whose key slot is not loaded,
+* while the Q-Channel is not in its run state.
+
+A demand miss has priority over a prefetch when both could issue in one cycle.
+
+
+Faults
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Fault
+     - Raised when
+   * - 0
+     - none
+     -
+   * - 1
+     - bus error
+     - a byte of the bundle came from a beat with an error response
+   * - 2
+     - key
+     - a byte of the bundle came from a killed beat, or from an encrypted
+       region whose key slot is not loaded
+   * - 3
+     - region
+     - a parcel of the bundle lies in the external window and in no enabled
+       region, or the build has no external path
+   * - 4
+     - loop
+     - see `Loop faults`_
+   * - 5
+     - illegal encoding
+     - see `Illegal encodings`_
+
+A bundle's parcels are those its header's slot count and compressed mask give. A fetch
+fault (bus error, key or region) on any of them wins over the illegal-encoding and loop
+faults, and the fault of the first faulted parcel in address order is delivered. An
+illegal encoding wins over a loop fault. For a faulted bundle only its address and
+fault code are defined. When the header parcel itself is faulted, the bundle address
+is that of the header parcel.
+
+A faulted bundle is the last one delivered until the next redirect, and it changes no
+loop, history or return-stack state. The address and code of the last delivered fault
+are kept in ``FAULT_ADDR`` and ``FAULT_INFO``.
+
+
+Sleep and wake
+==============
+
+A sleep or wait-for-frame bundle is delivered like any other bundle. When it is in X,
+predecode raises a correction to its sequential successor with park set. The FTG
+then holds the successor block in T and the fetch buffer is empty. In replay, the
+replay sequencer holds instead. The front end stays parked until a wake.
+
+``i_wake`` is a one-cycle event. A wake in a cycle in which the front end is parked
+releases it in that cycle, and the successor is presented three cycles later. A wake
+in any other cycle is latched. A parked front end with the latch set releases in its
+first parked cycle and clears the latch, so a wait bundle that finds a wake pending
+costs two bubbles like a correction. A redirect that drops a wait bundle whose park
+used the latched wake sets the latch again. A wake in the cycle of a redirect is taken
+first and the redirect after it. Reset clears the latch.
+
+Quiesce
+-------
+
+The Q-Channel covers the AXI read master and nothing else. TCM fetch, loop replay,
+wake and the loader port work in every Q-Channel state. ``i_qreq_n`` passes a two-flop
+synchronizer. Once the synchronized request is low, the prefetcher and the fills
+present no new read. A read already presented stays until it is accepted, as AXI
+requires. ``o_qaccept_n`` falls three cycles after ``i_qreq_n`` falls when no read is
+outstanding. Otherwise it falls two cycles after the last beat of the last
+outstanding read is accepted, whichever is later. The IFU never denies
+(``o_qdeny`` stays low). On exit ``o_qaccept_n`` rises three cycles after
+``i_qreq_n`` rises, and reads can be presented from that cycle on.
+
+A demand miss while the request is pending, granted or exiting waits, and
+``o_qactive`` is high while such a miss waits. Fetch from the TCM and replay go on
+meanwhile.
+
+Configuration writes
+--------------------
+
+The dictionary and the region registers can be written only while the Q-Channel is
+stopped (``o_qaccept_n`` low) and delivery is held. Delivery is held after reset until
+the first redirect and while parked on a wait bundle. A write in any other state gets
+an error response and changes nothing.
+
+A write to the dictionary or a region register while parked in replay drops the
+capture. The successor block is then loaded into T so the wake still takes three
+cycles, and the loop continues from fetch until its next loop-back, where it is
+captured again. Region writes apply to every block selected after the write,
+including the parked successor.
+
+
+Reset
+=====
+
+The IFU has one clock domain and one reset, so a reset of that domain resets the whole
+IFU. ``i_rst_n`` is synchronous and active low. Reset clears every control state: the
+FTQ, fetch buffer, in-flight queue, loop stack and loop buffer valid state, BTB valid
+bits, gshare counters, the return stack pointer, cache valid bits, fill buffers,
+keystream entries, both key slots (empty and unlocked), the wake latch and the
+registers. RAM contents are kept. The TCM keeps its code, the dictionary keeps its
+words (undefined after power-up), and the data macros of the cache and the loop
+buffer keep their data, which is not used until it is valid again.
+
+While ``i_rst_n`` is low, every valid and ready output is low, so no port accepts or
+offers a transfer. The other outputs take their idle values (listed in the interface
+document) from the first clock edge with ``i_rst_n`` low. The masters and slaves
+connected to the IFU must be reset with it, as AXI and APB require. In the first cycle
+with ``i_rst_n`` high every port works. After reset the IFU fetches nothing until the
+first redirect, which gives the boot address. The Q-Channel leaves reset in the
+stopped state and then follows ``i_qreq_n``.
+
+
+Builds
+======
+
+Build parameters remove units, and four builds ship:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Build
+     - ``KEYSTREAM_EN``
+     - ``DECOMP_EN``
+     - ``XIP_EN``
+     - Removed
+   * - Full
+     - 1
+     - 1
+     - 1
+     - nothing
+   * - No keystream
+     - 0
+     - 1
+     - 1
+     - keystream engine
+   * - No decompressor
+     - 1
+     - 0
+     - 1
+     - decompressor
+   * - TCM-only
+     - 0
+     - 1
+     - 0
+     - cache, external port, prefetcher, keystream engine
+
+A removed unit leaves its ports at their idle values, its registers read zero and
+ignore writes without an error, and what it served becomes a fault:
+
+* Without the decompressor, a compressed slot is an illegal encoding.
+* Without the keystream engine, no key slot is ever loaded, so a fetch from an
+  encrypted external region delivers the key fault.
+* Without the external path, a fetch outside the TCM delivers the region fault. The
+  regions still set the prediction mode of TCM code, and the Q-Channel still answers.
+
+``TCM_BANK_BYTES`` is 65,536 by default and 8,192 for the layout runs, which gives a
+16 KiB TCM.
