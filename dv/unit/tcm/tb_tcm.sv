@@ -1,0 +1,986 @@
+// Unit testbench of the TCM controller and its loader slave
+module tb_tcm;
+  import gsi_pkg::*;
+
+  parameter int unsigned TCM_BANK_BYTES = 8192;
+  parameter logic [31:0] TCM_BASE = 32'h1000_0000;
+
+  localparam int unsigned TCM_BYTES = 2 * TCM_BANK_BYTES;
+  localparam int unsigned TCM_PKTS = TCM_BYTES / 16;
+  localparam int unsigned BANK_PKTS = TCM_BANK_BYTES / 16;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+
+  localparam logic [1:0] FIXED = 2'b00;
+  localparam logic [1:0] INCR = 2'b01;
+  localparam logic [1:0] WRAP = 2'b10;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // DUT ports
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic                         fetch_en = 1'b0;
+  pkt_addr_t                    fetch_pkt = '0;
+  logic                         fetch_two = 1'b0;
+  packet_t   [             1:0] fetch_data;
+  logic      [AXI_SLV_ID_W-1:0] awid = '0;
+  logic      [            31:0] awaddr = '0;
+  logic      [             7:0] awlen = '0;
+  logic      [             2:0] awsize = '0;
+  logic      [             1:0] awburst = '0;
+  logic                         awvalid = 1'b0;
+  logic                         awready;
+  logic      [            63:0] wdata = '0;
+  logic      [             7:0] wstrb = '0;
+  logic                         wlast = 1'b0;
+  logic                         wvalid = 1'b0;
+  logic                         wready;
+  logic      [AXI_SLV_ID_W-1:0] bid;
+  logic      [             1:0] bresp;
+  logic                         bvalid;
+  logic                         bready = 1'b0;
+  logic      [AXI_SLV_ID_W-1:0] arid = '0;
+  logic      [            31:0] araddr = '0;
+  logic      [             7:0] arlen = '0;
+  logic      [             2:0] arsize = '0;
+  logic      [             1:0] arburst = '0;
+  logic                         arvalid = 1'b0;
+  logic                         arready;
+  logic      [AXI_SLV_ID_W-1:0] rid;
+  logic      [            63:0] rdata;
+  logic      [             1:0] rresp;
+  logic                         rlast;
+  logic                         rvalid;
+  logic                         rready = 1'b0;
+
+  gsi_tcm #(
+      .TCM_BANK_BYTES(TCM_BANK_BYTES),
+      .TCM_BASE      (TCM_BASE)
+  ) u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_fetch_en  (fetch_en),
+      .i_fetch_pkt (fetch_pkt),
+      .i_fetch_two (fetch_two),
+      .o_fetch_data(fetch_data),
+      .i_awid      (awid),
+      .i_awaddr    (awaddr),
+      .i_awlen     (awlen),
+      .i_awsize    (awsize),
+      .i_awburst   (awburst),
+      .i_awvalid   (awvalid),
+      .o_awready   (awready),
+      .i_wdata     (wdata),
+      .i_wstrb     (wstrb),
+      .i_wlast     (wlast),
+      .i_wvalid    (wvalid),
+      .o_wready    (wready),
+      .o_bid       (bid),
+      .o_bresp     (bresp),
+      .o_bvalid    (bvalid),
+      .i_bready    (bready),
+      .i_arid      (arid),
+      .i_araddr    (araddr),
+      .i_arlen     (arlen),
+      .i_arsize    (arsize),
+      .i_arburst   (arburst),
+      .i_arvalid   (arvalid),
+      .o_arready   (arready),
+      .o_rid       (rid),
+      .o_rdata     (rdata),
+      .o_rresp     (rresp),
+      .o_rlast     (rlast),
+      .o_rvalid    (rvalid),
+      .i_rready    (rready)
+  );
+
+  always #5 clk = ~clk;
+
+  // Every input changes just after a falling edge and every handshake is decided there too,
+  // because nothing the DUT drives changes between a falling edge and the next rising edge.
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("tb_tcm: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic settle();
+    @(negedge clk);
+    #1;
+  endtask
+
+  task automatic fail(string text);
+    errors++;
+    $error("tb_tcm: cycle %0d: %s", cycle, text);
+  endtask
+
+  // reference contents
+  logic [7:0] model  [TCM_BYTES];
+  bit         known  [TCM_BYTES];
+  int         pending[TCM_BYTES];
+
+  function automatic bit in_tcm(logic [31:0] addr);
+    return addr >= TCM_BASE && addr < TCM_BASE + TCM_BYTES;
+  endfunction
+
+  // one burst as the master sees it, with addresses from the protocol's own formulas
+  class burst_c;
+    logic [AXI_SLV_ID_W-1:0] id;
+    logic [            31:0] addr;
+    int                      beats;
+    int                      size;
+    logic [             1:0] kind;
+    logic [            31:0] beat_addr[$];
+    logic [            63:0] data     [$];
+    logic [             7:0] strb     [$];
+    bit                      bad;
+    bit                      any_out;
+
+    function new(logic [31:0] start, int count, int beat_size, logic [1:0] burst_kind);
+      int bytes;
+      logic [31:0] aligned;
+      logic [31:0] low;
+      int window;
+      this.id = 4'($urandom);
+      this.addr = start;
+      this.beats = count;
+      this.size = beat_size;
+      this.kind = burst_kind;
+      bytes = 1 << (size > 3 ? 3 : size);
+      aligned = (addr / bytes) * bytes;
+      window = bytes * beats;
+      low = (addr / window) * window;
+      bad = kind == FIXED || kind == 2'b11 || size > 3 ||
+          (kind == WRAP && (!(beats inside {2, 4, 8, 16}) || addr != aligned));
+      any_out = 1'b0;
+      for (int n = 0; n < beats; n++) begin
+        logic [31:0] a;
+        if (kind == WRAP && !bad) begin
+          a = addr + n * bytes;
+          if (a >= low + window) a -= window;
+        end else if (kind == FIXED) begin
+          a = addr;
+        end else begin
+          a = (n == 0) ? addr : aligned + n * bytes;
+        end
+        beat_addr.push_back(a);
+        if (!in_tcm(a)) any_out = 1'b1;
+      end
+    endfunction
+
+    // byte lanes of beat n on the 64-bit bus
+    function logic [7:0] lanes(int n);
+      logic [31:0] a;
+      int bytes;
+      int lower;
+      int upper;
+      logic [7:0] mask;
+      a = beat_addr[n];
+      bytes = 1 << (size > 3 ? 3 : size);
+      lower = a % 8;
+      upper = ((a / bytes) * bytes) % 8 + bytes - 1;
+      mask = '0;
+      for (int i = lower; i <= upper; i++) mask[i] = 1'b1;
+      return mask;
+    endfunction
+
+    function void fill(int strobe_percent);
+      data.delete();
+      strb.delete();
+      for (int n = 0; n < beats; n++) begin
+        logic [7:0] mask;
+        mask = lanes(n);
+        if (strobe_percent < 100) begin
+          for (int i = 0; i < 8; i++) begin
+            if ($urandom_range(99) >= strobe_percent) mask[i] = 1'b0;
+          end
+        end
+        data.push_back({$urandom, $urandom});
+        strb.push_back(mask);
+      end
+    endfunction
+
+    function logic [1:0] resp();
+      return (bad || any_out) ? SLVERR : OKAY;
+    endfunction
+
+    // same shape and strobes, new data
+    function burst_c again();
+      burst_c copy;
+      copy = new(addr, beats, size, kind);
+      copy.strb = strb;
+      foreach (strb[n]) copy.data.push_back({$urandom, $urandom});
+      return copy;
+    endfunction
+  endclass
+
+  // mark or clear the bytes a write may change
+  function automatic void mark_pending(burst_c burst, int delta);
+    if (burst.bad) return;
+    for (int n = 0; n < burst.beats; n++) begin
+      if (in_tcm(burst.beat_addr[n])) begin
+        for (int i = 0; i < 8; i++) begin
+          if (burst.strb[n][i]) begin
+            int offset;
+            offset = int'(((burst.beat_addr[n] & ~32'd7) + i) - TCM_BASE);
+            pending[offset] += delta;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void apply_write(burst_c burst);
+    if (burst.bad) return;
+    for (int n = 0; n < burst.beats; n++) begin
+      if (in_tcm(burst.beat_addr[n])) begin
+        for (int i = 0; i < 8; i++) begin
+          if (burst.strb[n][i]) begin
+            int offset;
+            offset = int'(((burst.beat_addr[n] & ~32'd7) + i) - TCM_BASE);
+            model[offset] = burst.data[n][8*i+:8];
+            known[offset] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // master pacing
+  int unsigned w_gap_percent = 0;
+  int unsigned b_stall_percent = 0;
+  int unsigned r_stall_percent = 0;
+
+  // write side, with a sender of AW and W and a collector checking B in order
+  burst_c b_expect[$];
+  burst_c r_expect[$];
+  int unsigned aw_cycle;
+  int unsigned ar_cycle;
+  int unsigned b_cycle;
+  int unsigned r_last_cycle;
+  int unsigned writes_done = 0;
+  int unsigned reads_done = 0;
+  int unsigned writes_sent = 0;
+  int unsigned reads_sent = 0;
+
+  task automatic send_aw(burst_c burst);
+    awid = burst.id;
+    awaddr = burst.addr;
+    awlen = 8'(burst.beats - 1);
+    awsize = 3'(burst.size);
+    awburst = burst.kind;
+    awvalid = 1'b1;
+    #1;
+    while (!awready) settle();
+    aw_cycle = cycle;
+    settle();
+    awvalid = 1'b0;
+  endtask
+
+  task automatic send_w(burst_c burst);
+    for (int n = 0; n < burst.beats; n++) begin
+      while (w_gap_percent != 0 && $urandom_range(
+          99
+      ) < w_gap_percent) begin
+        wvalid = 1'b0;
+        settle();
+      end
+      wdata  = burst.data[n];
+      wstrb  = burst.strb[n];
+      wlast  = n == burst.beats - 1;
+      wvalid = 1'b1;
+      #1;
+      while (!wready) settle();
+      settle();
+    end
+    wvalid = 1'b0;
+  endtask
+
+  // called just after a falling edge
+  task automatic write_burst(burst_c burst);
+    mark_pending(burst, 1);
+    b_expect.push_back(burst);
+    writes_sent++;
+    fork
+      send_aw(burst);
+      send_w(burst);
+    join
+  endtask
+
+  task automatic read_burst(burst_c burst);
+    r_expect.push_back(burst);
+    reads_sent++;
+    arid = burst.id;
+    araddr = burst.addr;
+    arlen = 8'(burst.beats - 1);
+    arsize = 3'(burst.size);
+    arburst = burst.kind;
+    arvalid = 1'b1;
+    #1;
+    while (!arready) settle();
+    ar_cycle = cycle;
+    settle();
+    arvalid = 1'b0;
+  endtask
+
+  int r_beat = 0;
+  bit collect_on = 1'b1;
+
+  always @(negedge clk) begin
+    bready = b_stall_percent == 0 || $urandom_range(99) >= b_stall_percent;
+    rready = r_stall_percent == 0 || $urandom_range(99) >= r_stall_percent;
+    #1;
+    if (rst_n && collect_on && bvalid && bready) begin
+      if (b_expect.size() == 0) begin
+        fail("B without a write");
+      end else begin
+        burst_c burst;
+        burst = b_expect.pop_front();
+        if (bid !== burst.id || bresp !== burst.resp()) begin
+          fail($sformatf(
+               "B id %0h resp %0d, expected id %0h resp %0d (addr %h)",
+               bid,
+               bresp,
+               burst.id,
+               burst.resp(),
+               burst.addr
+               ));
+        end
+        apply_write(burst);
+        mark_pending(burst, -1);
+        writes_done++;
+        b_cycle = cycle;
+      end
+    end
+    if (rst_n && collect_on && rvalid && rready) begin
+      if (r_expect.size() == 0) begin
+        fail("R without a read");
+      end else begin
+        burst_c burst;
+        logic [31:0] a;
+        bit out;
+        burst = r_expect[0];
+        a = burst.beat_addr[r_beat];
+        out = burst.bad || !in_tcm(a);
+        if (rid !== burst.id || rlast !== (r_beat == burst.beats - 1) ||
+            rresp !== (out ? SLVERR : OKAY)) begin
+          fail($sformatf(
+               "R beat %0d of %h: id %0h last %0d resp %0d", r_beat, burst.addr, rid, rlast, rresp
+               ));
+        end
+        if (out && rdata !== '0) fail($sformatf("R error beat at %h with data %h", a, rdata));
+        if (!out) begin
+          logic [7:0] lanes;
+          lanes = burst.lanes(r_beat);
+          for (int i = 0; i < 8; i++) begin
+            int offset;
+            offset = int'(((a & ~32'd7) + i) - TCM_BASE);
+            if (lanes[i] && known[offset] && pending[offset] == 0 &&
+                rdata[8*i+:8] !== model[offset]) begin
+              fail($sformatf(
+                   "R byte %h: %h, expected %h", TCM_BASE + offset, rdata[8*i+:8], model[offset]));
+            end
+          end
+        end
+        r_beat++;
+        if (r_beat == burst.beats) begin
+          void'(r_expect.pop_front());
+          r_beat = 0;
+          reads_done++;
+          r_last_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic wait_writes();
+    while (writes_done != writes_sent) settle();
+  endtask
+
+  task automatic wait_reads();
+    while (reads_done != reads_sent) settle();
+  endtask
+
+  // fetch port
+  typedef enum {
+    FETCH_OFF,
+    FETCH_RANDOM,
+    FETCH_BANK,
+    FETCH_SWEEP,
+    FETCH_FIXED
+  } fetch_mode_e;
+
+  fetch_mode_e       fetch_mode = FETCH_OFF;
+  int                fetch_bank_sel = 0;
+  int                fetch_fixed_pkt = 0;
+  bit                fetch_fixed_two = 1'b0;
+  bit                fetch_even_only = 1'b0;
+  int                sweep_pkt = 0;
+  int unsigned       fetch_count = 0;
+  int unsigned       fetch_checked_bytes = 0;
+
+  // expected bytes of the previous cycle's read, snapshot when it was issued
+  bit                expect_valid = 1'b0;
+  bit                expect_two;
+  logic        [7:0] expect_byte             [32];
+  bit                expect_known            [32];
+  int                expect_pkt;
+
+  always @(negedge clk) begin
+    #1;
+    if (expect_valid) begin
+      for (int i = 0; i < (expect_two ? 32 : 16); i++) begin
+        logic [7:0] seen;
+        seen = fetch_data[i/16][8*(i%16)+:8];
+        if (expect_known[i]) begin
+          fetch_checked_bytes++;
+          if (seen !== expect_byte[i]) begin
+            fail($sformatf(
+                 "fetch packet %0d byte %0d: %h, expected %h", expect_pkt, i, seen, expect_byte[i]
+                 ));
+          end
+        end
+      end
+    end
+    expect_valid = 1'b0;
+    if (!rst_n || fetch_mode == FETCH_OFF) begin
+      fetch_en = 1'b0;
+    end else begin
+      int pkt;
+      bit two;
+      case (fetch_mode)
+        FETCH_BANK: begin
+          // stay inside the bank so the loader's bank is never touched
+          pkt = fetch_bank_sel * BANK_PKTS + $urandom_range(BANK_PKTS - 2);
+          two = 1'b1;
+          if (fetch_even_only) begin
+            pkt = pkt & ~1;
+            two = 1'b0;
+          end
+        end
+        FETCH_SWEEP: begin
+          pkt = sweep_pkt;
+          two = 1'b1;
+          sweep_pkt = (sweep_pkt + 1) % TCM_PKTS;
+        end
+        FETCH_FIXED: begin
+          pkt = fetch_fixed_pkt;
+          two = fetch_fixed_two;
+        end
+        default: begin
+          pkt = $urandom_range(TCM_PKTS - 1);
+          two = 1'($urandom_range(1));
+        end
+      endcase
+      if (pkt == TCM_PKTS - 1) two = 1'b0;
+      fetch_en  = 1'b1;
+      fetch_pkt = pkt_addr_t'((TCM_BASE >> 4) + pkt);
+      fetch_two = two;
+      fetch_count++;
+      expect_valid = 1'b1;
+      expect_two   = two;
+      expect_pkt   = pkt;
+      for (int i = 0; i < 32; i++) begin
+        int offset;
+        offset = pkt * 16 + i;
+        expect_known[i] = offset < TCM_BYTES && known[offset] && pending[offset] == 0;
+        expect_byte[i] = offset < TCM_BYTES ? model[offset] : 8'h00;
+      end
+    end
+  end
+
+  // random bursts inside [low, high), never across a 4 KiB page
+  function automatic burst_c random_burst(logic [31:0] low, logic [31:0] high, bit narrow,
+                                          bit wrap_ok);
+    int size;
+    int beats;
+    int bytes;
+    logic [1:0] kind;
+    logic [31:0] addr;
+    size  = narrow ? $urandom_range(3) : 3;
+    bytes = 1 << size;
+    kind  = (wrap_ok && $urandom_range(3) == 0) ? WRAP : INCR;
+    if (kind == WRAP) begin
+      beats = 2 << $urandom_range(3);
+      addr  = low + ($urandom_range((high - low) / (beats * bytes) - 1) * beats * bytes);
+      addr += bytes * $urandom_range(beats - 1);
+    end else begin
+      int span;
+      beats = ($urandom_range(9) == 0) ? $urandom_range(64, 17) : $urandom_range(16, 1);
+      span  = beats * bytes;
+      if (span > 4096) span = 4096;
+      do begin
+        addr = low + $urandom_range(high - low - span);
+        if ($urandom_range(1) == 1) addr = (addr / bytes) * bytes;
+      end while ((addr % 4096) + span > 4096);
+    end
+    begin
+      burst_c burst;
+      burst = new(addr, beats, size, kind);
+      return burst;
+    end
+  endfunction
+
+  // reset, checking that no channel offers or accepts anything while it lasts
+  task automatic do_reset(int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      settle();
+      if (awready || wready || arready || bvalid || rvalid) begin
+        fail("a channel is active during reset");
+      end
+    end
+    rst_n = 1'b1;
+    collect_on = 1'b1;
+  endtask
+
+  // cycles from AW to B of one burst, with nothing else going on
+  task automatic timed_write(burst_c burst, output int unsigned cycles);
+    int unsigned start;
+    start = cycle;
+    write_burst(burst);
+    wait_writes();
+    cycles = b_cycle - start;
+  endtask
+
+  task automatic timed_read(burst_c burst, output int unsigned cycles);
+    int unsigned start;
+    start = cycle;
+    read_burst(burst);
+    wait_reads();
+    cycles = r_last_cycle - start;
+  endtask
+
+  task automatic read_back(logic [31:0] low, logic [31:0] high);
+    for (logic [31:0] a = low; a < high; a += 128) begin
+      burst_c burst;
+      burst = new(a, 16, 3, INCR);
+      read_burst(burst);
+    end
+    wait_reads();
+  endtask
+
+  task automatic fill_all();
+    for (logic [31:0] a = TCM_BASE; a < TCM_BASE + TCM_BYTES; a += 128) begin
+      burst_c burst;
+      burst = new(a, 16, 3, INCR);
+      burst.fill(100);
+      write_burst(burst);
+    end
+    wait_writes();
+  endtask
+
+  // tests
+  task automatic test_first_cycle();
+    burst_c write;
+    burst_c read;
+    int unsigned release_cycle;
+    $display("tb_tcm: reset, and an access in the first cycle after it");
+    write = new(TCM_BASE + 32'h40, 4, 3, INCR);
+    write.fill(100);
+    read = new(TCM_BASE + 32'h800, 4, 3, INCR);
+    awvalid = 1'b1;
+    arvalid = 1'b1;
+    do_reset(4);
+    release_cycle = cycle;
+    fork
+      write_burst(write);
+      read_burst(read);
+    join
+    if (aw_cycle != release_cycle || ar_cycle != release_cycle) begin
+      fail($sformatf(
+           "AW at %0d, AR at %0d, reset released at %0d", aw_cycle, ar_cycle, release_cycle));
+    end
+    wait_writes();
+    wait_reads();
+  endtask
+
+  task automatic test_fill_and_sweep();
+    $display("tb_tcm: full-strobe fill, read back through the slave and through fetch");
+    fill_all();
+    read_back(TCM_BASE, TCM_BASE + TCM_BYTES);
+    sweep_pkt  = 0;
+    fetch_mode = FETCH_SWEEP;
+    repeat (TCM_PKTS) settle();
+    fetch_mode = FETCH_OFF;
+    settle();
+    fetch_mode = FETCH_RANDOM;
+    repeat (2000) settle();
+    fetch_mode = FETCH_OFF;
+    settle();
+  endtask
+
+  task automatic test_partial();
+    $display("tb_tcm: partial strobes, narrow sizes, INCR and WRAP");
+    for (int k = 0; k < 400; k++) begin
+      burst_c burst;
+      burst = random_burst(TCM_BASE, TCM_BASE + TCM_BYTES, 1'b1, 1'b1);
+      burst.fill(($urandom_range(1) == 1) ? 100 : $urandom_range(90, 10));
+      write_burst(burst);
+      if ($urandom_range(3) == 0) begin
+        // read right behind the write's B
+        wait_writes();
+        burst = new(burst.addr, burst.beats, burst.size, burst.kind);
+        read_burst(burst);
+      end
+    end
+    wait_writes();
+    read_back(TCM_BASE, TCM_BASE + TCM_BYTES);
+    for (int k = 0; k < 200; k++) begin
+      burst_c burst;
+      burst = random_burst(TCM_BASE, TCM_BASE + TCM_BYTES, 1'b1, 1'b1);
+      read_burst(burst);
+    end
+    wait_reads();
+  endtask
+
+  task automatic test_other_bank();
+    int unsigned quiet;
+    int unsigned busy;
+    $display("tb_tcm: fetch on the other bank never stalls the loader");
+    for (int bank = 0; bank < 2; bank++) begin
+      logic [31:0] base;
+      burst_c burst;
+      base = TCM_BASE + bank * TCM_BANK_BYTES + 32'h200;
+      for (int pass = 0; pass < 3; pass++) begin
+        case (pass)
+          0: burst = new(base, 32, 3, INCR);
+          1: burst = new(base + 8, 32, 3, INCR);
+          default: burst = new(base + 4, 32, 2, INCR);
+        endcase
+        burst.fill(pass == 1 ? 60 : 100);
+        timed_write(burst, quiet);
+        fetch_bank_sel = 1 - bank;
+        fetch_mode = FETCH_BANK;
+        settle();
+        burst = burst.again();
+        timed_write(burst, busy);
+        fetch_mode = FETCH_OFF;
+        settle();
+        if (busy != quiet) begin
+          fail($sformatf(
+               "write to bank %0d took %0d cycles with fetch on the other bank, %0d without",
+               bank,
+               busy,
+               quiet
+               ));
+        end
+        burst = new(burst.addr, burst.beats, burst.size, burst.kind);
+        timed_read(burst, quiet);
+        fetch_mode = FETCH_BANK;
+        settle();
+        burst = new(burst.addr, burst.beats, burst.size, burst.kind);
+        timed_read(burst, busy);
+        fetch_mode = FETCH_OFF;
+        settle();
+        if (busy != quiet) begin
+          fail($sformatf(
+               "read of bank %0d took %0d cycles with fetch on the other bank, %0d without",
+               bank,
+               busy,
+               quiet
+               ));
+        end
+      end
+    end
+
+    // fetch of even packets alone leaves the odd half of the same bank to the loader
+    begin
+      burst_c burst;
+      burst = new(TCM_BASE + 32'h310, 2, 3, INCR);
+      burst.fill(100);
+      timed_write(burst, quiet);
+      fetch_bank_sel = 0;
+      fetch_even_only = 1'b1;
+      fetch_mode = FETCH_BANK;
+      settle();
+      burst = burst.again();
+      timed_write(burst, busy);
+      fetch_mode = FETCH_OFF;
+      fetch_even_only = 1'b0;
+      settle();
+      if (busy != quiet) begin
+        fail($sformatf("odd-half write took %0d cycles beside even fetch, %0d without", busy, quiet
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_combine();
+    burst_c burst;
+    int unsigned incr_cycles;
+    int unsigned wrap_cycles;
+    int unsigned partial_cycles;
+    $display("tb_tcm: two full beats of one row make one write, anything else a read-modify-write");
+    burst = new(TCM_BASE + 32'h3a0, 2, 3, INCR);
+    burst.fill(100);
+    timed_write(burst, incr_cycles);
+    burst = new(TCM_BASE + 32'h3b8, 2, 3, WRAP);
+    burst.fill(100);
+    timed_write(burst, wrap_cycles);
+    burst = new(TCM_BASE + 32'h3c0, 2, 3, INCR);
+    burst.fill(100);
+    burst.strb[1] = 8'h7f;
+    timed_write(burst, partial_cycles);
+    if (wrap_cycles != incr_cycles) begin
+      fail($sformatf("wrapped row write took %0d cycles, aligned one %0d", wrap_cycles, incr_cycles
+           ));
+    end
+    if (partial_cycles != incr_cycles + 2) begin
+      fail($sformatf(
+           "read-modify-write took %0d cycles, full row write %0d", partial_cycles, incr_cycles));
+    end
+    read_back(TCM_BASE + 32'h380, TCM_BASE + 32'h400);
+  endtask
+
+  task automatic test_same_bank();
+    burst_c burst;
+    int unsigned start;
+    logic [7:0] old_row[16];
+    int pkt;
+    $display("tb_tcm: fetch on the same bank stalls the loader, and fetch meets it on one row");
+
+    // fetch holds bank 0 while a write and a read wait for it
+    fetch_bank_sel = 0;
+    fetch_mode = FETCH_BANK;
+    settle();
+    burst = new(TCM_BASE + 32'h400, 8, 3, INCR);
+    burst.fill(100);
+    start = writes_done;
+    fork
+      write_burst(burst);
+    join_none
+    settle();
+    burst = new(TCM_BASE + 32'h800, 8, 3, INCR);
+    read_burst(burst);
+    repeat (200) begin
+      settle();
+      if (writes_done != start || reads_done != reads_sent - 1) begin
+        fail("loader finished on a bank that fetch holds");
+      end
+    end
+    fetch_mode = FETCH_OFF;
+    wait_writes();
+    wait_reads();
+
+    // fetch rereads one row while the loader writes it, and sees old data until it lets go
+    pkt = 70;
+    for (int i = 0; i < 16; i++) old_row[i] = model[pkt*16+i];
+    fetch_fixed_pkt = pkt;
+    fetch_fixed_two = 1'b1;
+    fetch_mode = FETCH_FIXED;
+    settle();
+    burst = new(TCM_BASE + pkt * 16, 2, 3, INCR);
+    burst.fill(100);
+    start = writes_done;
+    write_burst(burst);
+    repeat (50) begin
+      settle();
+      for (int i = 0; i < 16; i++) begin
+        if (fetch_data[0][8*i+:8] !== old_row[i])
+          fail("fetch saw a row the loader had not written");
+      end
+    end
+    if (writes_done != start) fail("loader wrote a row that fetch holds");
+    fetch_mode = FETCH_OFF;
+    wait_writes();
+    fetch_mode = FETCH_FIXED;
+    repeat (3) settle();
+    fetch_mode = FETCH_OFF;
+    settle();
+
+    // the same with a read-modify-write at the bank boundary
+    pkt = BANK_PKTS - 1;
+    fetch_fixed_pkt = pkt;
+    fetch_mode = FETCH_FIXED;
+    settle();
+    burst = new(TCM_BASE + TCM_BANK_BYTES, 2, 2, INCR);
+    burst.fill(100);
+    start = writes_done;
+    write_burst(burst);
+    repeat (30) settle();
+    if (writes_done != start) fail("loader wrote the next bank's first row while fetch read it");
+    fetch_mode = FETCH_OFF;
+    wait_writes();
+    fetch_mode = FETCH_FIXED;
+    repeat (3) settle();
+    fetch_mode = FETCH_OFF;
+    settle();
+  endtask
+
+  task automatic test_errors();
+    burst_c burst;
+    logic [31:0] top;
+    $display("tb_tcm: SLVERR outside the TCM and on FIXED and malformed bursts");
+    top   = TCM_BASE + TCM_BYTES;
+
+    // straddling the top end, inside written and outside dropped
+    burst = new(top - 32, 8, 3, INCR);
+    burst.fill(100);
+    write_burst(burst);
+    burst = new(top - 24, 6, 3, INCR);
+    burst.fill(40);
+    write_burst(burst);
+    burst = new(TCM_BASE - 16, 4, 3, INCR);
+    burst.fill(100);
+    write_burst(burst);
+    burst = new(32'h0000_1000, 4, 3, INCR);
+    burst.fill(100);
+    write_burst(burst);
+
+    // FIXED, reserved, too wide, malformed WRAP
+    burst = new(TCM_BASE + 32'h100, 4, 3, FIXED);
+    burst.fill(100);
+    write_burst(burst);
+    burst = new(TCM_BASE + 32'h100, 2, 3, 2'b11);
+    burst.fill(100);
+    write_burst(burst);
+    burst = new(TCM_BASE + 32'h100, 2, 4, INCR);
+    burst.fill(100);
+    write_burst(burst);
+    burst = new(TCM_BASE + 32'h100, 3, 3, WRAP);
+    burst.fill(100);
+    write_burst(burst);
+    burst = new(TCM_BASE + 32'h104, 4, 3, WRAP);
+    burst.fill(100);
+    write_burst(burst);
+    wait_writes();
+
+    // the rows at the TCM start must not have been hit by a wrapped address
+    read_back(TCM_BASE, TCM_BASE + 256);
+    read_back(top - 256, top);
+    burst = new(top - 16, 4, 3, INCR);
+    read_burst(burst);
+    burst = new(TCM_BASE - 8, 3, 3, INCR);
+    read_burst(burst);
+    burst = new(TCM_BASE + 32'h100, 4, 3, FIXED);
+    read_burst(burst);
+    burst = new(TCM_BASE + 32'h100, 3, 2, WRAP);
+    read_burst(burst);
+    burst = new(TCM_BASE + 32'h100, 2, 5, INCR);
+    read_burst(burst);
+    wait_reads();
+  endtask
+
+  task automatic test_reset_mid_burst();
+    burst_c burst;
+    $display("tb_tcm: reset in the middle of a write and of a read burst");
+    burst = new(TCM_BASE + 32'h1000, 16, 3, INCR);
+    burst.fill(70);
+    w_gap_percent   = 0;
+    r_stall_percent = 90;
+    fork
+      begin : mid_traffic
+        fork
+          write_burst(burst);
+          begin
+            burst_c read;
+            read = new(TCM_BASE + 32'h2000, 16, 3, INCR);
+            read_burst(read);
+          end
+        join
+      end
+      begin
+        repeat (6) settle();
+      end
+    join_any
+    collect_on = 1'b0;
+    disable mid_traffic;
+    r_stall_percent = 0;
+
+    // the write may have reached any of its rows
+    for (int n = 0; n < burst.beats; n++) begin
+      for (int i = 0; i < 8; i++) begin
+        known[(burst.beat_addr[n]&~32'd7)-TCM_BASE+i] = 1'b0;
+      end
+    end
+    for (int i = 0; i < TCM_BYTES; i++) pending[i] = 0;
+    b_expect.delete();
+    r_expect.delete();
+    r_beat = 0;
+    writes_done = writes_sent;
+    reads_done = reads_sent;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    awvalid = 1'b0;
+    test_first_cycle();
+    burst = new(TCM_BASE + 32'h1000, 16, 3, INCR);
+    burst.fill(100);
+    write_burst(burst);
+    wait_writes();
+    read_back(TCM_BASE + 32'h1000, TCM_BASE + 32'h1080);
+  endtask
+
+  task automatic test_random();
+    $display("tb_tcm: random traffic with backpressure and fetch on both banks");
+    w_gap_percent = 20;
+    b_stall_percent = 30;
+    r_stall_percent = 30;
+    fetch_mode = FETCH_RANDOM;
+    for (int round = 0; round < 4; round++) begin
+      logic [31:0] write_low;
+      logic [31:0] read_low;
+      write_low = TCM_BASE + ((round % 2 == 1) ? TCM_BANK_BYTES : 0);
+      read_low  = TCM_BASE + ((round % 2 == 1) ? 0 : TCM_BANK_BYTES);
+      fork
+        for (int k = 0; k < 150; k++) begin
+          burst_c burst;
+          burst = random_burst(write_low, write_low + TCM_BANK_BYTES, round >= 2, 1'b1);
+          burst.fill($urandom_range(2) == 0 ? $urandom_range(90, 10) : 100);
+          write_burst(burst);
+        end
+        for (int k = 0; k < 150; k++) begin
+          burst_c burst;
+          burst = random_burst(read_low, read_low + TCM_BANK_BYTES, round >= 2, 1'b1);
+          read_burst(burst);
+        end
+      join
+      wait_writes();
+      wait_reads();
+    end
+    fetch_mode = FETCH_OFF;
+    w_gap_percent = 0;
+    b_stall_percent = 0;
+    r_stall_percent = 0;
+    settle();
+    read_back(TCM_BASE, TCM_BASE + TCM_BYTES);
+    sweep_pkt  = 0;
+    fetch_mode = FETCH_SWEEP;
+    repeat (TCM_PKTS) settle();
+    fetch_mode = FETCH_OFF;
+    settle();
+  endtask
+
+  initial begin
+    for (int i = 0; i < TCM_BYTES; i++) begin
+      known[i]   = 1'b0;
+      pending[i] = 0;
+      model[i]   = '0;
+    end
+    @(negedge clk);
+    test_first_cycle();
+    test_fill_and_sweep();
+    test_partial();
+    test_combine();
+    test_other_bank();
+    test_same_bank();
+    test_errors();
+    test_reset_mid_burst();
+    test_random();
+    repeat (5) settle();
+    $display("tb_tcm: %0d writes, %0d reads, %0d fetches, %0d fetched bytes checked", writes_sent,
+             reads_sent, fetch_count, fetch_checked_bytes);
+    if (errors == 0 && b_expect.size() == 0 && r_expect.size() == 0) begin
+      $display("PASSED");
+    end else begin
+      $display("FAILED with %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+endmodule
