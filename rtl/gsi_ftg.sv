@@ -1,37 +1,410 @@
 // Fetch target generator
+// The T register holds the next 32-byte fetch block, chosen from an execute restart, a front-end
+// restart, the predicted target or the block after the previous one. The BTB and gshare are read
+// with the block in T and the first predicted-taken exit is registered when the block leaves T.
+// In the next cycle the sequential block that entered T meanwhile is killed and the target is
+// loaded instead. Every block carries the predictor state before it, and a restart restores that
+// state and applies the restarting bundle's own effect.
 module gsi_ftg
   import gsi_pkg::*;
 #(
-  parameter bit          XIP_EN         = 1'b1,
-  parameter int unsigned TCM_BANK_BYTES = 65536,
-  parameter logic [31:0] TCM_BASE       = 32'h0000_0000
+    parameter bit                 XIP_EN         = 1'b1,
+    parameter int unsigned        TCM_BANK_BYTES = 65536,
+    parameter logic        [31:0] TCM_BASE       = 32'h0000_0000
 ) (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  region_cfg_t [REGIONS-1:0] i_region_cfg,
-  input  logic                      i_static_all,
-  input  logic                      i_exe_restart_valid,
-  input  restart_t                  i_exe_restart,
-  input  logic                      i_fix_restart_valid,
-  input  restart_t                  i_fix_restart,
-  input  logic                      i_train_valid,
-  input  train_t                    i_train,
-  input  logic                      i_btb_inval_valid,
-  input  pkt_addr_t                 i_btb_inval_pkt,
-  input  logic                      i_btb_inval_way,
-  input  logic                      i_wake,
-  output logic                      o_held,
-  output logic                      o_t_valid,
-  output block_t                    o_t_block,
-  output logic                      o_t_kill,
-  input  logic                      i_t_ready,
-  output logic                      o_pred_valid,
-  output block_pred_t               o_pred
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  region_cfg_t [REGIONS-1:0] i_region_cfg,
+    input  logic                      i_static_all,
+    input  logic                      i_exe_restart_valid,
+    input  restart_t                  i_exe_restart,
+    input  logic                      i_fix_restart_valid,
+    input  restart_t                  i_fix_restart,
+    input  logic                      i_train_valid,
+    input  train_t                    i_train,
+    input  logic                      i_btb_inval_valid,
+    input  pkt_addr_t                 i_btb_inval_pkt,
+    input  logic                      i_btb_inval_way,
+    input  logic                      i_wake,
+    output logic                      o_held,
+    output logic                      o_parked,
+    output logic                      o_t_valid,
+    output block_t                    o_t_block,
+    output logic                      o_t_kill,
+    input  logic                      i_t_ready,
+    output logic                      o_pred_valid,
+    output block_pred_t               o_pred
 );
-  assign o_held = 1'b1;
-  assign o_t_valid = 1'b0;
-  assign o_t_block = '0;
-  assign o_t_kill = 1'b0;
-  assign o_pred_valid = 1'b0;
-  assign o_pred = '0;
+
+  // byte address bit above the TCM
+  localparam int unsigned TCM_LSB = $clog2(2 * TCM_BANK_BYTES);
+  localparam int unsigned PAGE_LSB = 8;
+  localparam int unsigned PAGE_W = PKT_W - PAGE_LSB;
+
+  typedef logic [PAGE_W-1:0] page_t;
+
+  // region attributes of one packet
+  function automatic pkt_attr_t region_attr(page_t page, region_cfg_t [REGIONS-1:0] cfg,
+                                            logic static_all);
+    pkt_attr_t attr;
+    attr = '0;
+    attr.in_tcm = (page[PAGE_W-1:TCM_LSB-12] == TCM_BASE[XLEN-1:TCM_LSB]);
+    for (int r = REGIONS - 1; r >= 0; r--) begin
+      if (cfg[r].enable && (page >= cfg[r].base) && (page <= cfg[r].limit)) begin
+        attr.hit         = 1'b1;
+        attr.region      = REGION_IDX_W'(r);
+        attr.static_mode = cfg[r].static_mode;
+        attr.encrypted   = cfg[r].encrypted;
+        attr.key_slot    = cfg[r].key_slot;
+      end
+    end
+    attr.static_mode = attr.static_mode || static_all;
+    return attr;
+  endfunction
+
+  // page of the first or second packet of a block
+  function automatic page_t page_of(pkt_addr_t pkt, logic second);
+    return pkt[PKT_W-1:PAGE_LSB] + PAGE_W'(second && (pkt[PAGE_LSB-1:0] == '1));
+  endfunction
+
+  // effect of one transfer on the predictor state
+  function automatic pred_ckpt_t apply_effect(pred_ckpt_t state, ctrl_kind_e kind, logic taken,
+                                              logic [3:0] exit_low, pc_t seq_next, pc_t below_top);
+    pred_ckpt_t next;
+    next = state;
+    case (kind)
+      CTRL_BRANCH: begin
+        if (taken) next.ghr = {state.ghr[GHR_W-2:0], ^exit_low};
+      end
+      CTRL_CALL: begin
+        next.ras_ptr = state.ras_ptr + 1'b1;
+        next.ras_top = seq_next;
+      end
+      CTRL_RETURN: begin
+        next.ras_ptr = state.ras_ptr - 1'b1;
+        next.ras_top = below_top;
+      end
+      default: ;
+    endcase
+    return next;
+  endfunction
+
+  // T register and control state
+  logic        t_valid_r;
+  pkt_addr_t   t_pkt_r;
+  parcel_idx_t t_entry_r;
+  pred_ckpt_t  t_ckpt_r;
+  logic        started_r;
+  logic        parked_r;
+  logic        wake_pending_r;
+  logic        pred_valid_r;
+  block_pred_t pred_r;
+  pred_ckpt_t  pred_state_r;
+  pc_t         ras_r            [RAS_DEPTH];
+
+  logic        t_valid_nxt;
+  pkt_addr_t   t_pkt_nxt;
+  parcel_idx_t t_entry_nxt;
+  pred_ckpt_t  t_ckpt_nxt;
+  logic        parked_nxt;
+  logic        wake_pending_nxt;
+
+  // park and wake
+  logic        wake_now;
+  logic        release_park;
+
+  assign wake_now     = i_wake || wake_pending_r;
+  assign release_park = parked_r && wake_now;
+
+  assign o_t_valid    = t_valid_r && (!parked_r || wake_now);
+  assign o_t_kill     = pred_valid_r && pred_r.exit_valid;
+  assign o_pred_valid = pred_valid_r;
+  assign o_pred       = pred_r;
+  assign o_held       = !started_r || parked_r;
+  assign o_parked     = parked_r;
+
+  // restart select
+  logic     restart_valid;
+  restart_t restart;
+  logic     accept;
+
+  // Nothing runs before the first execute restart, so a front-end restart then is ignored.
+  assign restart_valid = i_exe_restart_valid || (i_fix_restart_valid && started_r);
+  assign restart       = i_exe_restart_valid ? i_exe_restart : i_fix_restart;
+  assign accept        = o_t_valid && i_t_ready && !o_t_kill && !restart_valid;
+
+  // lookup of the T block
+  pkt_attr_t   [1:0]                          t_attr;
+  pkt_addr_t                                  first_pkt;
+  pkt_addr_t                                  second_pkt;
+  pred_ckpt_t                                 look_ckpt;
+  logic        [1:0][      BTB_WAYS-1:0]      btb_hit;
+  parcel_idx_t [1:0][      BTB_WAYS-1:0]      btb_exit;
+  ctrl_kind_e  [1:0][      BTB_WAYS-1:0]      btb_kind;
+  pc_t         [1:0][      BTB_WAYS-1:0]      btb_target;
+  logic        [1:0][         GHR_W-4:0]      gshare_row;
+  logic        [1:0][PACKET_PARCELS-1:0][1:0] gshare_ctr;
+
+  assign first_pkt  = t_pkt_r;
+  assign second_pkt = t_pkt_r + 1'b1;
+  assign look_ckpt  = t_ckpt_r;
+
+  gsi_btb u_btb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_first_pkt  (first_pkt),
+      .i_second_pkt (second_pkt),
+      .o_hit        (btb_hit),
+      .o_exit       (btb_exit),
+      .o_kind       (btb_kind),
+      .o_target     (btb_target),
+      .i_train_valid(i_train_valid),
+      .i_train      (i_train),
+      .i_inval_valid(i_btb_inval_valid),
+      .i_inval_pkt  (i_btb_inval_pkt),
+      .i_inval_way  (i_btb_inval_way)
+  );
+
+  assign gshare_row[0] = first_pkt[GHR_W-4:0] ^ look_ckpt.ghr[GHR_W-1:3];
+  assign gshare_row[1] = second_pkt[GHR_W-4:0] ^ look_ckpt.ghr[GHR_W-1:3];
+
+  gsi_gshare u_gshare (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_row        (gshare_row),
+      .o_row        (gshare_ctr),
+      .i_train_valid(i_train_valid),
+      .i_train      (i_train)
+  );
+
+  // candidates at or after the entry parcel
+  logic [1:0][BTB_WAYS-1:0] cand_taken;
+  logic [1:0]               packet_taken;
+  logic [1:0]               packet_way;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        cand_taken[p][w] = btb_hit[p][w] && is_transfer(btb_kind[p][w]) &&
+            ((p == 1) || (btb_exit[p][w] >= t_entry_r)) && !t_attr[p].static_mode && (
+            (btb_kind[p][w] != CTRL_BRANCH) || gshare_ctr[p][btb_exit[p][w]^look_ckpt.ghr[2:0]][1]);
+      end
+      packet_taken[p] = |cand_taken[p];
+      packet_way[p] = cand_taken[p][1] && (!cand_taken[p][0] || (btb_exit[p][1] < btb_exit[p][0]));
+    end
+  end
+
+  // first taken exit
+  logic        look_second;
+  logic        look_way;
+  logic        look_exit_valid;
+  parcel_idx_t look_exit;
+  ctrl_kind_e  look_kind;
+  pc_t         look_target;
+  pc_t         look_exit_pc;
+  pc_t         look_seq_next;
+  pc_t         look_below_top;
+  pred_ckpt_t  look_state;
+
+  assign look_exit_valid = |packet_taken;
+  assign look_second = !packet_taken[0];
+  assign look_way = packet_way[look_second];
+  assign look_exit = btb_exit[look_second][look_way];
+  assign look_kind = btb_kind[look_second][look_way];
+  assign look_exit_pc = {look_second ? second_pkt : first_pkt, look_exit};
+  assign look_seq_next = look_exit_pc + 1'b1;
+  assign look_below_top = ras_r[look_ckpt.ras_ptr-1'b1];
+  assign look_target     = (look_kind == CTRL_RETURN) ? look_ckpt.ras_top :
+                                                        btb_target[look_second][look_way];
+  assign look_state = apply_effect(
+      look_ckpt, look_kind, 1'b1, look_exit_pc[3:0], look_seq_next, look_below_top
+  );
+
+  // A block without a taken exit reports zeros, so nothing from an empty BTB way leaves the unit.
+  block_pred_t look_pred;
+
+  always_comb begin
+    look_pred = '0;
+    if (look_exit_valid) begin
+      look_pred.exit_valid  = 1'b1;
+      look_pred.exit_second = look_second;
+      look_pred.exit_parcel = look_exit;
+      look_pred.exit_kind   = look_kind;
+      look_pred.exit_loop   = 1'b0;
+      look_pred.btb_way     = look_way;
+      look_pred.target      = look_target;
+    end
+  end
+
+  // registered prediction
+  // Only the valid bit waits for accept, which arrives late from i_wake and i_t_ready.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pred_valid_r <= 1'b0;
+      pred_r       <= '0;
+      pred_state_r <= '0;
+    end else begin
+      pred_valid_r <= accept;
+      pred_r       <= look_pred;
+      pred_state_r <= look_state;
+    end
+  end
+
+  // restart state
+  pred_ckpt_t live_state;
+  pred_ckpt_t restart_state;
+  pc_t        restart_below_top;
+
+  assign live_state        = o_t_kill ? pred_state_r : t_ckpt_r;
+  assign restart_below_top = ras_r[restart.ckpt.ras_ptr-1'b1];
+
+  always_comb begin
+    if (restart.keep_live) begin
+      restart_state = live_state;
+    end else if (restart.apply) begin
+      restart_state = apply_effect(
+        restart.ckpt,
+        restart.kind,
+        restart.taken,
+        restart.exit_pc[3:0],
+        restart.seq_next,
+        restart_below_top
+      );
+    end else begin
+      restart_state = restart.ckpt;
+    end
+  end
+
+  // next block
+  always_comb begin
+    t_valid_nxt = t_valid_r || o_t_kill;
+    t_pkt_nxt   = o_t_kill ? pred_r.target[PC_W-1:3] : t_pkt_r;
+    t_entry_nxt = o_t_kill ? pred_r.target[2:0] : t_entry_r;
+    t_ckpt_nxt  = o_t_kill ? pred_state_r : t_ckpt_r;
+    if (restart_valid) begin
+      t_valid_nxt = 1'b1;
+      t_pkt_nxt   = restart.target[PC_W-1:3];
+      t_entry_nxt = restart.target[2:0];
+      t_ckpt_nxt  = restart_state;
+    end else if (accept) begin
+      // a sequential block keeps the state of the block before it
+      t_pkt_nxt   = t_pkt_r + PKT_W'(BLOCK_PACKETS);
+      t_entry_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t_valid_r <= 1'b0;
+      t_pkt_r   <= '0;
+      t_entry_r <= '0;
+      t_ckpt_r  <= '0;
+    end else begin
+      t_valid_r <= t_valid_nxt;
+      t_pkt_r   <= t_pkt_nxt;
+      t_entry_r <= t_entry_nxt;
+      t_ckpt_r  <= t_ckpt_nxt;
+    end
+  end
+
+  // Region attributes are looked up from the registered block, off the restart and accept paths.
+  // A region write reaches the block in T in the next cycle, also while it is parked.
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      t_attr[p] = region_attr(page_of(t_pkt_r, p[0]), i_region_cfg, i_static_all);
+    end
+  end
+
+  assign o_t_block.pkt   = t_pkt_r;
+  assign o_t_block.entry = t_entry_r;
+  assign o_t_block.attr  = t_attr;
+  assign o_t_block.ckpt  = t_ckpt_r;
+
+  // park, wake and start
+  always_comb begin
+    parked_nxt       = parked_r;
+    wake_pending_nxt = wake_pending_r;
+    if (restart_valid) begin
+      parked_nxt = restart.park;
+    end else if (release_park) begin
+      parked_nxt = 1'b0;
+    end
+    if (release_park) begin
+      wake_pending_nxt = 1'b0;
+    end else if (i_wake) begin
+      wake_pending_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r      <= 1'b0;
+      parked_r       <= 1'b0;
+      wake_pending_r <= 1'b0;
+    end else begin
+      started_r      <= started_r || i_exe_restart_valid;
+      parked_r       <= parked_nxt;
+      wake_pending_r <= wake_pending_nxt;
+    end
+  end
+
+  // return stack: restore the top entry on a restart, push on a call
+  // A predicted call is written one cycle after its block leaves T, from the registered
+  // prediction, to keep the array write off the lookup path. Its sequential block is killed in
+  // that cycle, so nothing reads the entry early, and a restoring restart drops the write.
+  logic     ras_restore;
+  ras_ptr_t ras_restore_ptr;
+  logic     ras_push;
+  ras_ptr_t ras_push_ptr;
+  pc_t      ras_push_data;
+
+  assign ras_restore     = restart_valid && !restart.keep_live;
+  assign ras_restore_ptr = restart.ckpt.ras_ptr;
+
+  always_comb begin
+    ras_push      = o_t_kill && (pred_r.exit_kind == CTRL_CALL);
+    ras_push_ptr  = pred_state_r.ras_ptr;
+    ras_push_data = pred_state_r.ras_top;
+    if (ras_restore) begin
+      ras_push      = restart.apply && (restart.kind == CTRL_CALL);
+      ras_push_ptr  = restart.ckpt.ras_ptr + 1'b1;
+      ras_push_data = restart.seq_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < RAS_DEPTH; i++) ras_r[i] <= '0;
+    end else begin
+      if (ras_restore) ras_r[ras_restore_ptr] <= restart.ckpt.ras_top;
+      if (ras_push) ras_r[ras_push_ptr] <= ras_push_data;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{XIP_EN, restart.pc, restart.lstack, restart.exit_pc[PC_W-1:4]};
+
+`ifndef SYNTHESIS
+  logic [PKT_W+$bits(parcel_idx_t)+$bits(pred_ckpt_t)-1:0] t_held_block;
+  assign t_held_block = {t_pkt_r, t_entry_r, t_ckpt_r};
+
+  a_t_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_t_valid && !i_t_ready && !o_t_kill && !restart_valid) |=> o_t_valid && $stable(
+      t_held_block
+  ));
+  a_quiet_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !started_r |-> !o_t_valid);
+  a_parked_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r && !wake_now) |-> !o_t_valid);
+  a_pred_after_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred_valid |-> $past(accept));
+  a_kill_needs_pred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_t_kill |-> o_pred_valid);
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_t_valid, o_t_kill, o_pred_valid, o_held}
+  ));
+`endif
+
 endmodule

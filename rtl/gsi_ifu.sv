@@ -123,6 +123,7 @@ module gsi_ifu
   logic                      pred_valid;
   block_pred_t               pred;
   logic                      held;
+  logic                      parked;
 
   // restarts and training
   logic                      exe_restart_valid;
@@ -187,6 +188,7 @@ module gsi_ifu
     .i_dict_rdata   (dict_rdata),
     .i_cfg_write_ok (cfg_write_ok),
     .i_held         (held),
+    .i_parked       (parked),
     .i_qstopped     (~qaccept_n_r),
     .i_fault_valid  (deliver && (out_bundle.fault != FAULT_NONE)),
     .i_fault_pc     (out_bundle.pc),
@@ -214,6 +216,7 @@ module gsi_ifu
     .i_btb_inval_way    (btb_inval_way),
     .i_wake             (i_wake),
     .o_held             (held),
+    .o_parked           (parked),
     .o_t_valid          (t_valid),
     .o_t_block          (t_block),
     .o_t_kill           (t_kill),
@@ -334,7 +337,8 @@ module gsi_ifu
   );
 
   // bundle port
-  assign o_bundle_valid      = out_valid && !inflight_full;
+  // Valid and ready outputs are gated with the reset so that no transfer is offered in any reset cycle
+  assign o_bundle_valid      = out_valid && !inflight_full && i_rst_n;
   assign deliver             = o_bundle_valid && i_bundle_ready && !i_exe_redirect;
   assign o_bundle_addr       = {out_bundle.pc, 1'b0};
   assign o_bundle_len        = out_bundle.len;
@@ -356,7 +360,7 @@ module gsi_ifu
   assign o_m_arcache = '0;
   assign o_m_arprot  = '0;
   assign o_m_arvalid = 1'b0;
-  assign o_m_rready  = 1'b1;
+  assign o_m_rready  = i_rst_n;
 
   // Q-Channel: with no read ever outstanding, accept follows the request
   gsi_sync u_qreq_sync (

@@ -1,27 +1,176 @@
 // In-flight queue of delivered, unresolved bundles
+// Each delivered bundle gets one entry with the predictor state before it and what training needs.
+// Execute resolves the oldest entry, and a redirect turns that entry (or the oldest unresolved one)
+// into an FTG restart in the same cycle and drops every entry. Training goes out one cycle after
+// the resolve.
 module gsi_inflight
   import gsi_pkg::*;
 (
-  input  logic        i_clk,
-  input  logic        i_rst_n,
-  input  logic        i_deliver,
-  input  bundle_t     i_deliver_bundle,
-  input  loop_stack_t i_deliver_lstack,
-  output logic        o_full,
-  input  logic        i_exe_valid,
-  input  logic        i_exe_redirect,
-  input  logic [31:0] i_exe_target,
-  input  logic        i_exe_taken,
-  input  logic        i_exe_train,
-  input  logic        i_exe_again,
-  output logic        o_restart_valid,
-  output restart_t    o_restart,
-  output logic        o_train_valid,
-  output train_t      o_train
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_deliver,
+    input  bundle_t            i_deliver_bundle,
+    input  loop_stack_t        i_deliver_lstack,
+    output logic               o_full,
+    input  logic               i_exe_valid,
+    input  logic               i_exe_redirect,
+    input  logic        [31:0] i_exe_target,
+    input  logic               i_exe_taken,
+    input  logic               i_exe_train,
+    input  logic               i_exe_again,
+    output logic               o_restart_valid,
+    output restart_t           o_restart,
+    output logic               o_train_valid,
+    output train_t             o_train
 );
-  assign o_full = 1'b0;
-  assign o_restart_valid = 1'b0;
-  assign o_restart = '0;
-  assign o_train_valid = 1'b0;
-  assign o_train = '0;
+
+  typedef logic [INFLIGHT_IDX_W:0] count_t;
+
+  typedef struct packed {
+    pc_t         pc;
+    bundle_len_t len;
+    ctrl_kind_e  kind;
+    logic        faulted;
+    logic        static_mode;
+    logic        btb_hit;
+    logic        btb_way;
+    pred_ckpt_t  ckpt;
+    loop_stack_t lstack;
+  } entry_t;
+
+  entry_t                       entry_r        [INFLIGHT_DEPTH];
+  logic    [INFLIGHT_IDX_W-1:0] head_r;
+  logic    [INFLIGHT_IDX_W-1:0] tail_r;
+  count_t                       count_r;
+
+  // oldest entry
+  entry_t                       head;
+  header_t                      deliver_header;
+  pc_t                          head_seq_next;
+  pc_t                          head_exit_pc;
+  logic                         empty;
+  logic                         resolve;
+  logic                         pop;
+
+  assign head            = entry_r[head_r];
+  assign head_seq_next   = head.pc + PC_W'(head.len);
+  assign head_exit_pc    = head_seq_next - 1'b1;
+  assign empty           = (count_r == '0);
+  assign o_full          = (count_r == count_t'(INFLIGHT_DEPTH));
+  assign resolve         = i_exe_valid && !empty;
+  assign pop             = resolve && !i_exe_redirect;
+  assign deliver_header  = i_deliver_bundle.header;
+
+  // restart
+  // Faulted and static-mode bundles leave the predictor state alone, so their completion applies
+  // nothing.
+  assign o_restart_valid = i_exe_redirect;
+
+  always_comb begin
+    o_restart           = '0;
+    o_restart.target    = i_exe_target[XLEN-1:1];
+    o_restart.park      = 1'b0;
+    o_restart.keep_live = !i_exe_valid && empty;
+    o_restart.ckpt      = head.ckpt;
+    o_restart.apply     = i_exe_valid && !i_exe_again && !head.faulted && !head.static_mode;
+    o_restart.kind      = head.kind;
+    o_restart.taken     = i_exe_taken;
+    o_restart.pc        = head.pc;
+    o_restart.seq_next  = head_seq_next;
+    o_restart.exit_pc   = head_exit_pc;
+    o_restart.lstack    = head.lstack;
+  end
+
+  // queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+    end else if (i_exe_redirect) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+    end else begin
+      if (i_deliver) tail_r <= tail_r + 1'b1;
+      if (pop) head_r <= head_r + 1'b1;
+      count_r <= count_r + count_t'(i_deliver) - count_t'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_deliver) begin
+      entry_r[tail_r].pc          <= i_deliver_bundle.pc;
+      entry_r[tail_r].len         <= i_deliver_bundle.len;
+      entry_r[tail_r].kind        <= deliver_header.ctrl;
+      entry_r[tail_r].faulted     <= (i_deliver_bundle.fault != FAULT_NONE);
+      entry_r[tail_r].static_mode <= i_deliver_bundle.static_mode;
+      entry_r[tail_r].btb_hit     <= i_deliver_bundle.btb_hit;
+      entry_r[tail_r].btb_way     <= i_deliver_bundle.btb_way;
+      entry_r[tail_r].ckpt        <= i_deliver_bundle.ckpt;
+      entry_r[tail_r].lstack      <= i_deliver_lstack;
+    end
+  end
+
+  // training, one cycle after the resolve
+  // Static-mode and faulted bundles do not train, to keep the tables free of code that never
+  // looks them up.
+  logic   train_nxt;
+  train_t train_r;
+  logic   train_valid_r;
+
+  assign train_nxt = resolve && i_exe_train && !head.faulted && !head.static_mode && (is_transfer(
+      head.kind
+  ) || head.btb_hit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_valid_r <= 1'b0;
+      train_r       <= '0;
+    end else begin
+      train_valid_r <= train_nxt;
+      if (train_nxt) begin
+        train_r.kind    <= head.kind;
+        train_r.taken   <= i_exe_taken;
+        train_r.exit_pc <= head_exit_pc;
+        train_r.target  <= i_exe_target[XLEN-1:1];
+        train_r.ghr     <= head.ckpt.ghr;
+        train_r.btb_hit <= head.btb_hit;
+        train_r.btb_way <= head.btb_way;
+      end
+    end
+  end
+
+  assign o_train_valid = train_valid_r;
+  assign o_train       = train_r;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_exe_target[0], i_deliver_bundle.slot, i_deliver_bundle.slot_valid,
+                           i_deliver_bundle.pred_next, i_deliver_bundle.pred_taken,
+                           deliver_header.decode, deliver_header.loop_pop,
+                           deliver_header.wait_kind, deliver_header.hint, deliver_header.cmask,
+                           deliver_header.slots_m1};
+
+`ifndef SYNTHESIS
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= count_t'(INFLIGHT_DEPTH));
+  a_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tail_r - head_r) == count_r[INFLIGHT_IDX_W-1:0]);
+  a_no_deliver_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full |-> !i_deliver);
+  a_no_resolve_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty |-> !i_exe_valid);
+  a_no_deliver_on_redirect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_exe_redirect |-> !i_deliver);
+  a_again_needs_redirect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_exe_valid && i_exe_again) |-> i_exe_redirect);
+  a_restart_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_exe_redirect && !empty) |-> !$isunknown(
+      o_restart.ckpt
+  ));
+`endif
+
 endmodule

@@ -33,6 +33,7 @@ module gsi_regs
     input  logic        [          31:0] i_dict_rdata,
     input  logic                         i_cfg_write_ok,
     input  logic                         i_held,
+    input  logic                         i_parked,
     input  logic                         i_qstopped,
     input  logic                         i_fault_valid,
     input  pc_t                          i_fault_pc,
@@ -177,7 +178,7 @@ module gsi_regs
         STATUS_OFFSET: begin
           mapped = 1'b1;
           // PARKED (bit 2) has no source yet and reads 0
-          read_data = {29'd0, 1'b0, i_qstopped, i_held};
+          read_data = {29'd0, i_parked, i_qstopped, i_held};
         end
         FAULT_ADDR_OFFSET: begin
           mapped    = 1'b1;

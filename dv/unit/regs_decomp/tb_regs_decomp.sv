@@ -45,6 +45,7 @@ module tb_regs_decomp;
   logic        [           2:0] pprot;
   logic                         cfg_write_ok;
   logic                         held;
+  logic                         parked;
   logic                         qstopped;
   logic                         fault_valid;
   pc_t                          fault_pc;
@@ -97,6 +98,7 @@ module tb_regs_decomp;
       .i_dict_rdata  (dict_rdata[0]),
       .i_cfg_write_ok(cfg_write_ok),
       .i_held        (held),
+      .i_parked      (parked),
       .i_qstopped    (qstopped),
       .i_fault_valid (fault_valid),
       .i_fault_pc    (fault_pc),
@@ -148,6 +150,7 @@ module tb_regs_decomp;
       .i_dict_rdata  (dict_rdata[1]),
       .i_cfg_write_ok(cfg_write_ok),
       .i_held        (held),
+      .i_parked      (parked),
       .i_qstopped    (qstopped),
       .i_fault_valid (fault_valid),
       .i_fault_pc    (fault_pc),
@@ -247,7 +250,7 @@ module tb_regs_decomp;
         12'h004: data = BUILD_VALUE[build];
         12'h008: data = {29'h0, m_ctrl};
         // PARKED has no input at this level and reads 0
-        12'h00C: data = {29'h0, 1'b0, qstopped, held};
+        12'h00C: data = {29'h0, parked, qstopped, held};
         12'h010: data = {m_fault_pc, 1'b0};
         12'h014: data = {m_fault_valid, 28'h0, m_fault_code};
         default: error = 1'b1;
@@ -697,6 +700,7 @@ module tb_regs_decomp;
       strb = ($urandom_range(0, 4) == 0) ? 4'($urandom) : 4'hF;
       cfg_write_ok = 1'($urandom);
       held = 1'($urandom);
+      parked = 1'($urandom);
       qstopped = 1'($urandom);
       if ($urandom_range(0, 19) == 0) fault_pulse();
       apb_access(1'($urandom), addr, data, strb, $urandom_range(0, 15) == 0, rdata);
@@ -794,6 +798,7 @@ module tb_regs_decomp;
     logic [31:0] rdata[BUILDS];
     cfg_write_ok = 1'b1;
     held = 1'b1;
+    parked = 1'b0;
     qstopped = 1'b1;
     for (int i = 0; i < DICT_ENTRIES; i++) begin
       apb_write(APB_ADDR_W'('h400 + 4 * i), $urandom);
@@ -949,6 +954,7 @@ module tb_regs_decomp;
     apb_idle();
     cfg_write_ok = 1'b0;
     held = 1'b0;
+    parked = 1'b0;
     qstopped = 1'b0;
     fault_valid = 1'b0;
     fault_pc = '0;

@@ -1,0 +1,6 @@
+../../../rtl/gsi_pkg.sv
+../../../rtl/gsi_btb.sv
+../../../rtl/gsi_gshare.sv
+../../../rtl/gsi_ftg.sv
+../../../rtl/gsi_inflight.sv
+tb_ftg.sv

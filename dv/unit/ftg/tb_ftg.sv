@@ -1,0 +1,980 @@
+// Unit testbench of the fetch target generator
+
+module tb_ftg;
+  import gsi_pkg::*;
+
+  // TCM_BASE is moved off zero so the window below crosses the TCM start and a page boundary.
+  parameter int unsigned TCM_BANK_BYTES = 65536;
+  parameter logic [31:0] TCM_BASE = 32'h0002_0000;
+  parameter int RANDOM_CYCLES = 40000;
+
+  localparam int HALF_PERIOD = 5;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int TCM_LSB = $clog2(2 * TCM_BANK_BYTES);
+
+  // code window of 64 packets around the TCM start
+  localparam pkt_addr_t WINDOW_PKT = pkt_addr_t'((TCM_BASE >> 4) - 32'd32);
+  localparam int WINDOW_PKTS = 64;
+
+  // clock, reset and watchdog
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+  // DUT ports
+  region_cfg_t [REGIONS-1:0] region_cfg;
+  logic                      static_all;
+  logic                      exe_valid;
+  restart_t                  exe;
+  logic                      fix_valid;
+  restart_t                  fix;
+  logic                      train_valid;
+  train_t                    train;
+  logic                      inval_valid;
+  pkt_addr_t                 inval_pkt;
+  logic                      inval_way;
+  logic                      wake;
+  logic                      held;
+  logic                      parked;
+  logic                      t_valid;
+  block_t                    t_block;
+  logic                      t_kill;
+  logic                      t_ready;
+  logic                      pred_valid;
+  block_pred_t               pred;
+
+  gsi_ftg #(
+      .XIP_EN        (1'b1),
+      .TCM_BANK_BYTES(TCM_BANK_BYTES),
+      .TCM_BASE      (TCM_BASE)
+  ) u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_region_cfg       (region_cfg),
+      .i_static_all       (static_all),
+      .i_exe_restart_valid(exe_valid),
+      .i_exe_restart      (exe),
+      .i_fix_restart_valid(fix_valid),
+      .i_fix_restart      (fix),
+      .i_train_valid      (train_valid),
+      .i_train            (train),
+      .i_btb_inval_valid  (inval_valid),
+      .i_btb_inval_pkt    (inval_pkt),
+      .i_btb_inval_way    (inval_way),
+      .i_wake             (wake),
+      .o_held             (held),
+      .o_parked           (parked),
+      .o_t_valid          (t_valid),
+      .o_t_block          (t_block),
+      .o_t_kill           (t_kill),
+      .i_t_ready          (t_ready),
+      .o_pred_valid       (pred_valid),
+      .o_pred             (pred)
+  );
+
+  // Reference model. We scan a block parcel by parcel from its entry, and the first parcel that
+  // ends a predicted-taken BTB entry ends the block.
+
+  typedef struct {
+    bit         valid;
+    bit [11:0]  tag;
+    bit [2:0]   exit_parcel;
+    ctrl_kind_e kind;
+    pc_t        target;
+  } model_entry_t;
+
+  model_entry_t m_btb[2][64][2];
+  bit m_next[2][64];
+  bit [1:0] m_ctr[1024];
+  pc_t m_ras[8];
+
+  bit m_started;
+  bit m_parked;
+  bit m_pending;
+  bit m_t_valid;
+  pkt_addr_t m_t_pkt;
+  parcel_idx_t m_t_entry;
+  pred_ckpt_t m_t_ckpt;
+  pkt_attr_t m_t_attr[2];  // attributes of the block in T, from the configuration now
+  bit m_pred_valid;
+  block_pred_t m_pred;
+  pred_ckpt_t m_pred_state;
+
+  // coverage counters
+  int n_accept, n_kill, n_kill_second, n_return, n_call, n_branch_taken, n_static_skip;
+  int n_release_now, n_release_pending, n_keep_live, n_apply, n_exe, n_fix, n_park, n_resets;
+  int n_inval, n_train, n_attr_hit, n_attr_tcm, n_entry_skip;
+
+  function automatic pkt_attr_t model_attr(pkt_addr_t pkt);
+    pkt_attr_t a;
+    bit [31:0] byte_addr;
+    byte_addr = {pkt, 4'h0};
+    a = '0;
+    a.in_tcm = (byte_addr >= TCM_BASE) && (byte_addr - TCM_BASE < 2 * TCM_BANK_BYTES);
+    for (int r = 0; r < REGIONS; r++) begin
+      if (region_cfg[r].enable && byte_addr[31:12] >= region_cfg[r].base &&
+          byte_addr[31:12] <= region_cfg[r].limit) begin
+        a.hit = 1;
+        a.region = r;
+        a.static_mode = region_cfg[r].static_mode;
+        a.encrypted = region_cfg[r].encrypted;
+        a.key_slot = region_cfg[r].key_slot;
+        break;
+      end
+    end
+    if (static_all) a.static_mode = 1;
+    return a;
+  endfunction
+
+  function automatic bit [9:0] gshare_index(pc_t exit_pc, ghr_t ghr);
+    bit [31:0] byte_addr;
+    byte_addr = {exit_pc, 1'b0};
+    return byte_addr[10:1] ^ ghr;
+  endfunction
+
+  function automatic bit history_bit(pc_t exit_pc);
+    bit [31:0] byte_addr;
+    byte_addr = {exit_pc, 1'b0};
+    return ^byte_addr[4:1];
+  endfunction
+
+  // Effect of a bundle on the state before it. The return stack array is read, never written.
+  function automatic pred_ckpt_t model_effect(pred_ckpt_t s, ctrl_kind_e kind, bit taken,
+                                              pc_t exit_pc, pc_t seq_next);
+    pred_ckpt_t n;
+    n = s;
+    if (kind == CTRL_BRANCH && taken) n.ghr = {s.ghr[GHR_W-2:0], history_bit(exit_pc)};
+    if (kind == CTRL_CALL) begin
+      n.ras_ptr = s.ras_ptr + 1;
+      n.ras_top = seq_next;
+    end
+    if (kind == CTRL_RETURN) begin
+      n.ras_ptr = s.ras_ptr - 1;
+      n.ras_top = m_ras[3'(s.ras_ptr-1)];
+    end
+    return n;
+  endfunction
+
+  // prediction of the block in T
+  function automatic void model_predict(output block_pred_t p, output pred_ckpt_t state);
+    p = '0;
+    state = m_t_ckpt;
+    for (int q = 0; q < 16; q++) begin
+      pkt_addr_t pkt;
+      int        bank;
+      int        set;
+      pc_t       exit_pc;
+      if (q < m_t_entry) continue;
+      pkt = m_t_pkt + q / 8;
+      bank = pkt[0];
+      set = pkt[6:1];
+      exit_pc = {pkt, 3'(q % 8)};
+      if (m_t_attr[q/8].static_mode) begin
+        for (int w = 0; w < 2; w++) begin
+          if (m_btb[bank][set][w].valid && m_btb[bank][set][w].tag == pkt[18:7] &&
+              m_btb[bank][set][w].exit_parcel == q % 8)
+            n_static_skip++;
+        end
+        continue;
+      end
+      for (int w = 0; w < 2; w++) begin
+        model_entry_t e;
+        bit           taken;
+        e = m_btb[bank][set][w];
+        if (!e.valid || e.tag != pkt[18:7] || e.exit_parcel != q % 8) continue;
+        if (!is_transfer(e.kind)) continue;
+        taken = (e.kind != CTRL_BRANCH) || (m_ctr[gshare_index(exit_pc, m_t_ckpt.ghr)] >= 2);
+        if (!taken) continue;
+        p.exit_valid = 1;
+        p.exit_second = (q >= 8);
+        p.exit_parcel = q % 8;
+        p.exit_kind = e.kind;
+        p.exit_loop = 0;
+        p.btb_way = w;
+        p.target = (e.kind == CTRL_RETURN) ? m_t_ckpt.ras_top : e.target;
+        state = model_effect(m_t_ckpt, e.kind, 1, exit_pc, exit_pc + 1);
+        return;
+      end
+    end
+  endfunction
+
+  // BTB and gshare training, applied after the fetch-side invalidate
+  function automatic void model_train();
+    pkt_addr_t pkt;
+    int        bank;
+    int        set;
+    int        match;
+    int        way;
+    bit        inval_hits;
+    pkt   = train.exit_pc[30:3];
+    bank  = pkt[0];
+    set   = pkt[6:1];
+    match = -1;
+    for (int w = 1; w >= 0; w--) begin
+      if (m_btb[bank][set][w].valid && m_btb[bank][set][w].tag == pkt[18:7] &&
+          m_btb[bank][set][w].exit_parcel == train.exit_pc[2:0])
+        match = w;
+    end
+    // the way is chosen from the table as it was before this cycle's invalidate
+    if (match >= 0) way = match;
+    else if (!m_btb[bank][set][0].valid) way = 0;
+    else if (!m_btb[bank][set][1].valid) way = 1;
+    else way = m_next[bank][set];
+    if (inval_valid) begin
+      m_btb[inval_pkt[0]][inval_pkt[6:1]][inval_way].valid = 0;
+      n_inval++;
+    end
+    if (!train_valid) return;
+    n_train++;
+    if (train.kind == CTRL_BRANCH) begin
+      int i;
+      i = gshare_index(train.exit_pc, train.ghr);
+      if (train.taken && m_ctr[i] != 3) m_ctr[i]++;
+      if (!train.taken && m_ctr[i] != 0) m_ctr[i]--;
+    end
+    if (train.taken && is_transfer(train.kind)) begin
+      m_btb[bank][set][way].valid = 1;
+      m_btb[bank][set][way].tag = pkt[18:7];
+      m_btb[bank][set][way].exit_parcel = train.exit_pc[2:0];
+      m_btb[bank][set][way].kind = train.kind;
+      m_btb[bank][set][way].target = train.target;
+      m_next[bank][set] = !way;
+    end else if (!train.taken && train.btb_hit && train.kind != CTRL_BRANCH && match >= 0) begin
+      m_btb[bank][set][match].valid = 0;
+    end
+  endfunction
+
+  function automatic void model_reset();
+    foreach (m_btb[b, s, w]) m_btb[b][s][w].valid = 0;
+    foreach (m_next[b, s]) m_next[b][s] = 0;
+    foreach (m_ctr[i]) m_ctr[i] = 2;
+    foreach (m_ras[i]) m_ras[i] = '0;
+    m_started = 0;
+    m_parked = 0;
+    m_pending = 0;
+    m_t_valid = 0;
+    m_t_pkt = '0;
+    m_t_entry = '0;
+    m_t_ckpt = '0;
+    m_pred_valid = 0;
+    m_pred = '0;
+    m_pred_state = '0;
+  endfunction
+
+  // expected outputs of this cycle
+  bit e_t_valid;
+  bit e_kill;
+
+  task automatic check_outputs();
+    m_t_attr[0] = model_attr(m_t_pkt);
+    m_t_attr[1] = model_attr(m_t_pkt + 1);
+    e_t_valid = m_t_valid && (!m_parked || wake || m_pending);
+    e_kill = m_pred_valid && m_pred.exit_valid;
+    if (t_valid !== e_t_valid || t_kill !== e_kill || pred_valid !== m_pred_valid ||
+        held !== (!m_started || m_parked) || parked !== m_parked) begin
+      errors++;
+      if (errors < 20)
+        $error(
+            "cycle %0d: valid/kill/pred/held %b%b%b%b, expected %b%b%b%b",
+            cycle,
+            t_valid,
+            t_kill,
+            pred_valid,
+            held,
+            e_t_valid,
+            e_kill,
+            m_pred_valid,
+            !m_started || m_parked
+        );
+    end
+    if (m_t_valid && (t_block.pkt !== m_t_pkt || t_block.entry !== m_t_entry ||
+                      t_block.ckpt !== m_t_ckpt || t_block.attr[0] !== m_t_attr[0] ||
+                      t_block.attr[1] !== m_t_attr[1])) begin
+      errors++;
+      if (errors < 20)
+        $error(
+            "cycle %0d: T block %h/%0d ckpt %h attr %h %h, expected %h/%0d ckpt %h attr %h %h",
+            cycle,
+            t_block.pkt,
+            t_block.entry,
+            t_block.ckpt,
+            t_block.attr[0],
+            t_block.attr[1],
+            m_t_pkt,
+            m_t_entry,
+            m_t_ckpt,
+            m_t_attr[0],
+            m_t_attr[1]
+        );
+    end
+    if (m_pred_valid && pred !== m_pred) begin
+      errors++;
+      if (errors < 20) $error("cycle %0d: prediction %p, expected %p", cycle, pred, m_pred);
+    end
+  endtask
+
+  // model state update at the clock edge
+  task automatic model_step();
+    bit          restart_valid;
+    restart_t    r;
+    bit          accept;
+    block_pred_t p;
+    pred_ckpt_t  p_state;
+    pred_ckpt_t  live;
+    pred_ckpt_t  restored;
+
+    restart_valid = exe_valid || (fix_valid && m_started);
+    r = exe_valid ? exe : fix;
+    accept = e_t_valid && t_ready && !e_kill && !restart_valid;
+    live = e_kill ? m_pred_state : m_t_ckpt;
+
+    if (r.keep_live) restored = live;
+    else if (r.apply) restored = model_effect(r.ckpt, r.kind, r.taken, r.exit_pc, r.seq_next);
+    else restored = r.ckpt;
+
+    if (accept) begin
+      n_accept++;
+      model_predict(p, p_state);
+      if (p.exit_valid) begin
+        n_kill++;
+        if (p.exit_second) n_kill_second++;
+        if (p.exit_kind == CTRL_RETURN) n_return++;
+        if (p.exit_kind == CTRL_CALL) n_call++;
+        if (p.exit_kind == CTRL_BRANCH) n_branch_taken++;
+        if (!p.exit_second && p.exit_parcel < m_t_entry) n_entry_skip++;
+      end
+    end
+
+    // return stack writes: a predicted call is written in the cycle its target is loaded
+    if (restart_valid && !r.keep_live) begin
+      m_ras[r.ckpt.ras_ptr] = r.ckpt.ras_top;
+      if (r.apply && r.kind == CTRL_CALL) m_ras[3'(r.ckpt.ras_ptr+1)] = r.seq_next;
+    end else if (e_kill && m_pred.exit_kind == CTRL_CALL) begin
+      m_ras[m_pred_state.ras_ptr] = m_pred_state.ras_top;
+    end
+
+    // park and wake
+    if (m_parked && (wake || m_pending)) begin
+      if (wake) n_release_now++;
+      else n_release_pending++;
+      m_pending = 0;
+      if (!restart_valid) m_parked = 0;
+    end else if (wake) begin
+      m_pending = 1;
+    end
+    if (restart_valid) m_parked = r.park;
+    if (exe_valid) m_started = 1;
+
+    // T register
+    if (restart_valid) begin
+      if (r.keep_live) n_keep_live++;
+      if (r.apply) n_apply++;
+      if (r.park) n_park++;
+      if (exe_valid) n_exe++;
+      else n_fix++;
+      m_t_valid = 1;
+      m_t_pkt   = r.target[30:3];
+      m_t_entry = r.target[2:0];
+      m_t_ckpt  = restored;
+    end else if (e_kill) begin
+      m_t_valid = 1;
+      m_t_pkt   = m_pred.target[30:3];
+      m_t_entry = m_pred.target[2:0];
+      m_t_ckpt  = m_pred_state;
+    end else if (accept) begin
+      m_t_pkt   = m_t_pkt + 2;
+      m_t_entry = 0;
+    end
+    if (m_t_attr[0].hit) n_attr_hit++;
+    if (m_t_attr[0].in_tcm != m_t_attr[1].in_tcm) n_attr_tcm++;
+
+    // registered prediction
+    m_pred_valid = accept;
+    if (accept) begin
+      m_pred = p;
+      m_pred_state = p_state;
+    end
+
+    model_train();
+  endtask
+
+  // stimulus
+
+  // weights in percent, changed per phase
+  int w_exe, w_fix, w_train, w_inval, w_wake, w_ready, w_park, w_far;
+
+  function automatic pc_t window_pc();
+    pkt_addr_t pkt;
+    pkt = WINDOW_PKT + $urandom_range(WINDOW_PKTS - 1);
+    // same set, other tag
+    if ($urandom_range(99) < 5) pkt = pkt + 28'h80;
+    if ($urandom_range(99) < w_far) pkt = $urandom;
+    return {pkt, 3'($urandom)};
+  endfunction
+
+  function automatic pred_ckpt_t random_ckpt();
+    pred_ckpt_t c;
+    c.ghr = $urandom;
+    c.ras_ptr = $urandom;
+    c.ras_top = window_pc();
+    c.lpred = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    return c;
+  endfunction
+
+  function automatic restart_t random_restart(bit allow_park);
+    restart_t    r;
+    int unsigned len;
+    r = '0;
+    r.target = window_pc();
+    r.park = allow_park && ($urandom_range(99) < w_park);
+    r.keep_live = ($urandom_range(99) < 15);
+    r.ckpt = random_ckpt();
+    r.apply = $urandom_range(1);
+    r.kind = ctrl_kind_e'($urandom_range(7));
+    r.taken = $urandom_range(1);
+    r.pc = window_pc();
+    len = $urandom_range(2, 9);
+    r.seq_next = r.pc + len;
+    r.exit_pc = r.pc + len - 1;
+    r.lstack = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    return r;
+  endfunction
+
+  function automatic train_t random_train();
+    train_t t;
+    int     k;
+    k = $urandom_range(99);
+    if (k < 40) t.kind = CTRL_BRANCH;
+    else if (k < 55) t.kind = CTRL_JUMP;
+    else if (k < 70) t.kind = CTRL_CALL;
+    else if (k < 85) t.kind = CTRL_RETURN;
+    else if (k < 95) t.kind = CTRL_INDIRECT;
+    else t.kind = CTRL_NONE;
+    t.taken = ($urandom_range(99) < 70);
+    t.exit_pc = window_pc();
+    // mostly the history the FTG holds now, so counters that matter move
+    t.ghr = ($urandom_range(99) < 70) ? m_t_ckpt.ghr : ghr_t'($urandom);
+    t.target = window_pc();
+    t.btb_hit = $urandom_range(1);
+    t.btb_way = $urandom_range(1);
+    return t;
+  endfunction
+
+  task automatic random_regions();
+    for (int r = 0; r < REGIONS; r++) begin
+      bit [19:0] page_lo;
+      page_lo = (TCM_BASE >> 12) - 2 + $urandom_range(3);
+      region_cfg[r].base = page_lo;
+      region_cfg[r].limit = page_lo + $urandom_range(2) - ($urandom_range(9) == 0 ? 2 : 0);
+      region_cfg[r].enable = ($urandom_range(99) < 60);
+      region_cfg[r].static_mode = ($urandom_range(99) < 20);
+      region_cfg[r].encrypted = $urandom_range(1);
+      region_cfg[r].key_slot = $urandom_range(1);
+      region_cfg[r].nonce = $urandom;
+    end
+  endtask
+
+  task automatic idle_inputs();
+    exe_valid = 0;
+    exe = '0;
+    fix_valid = 0;
+    fix = '0;
+    train_valid = 0;
+    train = '0;
+    inval_valid = 0;
+    inval_pkt = '0;
+    inval_way = 0;
+    wake = 0;
+    t_ready = 1;
+  endtask
+
+  task automatic random_inputs();
+    idle_inputs();
+    exe_valid = ($urandom_range(999) < w_exe * 10);
+    exe = random_restart(0);
+    fix_valid = ($urandom_range(999) < w_fix * 10);
+    fix = random_restart(1);
+    train_valid = ($urandom_range(99) < w_train);
+    train = random_train();
+    inval_valid = ($urandom_range(99) < w_inval);
+    inval_pkt = window_pc() >> 3;
+    inval_way = $urandom_range(1);
+    wake = ($urandom_range(99) < w_wake);
+    t_ready = ($urandom_range(99) < w_ready);
+    if ($urandom_range(499) == 0) static_all = !static_all;
+    if ($urandom_range(299) == 0) random_regions();
+  endtask
+
+  // one cycle: inputs after the falling edge, check and model before the rising edge
+  task automatic step(bit randomize_inputs);
+    @(negedge clk);
+    if (randomize_inputs) random_inputs();
+    #1;
+    if (rst_n) begin
+      check_outputs();
+      model_step();
+    end else begin
+      model_reset();
+    end
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n = 0;
+    idle_inputs();
+    repeat (cycles) step(0);
+    rst_n = 1;
+    n_resets++;
+  endtask
+
+  // directed checks with expected values written out
+
+  task automatic expect_true(bit cond, string what);
+    if (!cond) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic restart_t jump_to(pc_t target);
+    restart_t r;
+    r = '0;
+    r.target = target;
+    r.ckpt = '0;
+    return r;
+  endfunction
+
+  task automatic directed();
+    pc_t       base_pc;
+    pkt_addr_t base_pkt;
+    base_pkt = WINDOW_PKT + 40;
+    base_pc = {base_pkt, 3'd0};
+    w_far = 0;
+
+    // nothing before the first execute restart
+    do_reset(3);
+    for (int i = 0; i < 5; i++) begin
+      next_edge();
+      step(0);
+      expect_true(!t_valid && held, "T idle and held after reset");
+    end
+
+    // sequential blocks after the first restart, no kills on an empty BTB
+    next_edge();
+    wake = 0;
+    exe_valid = 1;
+    exe = jump_to(base_pc + 5);
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    step(0);
+    expect_true(t_valid && !held && t_block.pkt == base_pkt && t_block.entry == 5,
+                "restart block in T");
+    step(0);
+    expect_true(t_valid && !t_kill && t_block.pkt == base_pkt + 2 && t_block.entry == 0,
+                "sequential block in T");
+
+    // a jump ending in parcel 6 of the second packet, target in another block
+    next_edge();
+    train_valid = 1;
+    train = '{
+        kind: CTRL_JUMP,
+        taken: 1,
+        exit_pc: {base_pkt + 28'd1, 3'd6},
+        target: base_pc + 100,
+        ghr: '0,
+        btb_hit: 0,
+        btb_way: 0
+    };
+    step(0);
+    next_edge();
+    train_valid = 0;
+    exe_valid = 1;
+    exe = jump_to(base_pc);
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    step(0);
+    expect_true(t_valid && t_block.pkt == base_pkt && !t_kill, "jump block in T");
+    step(0);
+    expect_true(
+        t_kill && pred_valid && pred.exit_valid && pred.exit_second &&
+                pred.exit_parcel == 6 && pred.exit_kind == CTRL_JUMP &&
+                pred.target == base_pc + 100,
+        "jump predicted, sequential block killed");
+    step(0);
+    expect_true(
+        t_valid && !t_kill && t_block.pkt == (base_pc + 100) >> 3 &&
+                t_block.entry == 3'(base_pc + 100),
+        "jump target in T one cycle after the kill");
+
+    // an entry before the entry parcel is not used
+    next_edge();
+    exe_valid = 1;
+    exe = jump_to({base_pkt + 28'd1, 3'd7});
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    step(0);
+    step(0);
+    expect_true(pred_valid && !pred.exit_valid, "exit before the entry parcel ignored");
+
+    // static mode hides the BTB
+    next_edge();
+    static_all = 1;
+    exe_valid = 1;
+    exe = jump_to(base_pc);
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    step(0);
+    expect_true(t_block.attr[0].static_mode && t_block.attr[1].static_mode, "static attribute");
+    step(0);
+    expect_true(pred_valid && !t_kill, "no prediction in static mode");
+    next_edge();
+    static_all = 0;
+
+    // park on a front-end restart, wake while parked
+    fix_valid = 1;
+    fix = jump_to(base_pc + 40);
+    fix.park = 1;
+    step(0);
+    next_edge();
+    fix_valid = 0;
+    repeat (3) begin
+      step(0);
+      expect_true(!t_valid && held, "parked");
+    end
+    next_edge();
+    wake = 1;
+    step(0);
+    expect_true(t_valid, "released in the wake cycle");
+    next_edge();
+    wake = 0;
+    step(0);
+    expect_true(!held, "not held after the wake");
+
+    // a wake before the park releases it in its first parked cycle
+    next_edge();
+    wake = 1;
+    step(0);
+    next_edge();
+    wake = 0;
+    step(0);
+    next_edge();
+    fix_valid = 1;
+    fix = jump_to(base_pc + 60);
+    fix.park = 1;
+    step(0);
+    next_edge();
+    fix_valid = 0;
+    step(0);
+    expect_true(t_valid && held && t_block.pkt == (base_pc + 60) >> 3,
+                "pending wake releases the park");
+    step(0);
+    expect_true(!held, "not held after the pending wake");
+  endtask
+
+  task automatic next_edge();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // In-flight queue, driven on its own beside the FTG and checked against a queue of its own.
+
+  logic               if_deliver;
+  bundle_t            if_bundle;
+  loop_stack_t        if_lstack;
+  logic               if_full;
+  logic               if_exe_valid;
+  logic               if_redirect;
+  logic        [31:0] if_target;
+  logic               if_taken;
+  logic               if_train;
+  logic               if_again;
+  logic               if_restart_valid;
+  restart_t           if_restart;
+  logic               if_train_valid;
+  train_t             if_train_out;
+
+  gsi_inflight u_inflight (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_deliver       (if_deliver),
+      .i_deliver_bundle(if_bundle),
+      .i_deliver_lstack(if_lstack),
+      .o_full          (if_full),
+      .i_exe_valid     (if_exe_valid),
+      .i_exe_redirect  (if_redirect),
+      .i_exe_target    (if_target),
+      .i_exe_taken     (if_taken),
+      .i_exe_train     (if_train),
+      .i_exe_again     (if_again),
+      .o_restart_valid (if_restart_valid),
+      .o_restart       (if_restart),
+      .o_train_valid   (if_train_valid),
+      .o_train         (if_train_out)
+  );
+
+  typedef struct {
+    bundle_t     bundle;
+    loop_stack_t lstack;
+  } delivered_t;
+
+  delivered_t q_model       [$];
+  bit         q_train_valid;
+  train_t     q_train;
+  int n_if_full, n_if_again, n_if_complete, n_if_interrupt, n_if_empty_redirect;
+  int n_if_train;
+
+  function automatic bundle_t random_bundle();
+    bundle_t b;
+    header_t h;
+    b = '0;
+    h = $urandom;
+    if ($urandom_range(99) < 60) h.ctrl = ctrl_kind_e'($urandom_range(1, 5));
+    b.pc = window_pc();
+    b.len = $urandom_range(2, 9);
+    b.header = h;
+    b.fault = ($urandom_range(99) < 5) ? fault_e'($urandom_range(1, 5)) : FAULT_NONE;
+    b.pred_next = $urandom;
+    b.static_mode = ($urandom_range(99) < 10);
+    b.btb_hit = $urandom_range(1);
+    b.btb_way = $urandom_range(1);
+    b.ckpt = random_ckpt();
+    return b;
+  endfunction
+
+  task automatic inflight_cycle(int fill_weight, int resolve_weight);
+    int  size;
+    bit  empty;
+    bit  resolve;
+    bit  apply;
+    pc_t seq_next;
+
+    // inputs as decode and execute would give them
+    size = q_model.size();
+    empty = (size == 0);
+    if_exe_valid = !empty && ($urandom_range(99) < resolve_weight);
+    if_redirect = ($urandom_range(99) < (if_exe_valid ? 15 : 2));
+    if_again = if_exe_valid && if_redirect && ($urandom_range(99) < 30);
+    if_target = $urandom;
+    if_taken = $urandom_range(1);
+    if_train = ($urandom_range(99) < 80);
+    if_deliver = (size < INFLIGHT_DEPTH) && !if_redirect && ($urandom_range(99) < fill_weight);
+    if_bundle = random_bundle();
+    if_lstack = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    // the FTG sequence moves the reset one step after the falling edge
+    #2;
+    if (!rst_n) begin
+      q_model.delete();
+      q_train_valid = 0;
+      return;
+    end
+
+    // outputs
+    if (if_full !== (size == INFLIGHT_DEPTH) || if_restart_valid !== if_redirect ||
+        if_train_valid !== q_train_valid || (q_train_valid && if_train_out !== q_train)) begin
+      errors++;
+      if (errors < 20)
+        $error(
+            "cycle %0d: in-flight full/restart/train %b%b%b, expected %b%b%b",
+            cycle,
+            if_full,
+            if_restart_valid,
+            if_train_valid,
+            size == INFLIGHT_DEPTH,
+            if_redirect,
+            q_train_valid
+        );
+    end
+    if (size == INFLIGHT_DEPTH) n_if_full++;
+    if (if_redirect) begin
+      restart_t exp;
+      exp = '0;
+      exp.target = if_target[31:1];
+      exp.keep_live = !if_exe_valid && empty;
+      if (!empty) begin
+        delivered_t head;
+        head = q_model[0];
+        seq_next = head.bundle.pc + head.bundle.len;
+        apply = if_exe_valid && !if_again && head.bundle.fault == FAULT_NONE &&
+            !head.bundle.static_mode;
+        exp.ckpt = head.bundle.ckpt;
+        exp.apply = apply;
+        exp.kind = head.bundle.header.ctrl;
+        exp.taken = if_taken;
+        exp.pc = head.bundle.pc;
+        exp.seq_next = seq_next;
+        exp.exit_pc = seq_next - 1;
+        exp.lstack = head.lstack;
+        if (if_again) n_if_again++;
+        else if (if_exe_valid) n_if_complete++;
+        else n_if_interrupt++;
+      end else begin
+        n_if_empty_redirect++;
+      end
+      // a restart with keep_live set carries nothing else that is used
+      if (exp.keep_live ? (if_restart.keep_live !== 1'b1 || if_restart.target !== exp.target ||
+                           if_restart.park !== 1'b0) : (if_restart !== exp)) begin
+        errors++;
+        if (errors < 20)
+          $error("cycle %0d: in-flight restart %p, expected %p", cycle, if_restart, exp);
+      end
+    end
+
+    // reference queue and training
+    q_train_valid = 0;
+    if (if_exe_valid) begin
+      delivered_t head;
+      head = q_model[0];
+      seq_next = head.bundle.pc + head.bundle.len;
+      if (if_train && head.bundle.fault == FAULT_NONE && !head.bundle.static_mode && (is_transfer(
+              head.bundle.header.ctrl
+          ) || head.bundle.btb_hit)) begin
+        q_train_valid = 1;
+        q_train.kind = head.bundle.header.ctrl;
+        q_train.taken = if_taken;
+        q_train.exit_pc = seq_next - 1;
+        q_train.target = if_target[31:1];
+        q_train.ghr = head.bundle.ckpt.ghr;
+        q_train.btb_hit = head.bundle.btb_hit;
+        q_train.btb_way = head.bundle.btb_way;
+        n_if_train++;
+      end
+    end
+    if (if_redirect) begin
+      q_model.delete();
+    end else begin
+      if (if_exe_valid) void'(q_model.pop_front());
+      if (if_deliver) q_model.push_back('{bundle: if_bundle, lstack: if_lstack});
+    end
+  endtask
+
+  bit inflight_done;
+
+  initial begin
+    if_deliver = 0;
+    if_bundle = '0;
+    if_lstack = '0;
+    if_exe_valid = 0;
+    if_redirect = 0;
+    if_target = '0;
+    if_taken = 0;
+    if_train = 0;
+    if_again = 0;
+    q_train_valid = 0;
+    inflight_done = 0;
+    for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      @(negedge clk);
+      // phases that fill the queue to full and that drain it
+      inflight_cycle((i / 2000) % 2 ? 40 : 90, (i / 2000) % 2 ? 70 : 20);
+    end
+    @(negedge clk);
+    if_deliver = 0;
+    if_exe_valid = 0;
+    if_redirect = 0;
+    inflight_done = 1;
+  end
+
+  // test sequence
+
+  initial begin
+    errors = 0;
+    static_all = 0;
+    region_cfg = '0;
+    w_exe = 3;
+    w_fix = 3;
+    w_train = 30;
+    w_inval = 3;
+    w_wake = 4;
+    w_ready = 75;
+    w_park = 20;
+    w_far = 5;
+    rst_n = 0;
+    idle_inputs();
+    model_reset();
+
+    directed();
+
+    // random traffic in phases with different weights, a reset in mid-traffic between phases
+    do_reset(2);
+    random_regions();
+    for (int phase = 0; phase < 4; phase++) begin
+      case (phase)
+        0: begin
+          w_train = 40;
+          w_exe   = 2;
+          w_ready = 90;
+        end
+        1: begin
+          w_train = 20;
+          w_exe   = 6;
+          w_fix   = 6;
+          w_ready = 50;
+        end
+        2: begin
+          w_train = 60;
+          w_exe   = 1;
+          w_fix   = 1;
+          w_ready = 100;
+          w_far   = 0;
+        end
+        default: begin
+          w_train = 30;
+          w_exe   = 3;
+          w_fix   = 3;
+          w_ready = 70;
+          w_wake  = 1;
+        end
+      endcase
+      repeat (RANDOM_CYCLES / 4) step(1);
+      step(0);
+      do_reset($urandom_range(1, 3));
+    end
+
+    $display(
+        "accepted %0d, predicted taken %0d (second packet %0d, branch %0d, call %0d, return %0d)",
+        n_accept, n_kill, n_kill_second, n_branch_taken, n_call, n_return);
+    $display("restarts: execute %0d, front end %0d, keep live %0d, apply %0d, park %0d", n_exe,
+             n_fix, n_keep_live, n_apply, n_park);
+    $display("wake release now %0d, pending %0d; static hidden %0d; trains %0d, invalidates %0d",
+             n_release_now, n_release_pending, n_static_skip, n_train, n_inval);
+    $display("region hits %0d, blocks across the TCM edge %0d, resets %0d", n_attr_hit, n_attr_tcm,
+             n_resets);
+    wait (inflight_done);
+    $display("in-flight: full %0d, again %0d, completed %0d, interrupt %0d, empty %0d, trains %0d",
+             n_if_full, n_if_again, n_if_complete, n_if_interrupt, n_if_empty_redirect, n_if_train);
+
+    // the run must have reached each behaviour
+    expect_true(n_kill_second > 50 && n_branch_taken > 50 && n_call > 20 && n_return > 20,
+                "too few predictions of each kind");
+    expect_true(n_release_now > 5 && n_release_pending > 5 && n_keep_live > 20,
+                "too few wakes or keep-live restarts");
+    expect_true(n_static_skip > 10 && n_attr_hit > 100 && n_attr_tcm > 5,
+                "too few static or region cases");
+    expect_true(
+        n_if_full > 100 && n_if_again > 50 && n_if_complete > 100 &&
+                n_if_interrupt > 20 && n_if_empty_redirect > 5 && n_if_train > 1000,
+        "too few in-flight cases");
+
+    if (errors == 0) $display("PASSED");
+    else $display("FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

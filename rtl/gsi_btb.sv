@@ -1,0 +1,152 @@
+// Branch target buffer
+// Two banks by packet parity, each 64 sets of two ways, so the two packets of a fetch block are
+// read together in one cycle. Lookup is combinational from flops and returns the tag-matching
+// entries of both packets in block order. Training allocates or updates the entry of a taken
+// transfer and invalidates stale entries, with a per-set bit naming the way to replace next.
+module gsi_btb
+  import gsi_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  pkt_addr_t                       i_first_pkt,
+    input  pkt_addr_t                       i_second_pkt,
+    output logic        [1:0][BTB_WAYS-1:0] o_hit,
+    output parcel_idx_t [1:0][BTB_WAYS-1:0] o_exit,
+    output ctrl_kind_e  [1:0][BTB_WAYS-1:0] o_kind,
+    output pc_t         [1:0][BTB_WAYS-1:0] o_target,
+    input  logic                            i_train_valid,
+    input  train_t                          i_train,
+    input  logic                            i_inval_valid,
+    input  pkt_addr_t                       i_inval_pkt,
+    input  logic                            i_inval_way
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned TAG_LSB = BTB_SET_W + 1;
+
+  typedef logic [BTB_SET_W-1:0] set_t;
+  typedef logic [BTB_TAG_W-1:0] tag_t;
+
+  // storage
+  logic        [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] valid_r;
+  logic        [BANKS-1:0][BTB_SETS-1:0]               victim_r;
+  tag_t        [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] tag_r;
+  parcel_idx_t [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] exit_r;
+  ctrl_kind_e  [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] kind_r;
+  pc_t         [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] target_r;
+
+  // lookup of both packets
+  logic        [      1:0]                             look_bank;
+  set_t        [      1:0]                             look_set;
+  tag_t        [      1:0]                             look_tag;
+
+  assign look_bank[0] = i_first_pkt[0];
+  assign look_set[0]  = i_first_pkt[BTB_SET_W:1];
+  assign look_tag[0]  = i_first_pkt[TAG_LSB+BTB_TAG_W-1:TAG_LSB];
+  assign look_bank[1] = i_second_pkt[0];
+  assign look_set[1]  = i_second_pkt[BTB_SET_W:1];
+  assign look_tag[1]  = i_second_pkt[TAG_LSB+BTB_TAG_W-1:TAG_LSB];
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        o_hit[p][w] = valid_r[look_bank[p]][look_set[p]][w] &&
+            (tag_r[look_bank[p]][look_set[p]][w] == look_tag[p]);
+        o_exit[p][w] = exit_r[look_bank[p]][look_set[p]][w];
+        o_kind[p][w] = kind_r[look_bank[p]][look_set[p]][w];
+        o_target[p][w] = target_r[look_bank[p]][look_set[p]][w];
+      end
+    end
+  end
+
+  // training
+  pkt_addr_t                train_pkt;
+  logic                     train_bank;
+  set_t                     train_set;
+  tag_t                     train_tag;
+  logic      [BTB_WAYS-1:0] train_match;
+  logic                     train_any_match;
+  logic                     train_match_way;
+  logic                     train_alloc;
+  logic                     train_drop;
+  logic                     train_way;
+  logic                     inval_bank;
+  set_t                     inval_set;
+
+  assign train_pkt  = i_train.exit_pc[PC_W-1:3];
+  assign train_bank = train_pkt[0];
+  assign train_set  = train_pkt[BTB_SET_W:1];
+  assign train_tag  = train_pkt[TAG_LSB+BTB_TAG_W-1:TAG_LSB];
+
+  always_comb begin
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      train_match[w] = valid_r[train_bank][train_set][w] &&
+          (tag_r[train_bank][train_set][w] == train_tag) &&
+          (exit_r[train_bank][train_set][w] == i_train.exit_pc[2:0]);
+    end
+  end
+
+  assign train_any_match = |train_match;
+  assign train_match_way = !train_match[0];
+
+  // A taken transfer lands in its own entry if there is one, else an empty way, else the victim.
+  assign train_alloc = i_train_valid && i_train.taken && is_transfer(i_train.kind);
+  assign train_drop = i_train_valid && !i_train.taken && i_train.btb_hit &&
+      (i_train.kind != CTRL_BRANCH) && train_any_match;
+
+  always_comb begin
+    if (train_any_match) begin
+      train_way = train_match_way;
+    end else if (!valid_r[train_bank][train_set][0]) begin
+      train_way = 1'b0;
+    end else if (!valid_r[train_bank][train_set][1]) begin
+      train_way = 1'b1;
+    end else begin
+      train_way = victim_r[train_bank][train_set];
+    end
+  end
+
+  assign inval_bank = i_inval_pkt[0];
+  assign inval_set  = i_inval_pkt[BTB_SET_W:1];
+
+  // valid and replacement bits; training is applied after the fetch-side invalidate
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      victim_r <= '0;
+    end else begin
+      if (i_inval_valid) begin
+        valid_r[inval_bank][inval_set][i_inval_way] <= 1'b0;
+      end
+      if (train_drop) begin
+        valid_r[train_bank][train_set][train_match_way] <= 1'b0;
+      end
+      if (train_alloc) begin
+        valid_r[train_bank][train_set][train_way] <= 1'b1;
+        victim_r[train_bank][train_set]           <= !train_way;
+      end
+    end
+  end
+
+  // entry payload
+  always_ff @(posedge i_clk) begin
+    if (train_alloc) begin
+      tag_r[train_bank][train_set][train_way]    <= train_tag;
+      exit_r[train_bank][train_set][train_way]   <= i_train.exit_pc[2:0];
+      kind_r[train_bank][train_set][train_way]   <= i_train.kind;
+      target_r[train_bank][train_set][train_way] <= i_train.target;
+    end
+  end
+
+  logic unused_train;
+  assign unused_train = ^{i_train.ghr, i_train.btb_way, train_pkt[PKT_W-1:TAG_LSB+BTB_TAG_W],
+                          i_inval_pkt[PKT_W-1:BTB_SET_W+1]};
+
+`ifndef SYNTHESIS
+  a_lookup_packets_adjacent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_second_pkt == i_first_pkt + 1'b1);
+  a_single_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train_valid |-> $onehot0(train_match));
+`endif
+
+endmodule
