@@ -99,6 +99,14 @@ module gsi_regs
   logic          [REGION_IDX_W-1:0] region_index;
   region_field_e                    region_field;
   logic          [            31:0] read_data;
+  logic                             setup;
+
+  // decode registered in the setup phase
+  logic          [            31:0] read_data_r;
+  logic                             mapped_r;
+  logic                             writable_r;
+  logic                             removed_r;
+  logic                             guarded_r;
 
   // state
   ctrl_t                            ctrl_r;
@@ -116,6 +124,7 @@ module gsi_regs
   // first cycle after reset already has no wait state.
   assign o_pready     = i_rst_n;
   assign access       = i_psel && i_penable && i_rst_n;
+  assign setup        = i_psel && !i_penable;
 
   assign aligned      = (i_paddr[1:0] == 2'b00);
   assign region_sel   = (i_paddr[11:7] == 5'd0) && (i_paddr[6:4] >= 3'd2) && (i_paddr[6:4] <= 3'd5);
@@ -203,21 +212,33 @@ module gsi_regs
     end
   end
 
-  // error response
-  always_comb begin
-    if (!mapped) begin
-      write_error = 1'b1;
-    end else if (removed) begin
-      write_error = 1'b0;
-    end else begin
-      write_error = !writable || (i_pstrb != 4'hF) || (guarded && !i_cfg_write_ok);
+  // The address is stable from the setup phase, so we decode it there and register the result.
+  // This keeps the address decode and the dictionary read mux off the PRDATA output path.
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      read_data_r <= read_data;
+      mapped_r    <= mapped;
+      writable_r  <= writable;
+      removed_r   <= removed;
+      guarded_r   <= guarded;
     end
   end
 
-  assign error    = i_pwrite ? write_error : !mapped;
-  assign write_en = access && i_pwrite && !write_error && !removed;
+  // error response
+  always_comb begin
+    if (!mapped_r) begin
+      write_error = 1'b1;
+    end else if (removed_r) begin
+      write_error = 1'b0;
+    end else begin
+      write_error = !writable_r || (i_pstrb != 4'hF) || (guarded_r && !i_cfg_write_ok);
+    end
+  end
 
-  assign o_prdata  = read_data;
+  assign error    = i_pwrite ? write_error : !mapped_r;
+  assign write_en = access && i_pwrite && !write_error && !removed_r;
+
+  assign o_prdata  = access ? read_data_r : '0;
   assign o_pslverr = access && error;
 
   // CTRL
