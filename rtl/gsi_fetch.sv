@@ -1,43 +1,155 @@
 // Fetch side: fetch target queue, fetch buffer and aligner
+//
+// The queue offers the next two packets of the predicted block stream, and each cycle the fetch
+// reads as many of them as the buffer had free at the start of the cycle, provided they are
+// consecutive. Counting free packets from registered state only keeps the cut and decode
+// backpressure out of the path to the TCM enable.
 module gsi_fetch
   import gsi_pkg::*;
 #(
-  parameter bit          DECOMP_EN      = 1'b1,
-  parameter bit          XIP_EN         = 1'b1,
-  parameter int unsigned TCM_BANK_BYTES = 65536,
-  parameter logic [31:0] TCM_BASE       = 32'h0000_0000
+    parameter bit                 DECOMP_EN      = 1'b1,
+    parameter bit                 XIP_EN         = 1'b1,
+    parameter int unsigned        TCM_BANK_BYTES = 65536,
+    parameter logic        [31:0] TCM_BASE       = 32'h0000_0000
 ) (
-  input  logic          i_clk,
-  input  logic          i_rst_n,
-  input  logic          i_flush,
-  input  logic          i_t_valid,
-  input  block_t        i_t_block,
-  input  logic          i_t_kill,
-  output logic          o_t_ready,
-  input  logic          i_pred_valid,
-  input  block_pred_t   i_pred,
-  output logic          o_fix_valid,
-  output restart_t      o_fix,
-  output logic          o_btb_inval_valid,
-  output pkt_addr_t     o_btb_inval_pkt,
-  output logic          o_btb_inval_way,
-  output logic          o_tcm_en,
-  output pkt_addr_t     o_tcm_pkt,
-  output logic          o_tcm_two,
-  input  packet_t [1:0] i_tcm_data,
-  output logic          o_raw_valid,
-  output raw_bundle_t   o_raw,
-  input  logic          i_raw_ready
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_flush,
+    input  logic              i_t_valid,
+    input  block_t            i_t_block,
+    input  logic              i_t_kill,
+    output logic              o_t_ready,
+    input  logic              i_pred_valid,
+    input  block_pred_t       i_pred,
+    output logic              o_fix_valid,
+    output restart_t          o_fix,
+    output logic              o_btb_inval_valid,
+    output pkt_addr_t         o_btb_inval_pkt,
+    output logic              o_btb_inval_way,
+    output logic              o_tcm_en,
+    output pkt_addr_t         o_tcm_pkt,
+    output logic              o_tcm_two,
+    input  packet_t     [1:0] i_tcm_data,
+    output logic              o_raw_valid,
+    output raw_bundle_t       o_raw,
+    input  logic              i_raw_ready
 );
-  assign o_t_ready = 1'b0;
-  assign o_fix_valid = 1'b0;
-  assign o_fix = '0;
-  assign o_btb_inval_valid = 1'b0;
-  assign o_btb_inval_pkt = '0;
-  assign o_btb_inval_way = 1'b0;
-  assign o_tcm_en = 1'b0;
-  assign o_tcm_pkt = '0;
-  assign o_tcm_two = 1'b0;
-  assign o_raw_valid = 1'b0;
-  assign o_raw = '0;
+
+  localparam int unsigned PTR_W = FTQ_IDX_W + 1;
+
+  // queue to fetch
+  logic        [      1:0]            cand_valid;
+  logic        [      1:0]            cand_from_t;
+  pkt_addr_t   [      1:0]            cand_pkt;
+  pkt_attr_t   [      1:0]            cand_attr;
+  parcel_idx_t [      1:0]            cand_entry;
+  logic        [      1:0]            cand_part;
+  logic        [      1:0][PTR_W-1:0] cand_ptr;
+  logic        [      1:0]            issue_count;
+  logic        [      1:0]            issue_kill;
+  logic        [      2:0]            credit;
+  logic                               consecutive;
+  logic                               t_killed;
+
+  // aligner to queue
+  logic                               oldest_valid;
+  logic        [PTR_W-1:0]            oldest_ptr;
+  logic        [      1:0][PTR_W-1:0] read_ptr;
+  pred_ckpt_t                         read_ckpt;
+  logic        [      1:0]            read_pred_valid;
+  block_pred_t [      1:0]            read_pred;
+  logic                               fill_valid;
+  logic        [PTR_W-1:0]            fill_ptr;
+  logic        [PTR_W-1:0]            fix_ptr;
+
+  // fetch target queue
+  gsi_ftq u_ftq (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_fix_valid       (o_fix_valid),
+      .i_fix_ptr         (fix_ptr),
+      .i_t_valid         (i_t_valid),
+      .i_t_block         (i_t_block),
+      .i_t_kill          (i_t_kill),
+      .o_t_ready         (o_t_ready),
+      .i_pred_valid      (i_pred_valid),
+      .i_pred            (i_pred),
+      .o_cand_valid      (cand_valid),
+      .o_cand_from_t     (cand_from_t),
+      .o_cand_pkt        (cand_pkt),
+      .o_cand_attr       (cand_attr),
+      .o_cand_entry      (cand_entry),
+      .o_cand_part       (cand_part),
+      .o_cand_ptr        (cand_ptr),
+      .o_cand_consecutive(consecutive),
+      .o_t_killed        (t_killed),
+      .i_issue_count     (issue_count),
+      .i_oldest_valid    (oldest_valid),
+      .i_oldest_ptr      (oldest_ptr),
+      .i_read_ptr        (read_ptr),
+      .o_read_ckpt       (read_ckpt),
+      .o_read_pred_valid (read_pred_valid),
+      .o_read_pred       (read_pred),
+      .o_fill_valid      (fill_valid),
+      .o_fill_ptr        (fill_ptr)
+  );
+
+  // fetch issue
+  always_comb begin
+    issue_count = 2'd0;
+    if (cand_valid[0] && (credit != 3'd0)) begin
+      issue_count = (cand_valid[1] && consecutive && (credit >= 3'd2)) ? 2'd2 : 2'd1;
+    end
+  end
+
+  // Packets outside the TCM are not read and land with a region fault. A pair that leaves the TCM
+  // is still issued together, so a bundle that straddles the TCM end meets its fault on time.
+  assign o_tcm_en   = (issue_count != 2'd0) && cand_attr[0].in_tcm;
+  assign o_tcm_pkt  = cand_pkt[0];
+  assign o_tcm_two  = (issue_count == 2'd2) && cand_attr[1].in_tcm;
+
+  // The T block is read before its kill is known, so a killed one is dropped when it lands.
+  assign issue_kill = cand_from_t & {2{t_killed}};
+
+  // fetch buffer, aligner and predecode
+  gsi_aligner #(
+      .DECOMP_EN(DECOMP_EN)
+  ) u_aligner (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_req_count      (issue_count),
+      .i_req_pkt        (cand_pkt),
+      .i_req_attr       (cand_attr),
+      .i_req_entry      (cand_entry),
+      .i_req_part       (cand_part),
+      .i_req_ptr        (cand_ptr),
+      .i_req_kill       (issue_kill),
+      .o_credit         (credit),
+      .i_tcm_data       (i_tcm_data),
+      .o_read_ptr       (read_ptr),
+      .i_read_ckpt      (read_ckpt),
+      .i_read_pred_valid(read_pred_valid),
+      .i_read_pred      (read_pred),
+      .i_fill_valid     (fill_valid),
+      .i_fill_ptr       (fill_ptr),
+      .i_pred           (i_pred),
+      .o_oldest_valid   (oldest_valid),
+      .o_oldest_ptr     (oldest_ptr),
+      .o_fix_valid      (o_fix_valid),
+      .o_fix            (o_fix),
+      .o_fix_ptr        (fix_ptr),
+      .o_btb_inval_valid(o_btb_inval_valid),
+      .o_btb_inval_pkt  (o_btb_inval_pkt),
+      .o_btb_inval_way  (o_btb_inval_way),
+      .o_raw_valid      (o_raw_valid),
+      .o_raw            (o_raw),
+      .i_raw_ready      (i_raw_ready)
+  );
+
+  // The external path is not built, so every packet outside the TCM faults whatever XIP_EN says.
+  logic unused_params;
+  assign unused_params = ^{XIP_EN, TCM_BANK_BYTES, TCM_BASE};
+
 endmodule

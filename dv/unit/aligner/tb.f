@@ -1,0 +1,6 @@
+../../../rtl/gsi_pkg.sv
+../../../rtl/gsi_predecode.sv
+../../../rtl/gsi_aligner.sv
+../../../rtl/gsi_ftq.sv
+../../../rtl/gsi_fetch.sv
+tb_aligner.sv

@@ -1,0 +1,748 @@
+// Unit testbench of the fetch side: queue, fetch buffer, aligner and predecode
+
+module tb_aligner;
+  import gsi_pkg::*;
+
+  parameter bit DECOMP_EN = 1'b1;
+
+  localparam int HALF_PERIOD = 5;
+  localparam int TCM_PARCELS = 8192;
+  localparam int TCM_PACKETS = TCM_PARCELS / 8;
+  localparam int WATCHDOG_IDLE = 400;
+
+  // test knobs, set from +test=NAME
+  string test_name;
+  int    target_bundles;
+  bit    only_long;  // every bundle is 18 bytes
+  bit    straight;  // no control transfers or wait bundles
+  int    transfer_percent;
+  int    wait_percent;
+  int    illegal_percent;
+  int    true_entry_percent;
+  int    false_entry_percent;
+  int    ready_percent;
+  int    flush_per_mille;
+  int    static_percent;
+  int    reset_per_10k;
+  bit    check_timing;
+
+  // clock, reset, cycle count
+  logic  clk;
+  logic  rst_n;
+  int    cycle;
+  int    errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  // DUT ports
+  logic              flush;
+  logic              t_valid;
+  block_t            t_block;
+  logic              t_kill;
+  logic              t_ready;
+  logic              pred_valid;
+  block_pred_t       pred;
+  logic              fix_valid;
+  restart_t          fix;
+  logic              btb_inval_valid;
+  pkt_addr_t         btb_inval_pkt;
+  logic              btb_inval_way;
+  logic              tcm_en;
+  pkt_addr_t         tcm_pkt;
+  logic              tcm_two;
+  packet_t     [1:0] tcm_data;
+  logic              raw_valid;
+  raw_bundle_t       raw;
+  logic              raw_ready;
+
+  gsi_fetch #(
+      .DECOMP_EN     (DECOMP_EN),
+      .XIP_EN        (1'b0),
+      .TCM_BANK_BYTES(8192),
+      .TCM_BASE      (32'h0000_0000)
+  ) u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_flush          (flush),
+      .i_t_valid        (t_valid),
+      .i_t_block        (t_block),
+      .i_t_kill         (t_kill),
+      .o_t_ready        (t_ready),
+      .i_pred_valid     (pred_valid),
+      .i_pred           (pred),
+      .o_fix_valid      (fix_valid),
+      .o_fix            (fix),
+      .o_btb_inval_valid(btb_inval_valid),
+      .o_btb_inval_pkt  (btb_inval_pkt),
+      .o_btb_inval_way  (btb_inval_way),
+      .o_tcm_en         (tcm_en),
+      .o_tcm_pkt        (tcm_pkt),
+      .o_tcm_two        (tcm_two),
+      .i_tcm_data       (tcm_data),
+      .o_raw_valid      (raw_valid),
+      .o_raw            (raw),
+      .i_raw_ready      (raw_ready)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // program image
+
+  logic [15:0] mem       [TCM_PARCELS];
+  bit          starts    [TCM_PARCELS];
+  int          start_list[          $];
+
+  typedef struct {
+    int kind;
+    int target;
+    bit way;
+    bit is_false;
+  } entry_t;
+
+  entry_t btb[int];
+
+  function automatic int pick_start();
+    return start_list[$urandom_range(start_list.size()-1)];
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // layout of one bundle: header and length, slots filled in a second pass
+  function automatic int plan_header(output logic [15:0] header);
+    int slots;
+    int len;
+    int ctrl;
+    logic [3:0] cmask;
+    header = $urandom();
+    if (chance(illegal_percent)) begin
+      slots = header[1:0] + 1;
+    end else begin
+      slots = only_long ? 4 : $urandom_range(1, 4);
+      cmask = (DECOMP_EN && !only_long) ? 4'($urandom()) : 4'd0;
+      cmask = cmask & (4'b1111 >> (4 - slots));
+      ctrl  = 0;
+      if (!straight && chance(transfer_percent)) ctrl = $urandom_range(1, 6);
+      if (ctrl != 0) cmask[slots-1] = 1'b0;
+      header[1:0] = 2'(slots - 1);
+      header[5:2] = cmask;
+      header[8:6] = 3'(ctrl);
+      header[9] = (ctrl >= 1 && ctrl <= 3) ? 1'($urandom()) : 1'b0;
+      header[11:10] = (ctrl == 0 && !straight && chance(wait_percent)) ? 2'($urandom_range(1, 2)) :
+          2'd0;
+      header[13:12] = (ctrl >= 1 && ctrl <= 5 && chance(20)) ? 2'($urandom()) : 2'd0;
+    end
+    len = 1;
+    for (int slot = 0; slot < slots; slot++) len += header[2+slot] ? 1 : 2;
+    return len;
+  endfunction
+
+  task automatic build_program();
+    int pc;
+    int lens[int];
+    for (int parcel = 0; parcel < TCM_PARCELS; parcel++) begin
+      mem[parcel]    = 16'($urandom());
+      starts[parcel] = 1'b0;
+    end
+    start_list.delete();
+    btb.delete();
+
+    // headers
+    pc = $urandom_range(7);
+    while (pc < TCM_PARCELS) begin
+      logic [15:0] header;
+      int len;
+      len = plan_header(header);
+      mem[pc] = header;
+      starts[pc] = 1'b1;
+      start_list.push_back(pc);
+      lens[pc] = len;
+      pc += len;
+    end
+
+    // slots of transfers and loop setups, and BTB entries
+    foreach (start_list[index]) begin
+      int start;
+      int len;
+      int ctrl;
+      int last;
+      logic [31:0] slot;
+      start = start_list[index];
+      len   = lens[start];
+      last  = start + len - 1;
+      ctrl  = mem[start][8:6];
+      if (last >= TCM_PARCELS) continue;
+      slot = {mem[last], mem[last-1]};
+      if (ctrl >= 1 && ctrl <= 3) begin
+        slot[23:0] = 24'(pick_start() - start);
+      end else if (ctrl == 6) begin
+        slot[31:27] = chance(illegal_percent) ? 5'($urandom()) : 5'd0;
+      end
+      if (len >= 2 && ctrl != 0 && !mem[start][2+mem[start][1:0]]) begin
+        mem[last]   = slot[31:16];
+        mem[last-1] = slot[15:0];
+      end
+
+      if (ctrl >= 1 && ctrl <= 5 && chance(true_entry_percent)) begin
+        entry_t entry;
+        entry.kind = ctrl;
+        entry.target = (ctrl <= 3) ? start + $signed(slot[23:0]) : pick_start();
+        entry.way = 1'($urandom());
+        entry.is_false = 1'b0;
+        btb[last] = entry;
+      end else if (chance(false_entry_percent)) begin
+        entry_t entry;
+        entry.kind = $urandom_range(1, 5);
+        entry.target = pick_start();
+        entry.way = 1'($urandom());
+        entry.is_false = 1'b1;
+        if (chance(50) || entry.kind == ctrl) begin
+          btb[$urandom_range(start, last-1)] = entry;
+        end else begin
+          btb[last] = entry;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // TCM with a one-cycle read
+
+  function automatic packet_t read_packet(int packet);
+    packet_t data;
+    for (int parcel = 0; parcel < 8; parcel++) data[16*parcel+:16] = mem[8*packet+parcel];
+    return data;
+  endfunction
+
+  always @(posedge clk) begin
+    if (tcm_en) begin
+      tcm_data[0] <= read_packet(int'(tcm_pkt) % TCM_PACKETS);
+      tcm_data[1] <= tcm_two ? read_packet((int'(tcm_pkt) + 1) % TCM_PACKETS) : 'x;
+    end else begin
+      tcm_data <= 'x;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // fetch target generator stand-in: sequential blocks, BTB lookup from the table
+
+  logic t_valid_r;
+  int   t_parcel_r;
+  logic parked_r;
+  int   wake_cycle;
+  logic prev_valid_r;
+  int   prev_parcel_r;
+  logic static_r;
+  int   redirect_target;
+  logic redirect_static;
+
+  function automatic pkt_attr_t packet_attr(int packet, logic static_mode);
+    pkt_attr_t attr;
+    attr = '0;
+    attr.in_tcm = packet >= 0 && packet < TCM_PACKETS;
+    attr.static_mode = static_mode;
+    return attr;
+  endfunction
+
+  function automatic block_t make_block(int parcel, logic static_mode);
+    block_t block;
+    block = '0;
+    block.pkt = pkt_addr_t'(parcel >> 3);
+    block.entry = parcel_idx_t'(parcel);
+    block.attr[0] = packet_attr(parcel >> 3, static_mode);
+    block.attr[1] = packet_attr((parcel >> 3) + 1, static_mode);
+    block.ckpt.ras_top = pc_t'(parcel >> 3);
+    return block;
+  endfunction
+
+  function automatic block_pred_t lookup(int parcel);
+    block_pred_t result;
+    int base;
+    result = '0;
+    if (static_r) return result;
+    base = (parcel >> 3) << 3;
+    for (int address = parcel; address < base + 16; address++) begin
+      if (btb.exists(address)) begin
+        result.exit_valid = 1'b1;
+        result.exit_second = address >= base + 8;
+        result.exit_parcel = parcel_idx_t'(address);
+        result.exit_kind = ctrl_kind_e'(btb[address].kind);
+        result.btb_way = btb[address].way;
+        result.target = pc_t'(btb[address].target);
+        return result;
+      end
+    end
+    return result;
+  endfunction
+
+  assign t_valid    = t_valid_r || (parked_r && cycle == wake_cycle);
+  assign t_block    = make_block(t_parcel_r, static_r);
+  assign pred_valid = prev_valid_r;
+  assign pred       = prev_valid_r ? lookup(prev_parcel_r) : '0;
+  assign t_kill     = prev_valid_r && pred.exit_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_valid_r    <= 1'b0;
+      parked_r     <= 1'b0;
+      prev_valid_r <= 1'b0;
+      static_r     <= 1'b0;
+    end else if (flush) begin
+      t_valid_r    <= 1'b1;
+      t_parcel_r   <= redirect_target;
+      parked_r     <= 1'b0;
+      prev_valid_r <= 1'b0;
+      static_r     <= redirect_static;
+    end else if (fix_valid) begin
+      t_valid_r    <= !fix.park;
+      t_parcel_r   <= int'(fix.target);
+      parked_r     <= fix.park;
+      wake_cycle   <= cycle + 1 + (check_timing ? $urandom_range(0, 4) : $urandom_range(0, 12));
+      prev_valid_r <= 1'b0;
+    end else if (t_kill) begin
+      t_valid_r    <= 1'b1;
+      t_parcel_r   <= int'(pred.target);
+      prev_valid_r <= 1'b0;
+    end else if (t_valid && t_ready) begin
+      t_valid_r     <= 1'b1;
+      parked_r      <= 1'b0;
+      prev_valid_r  <= 1'b1;
+      prev_parcel_r <= t_parcel_r;
+      t_parcel_r    <= ((t_parcel_r >> 3) + 2) << 3;
+    end else begin
+      prev_valid_r <= 1'b0;
+      if (t_valid) begin
+        t_valid_r <= 1'b1;
+        parked_r  <= 1'b0;
+      end
+    end
+  end
+
+  // BTB invalidation hits a false entry of that packet and way
+  always @(posedge clk) begin
+    if (rst_n && btb_inval_valid) begin
+      int victim;
+      victim = -1;
+      for (
+          int parcel = 8 * int'(btb_inval_pkt); parcel < 8 * int'(btb_inval_pkt) + 8; parcel++
+      ) begin
+        if (btb.exists(
+                parcel
+            ) && btb[parcel].way == btb_inval_way && btb[parcel].is_false && victim < 0) begin
+          victim = parcel;
+        end
+      end
+      if (victim < 0) begin
+        $error("cycle %0d: BTB invalidation of packet %0h way %0d hits no false entry", cycle,
+               btb_inval_pkt, btb_inval_way);
+        errors++;
+      end else begin
+        btb.delete(victim);
+      end
+    end
+  end
+
+  // cycle trace
+  bit trace;
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      $display(
+          "%0d: fl %0d T %0d %0h k %0d r %0d | pred %0d %0d:%0d:%0d | tcm %0d %0h %0d | x %0d %0h len %0d rdy %0d | fix %0d %0h p %0d",
+          cycle, flush, t_valid, t_parcel_r, t_kill, t_ready, pred_valid, pred.exit_valid,
+          pred.exit_second, pred.exit_parcel, tcm_en, tcm_pkt, tcm_two, raw_valid, raw.pc, raw.len,
+          raw_ready, fix_valid, fix.target, fix.park);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // reference: bundle decoder written from the bundle format
+
+  typedef struct {
+    int len;
+    int fault;
+    int next;
+    bit taken;
+    bit btb_hit;
+    int gap;      // idle X cycles before the next bundle, -1 after a fault or a park
+    bit parks;
+  } expect_t;
+
+  function automatic bit is_illegal(logic [15:0] header, logic [31:0] last_slot);
+    int slots;
+    int ctrl;
+    slots = header[1:0] + 1;
+    ctrl  = header[8:6];
+    if (ctrl == 7) return 1'b1;
+    if (header[11:10] == 2'd3) return 1'b1;
+    for (int slot = slots; slot < 4; slot++) if (header[2+slot]) return 1'b1;
+    if (!DECOMP_EN && header[5:2] != 4'd0) return 1'b1;
+    if (ctrl != 0 && header[2+slots-1]) return 1'b1;
+    if (ctrl != 0 && header[11:10] != 2'd0) return 1'b1;
+    if (header[9] && !(ctrl >= 1 && ctrl <= 3)) return 1'b1;
+    if (header[13:12] != 2'd0 && (ctrl == 0 || ctrl == 6)) return 1'b1;
+    if (ctrl == 6 && last_slot[31:27] != 5'd0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic expect_t reference(int pc, bit static_mode);
+    expect_t result;
+    logic [15:0] header;
+    logic [31:0] last_slot;
+    int ctrl;
+    int last;
+    int target;
+    result = '{default: 0};
+    result.gap = 0;
+    if (pc < 0 || pc >= TCM_PARCELS) begin
+      result.fault = FAULT_REGION;
+      result.gap   = -1;
+      return result;
+    end
+    header = mem[pc];
+    result.len = 1;
+    for (int slot = 0; slot <= header[1:0]; slot++) result.len += header[2+slot] ? 1 : 2;
+    last = pc + result.len - 1;
+    if (last >= TCM_PARCELS) begin
+      result.fault = FAULT_REGION;
+      result.gap   = -1;
+      return result;
+    end
+    last_slot = {mem[last], mem[last-1]};
+    if (is_illegal(header, last_slot)) begin
+      result.fault = FAULT_ILLEGAL;
+      result.gap   = -1;
+      return result;
+    end
+    ctrl = header[8:6];
+    target = pc + $signed(last_slot[23:0]);
+    result.next = pc + result.len;
+    if (!static_mode && btb.exists(last) && !btb[last].is_false && btb[last].kind == ctrl) begin
+      result.next = btb[last].target;
+      result.taken = 1'b1;
+      result.btb_hit = 1'b1;
+      result.gap = 1;
+    end else if (static_mode ? (header[9] && ctrl >= 1 && ctrl <= 3) : (ctrl == 2 || ctrl == 3)) begin
+      result.next  = target;
+      result.taken = 1'b1;
+      result.gap   = 2;
+    end
+    if (header[11:10] != 2'd0) begin
+      result.parks = 1'b1;
+      result.gap   = -1;
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // stimulus: redirects and decode backpressure
+
+  int ref_pc;
+  bit ref_static;
+  bit ref_stopped;
+  int expect_cycle;
+  bit expect_wake;
+  int idle_cycles;
+  int bundles;
+  int stopped_cycles;
+  int reset_cycles;
+  bit reset_seen;
+  int cover_reset;
+  int cover_refetch;
+  int cover_late_exit;
+  int cover_known_exit;
+
+  // coverage counters
+  int cover_alignment[8];
+  int cover_straddle;
+  int cover_exit;
+  int cover_fix;
+  int cover_park;
+  int cover_fault[8];
+  int cover_false_hit;
+  int cover_stall;
+  int cover_exit_alignment[8];
+
+  task automatic redirect(int target, bit static_mode);
+    redirect_target <= target;
+    redirect_static <= static_mode;
+    flush <= 1'b1;
+    ref_pc = target;
+    ref_static = static_mode;
+    ref_stopped = 1'b0;
+    expect_cycle = cycle + 4;
+    expect_wake = 1'b0;
+  endtask
+
+  function automatic int redirect_pick();
+    if (!straight && chance(3)) return TCM_PARCELS - $urandom_range(0, 6);
+    if (!straight && chance(2)) return -8 * $urandom_range(1, 3);
+    return pick_start();
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (btb_inval_valid) cover_false_hit++;
+      if (raw_valid && !raw_ready) cover_stall++;
+      if (fix_valid && !fix.apply) cover_refetch++;
+      if (u_dut.u_aligner.x_relocate && u_dut.u_aligner.x_late_r) cover_late_exit++;
+      if (u_dut.u_aligner.x_relocate && u_dut.u_aligner.x_known_r) cover_known_exit++;
+    end
+  end
+
+  task automatic check_bundle();
+    expect_t expected;
+    if (ref_stopped) begin
+      $error("cycle %0d: bundle at %0h after a fault", cycle, raw.pc);
+      errors++;
+      return;
+    end
+    expected = reference(ref_pc, ref_static);
+    if (int'(raw.pc) != (ref_pc & 32'h7fff_ffff)) begin
+      $error("cycle %0d: bundle at %0h, expected %0h", cycle, raw.pc, ref_pc);
+      errors++;
+    end
+    if (int'(raw.fault) != expected.fault) begin
+      $error("cycle %0d: bundle %0h fault %0d, expected %0d", cycle, raw.pc, raw.fault,
+             expected.fault);
+      errors++;
+    end
+    if (expected.fault == FAULT_NONE) begin
+      if (int'(raw.len) != expected.len) begin
+        $error("cycle %0d: bundle %0h length %0d, expected %0d", cycle, raw.pc, raw.len,
+               expected.len);
+        errors++;
+      end
+      for (int parcel = 0; parcel < expected.len; parcel++) begin
+        if (raw.parcels[parcel] !== mem[ref_pc+parcel]) begin
+          $error("cycle %0d: bundle %0h parcel %0d is %0h, expected %0h", cycle, raw.pc, parcel,
+                 raw.parcels[parcel], mem[ref_pc+parcel]);
+          errors++;
+        end
+      end
+      if (int'(raw.pred_next) != expected.next || raw.pred_taken !== expected.taken ||
+          raw.btb_hit !== expected.btb_hit) begin
+        $error("cycle %0d: bundle %0h next %0h taken %0d hit %0d, expected %0h %0d %0d", cycle,
+               raw.pc, raw.pred_next, raw.pred_taken, raw.btb_hit, expected.next, expected.taken,
+               expected.btb_hit);
+        errors++;
+      end
+      if (raw.static_mode !== ref_static) begin
+        $error("cycle %0d: bundle %0h static mode %0d", cycle, raw.pc, raw.static_mode);
+        errors++;
+      end
+      // the checkpoint is that of the block holding the header
+      if (!((int'(raw.ckpt.ras_top) == (ref_pc >> 3)) || (int'(raw.ckpt.ras_top) == (ref_pc >> 3) - 1))) begin
+        $error("cycle %0d: bundle %0h carries the checkpoint of block %0h", cycle, raw.pc,
+               raw.ckpt.ras_top);
+        errors++;
+      end
+    end
+    if (check_timing && expect_cycle >= 0 && cycle != expect_cycle) begin
+      $error("cycle %0d: bundle %0h came in cycle %0d, expected %0d", cycle, raw.pc, cycle,
+             expect_cycle);
+      errors++;
+    end
+
+    // coverage
+    bundles++;
+    cover_alignment[ref_pc&7]++;
+    cover_fault[expected.fault]++;
+    if (expected.fault == FAULT_NONE && ((ref_pc & 7) + expected.len > 8)) cover_straddle++;
+    if (expected.btb_hit) begin
+      cover_exit++;
+      cover_exit_alignment[(ref_pc+expected.len-1)&7]++;
+    end
+    if (expected.gap == 2) cover_fix++;
+    if (expected.parks) cover_park++;
+
+    // next bundle
+    expect_cycle = (expected.gap >= 0) ? cycle + 1 + expected.gap : -1;
+    if (expected.parks) begin
+      expect_wake  = 1'b1;
+      expect_cycle = -1;
+    end
+    if (expected.fault != FAULT_NONE) begin
+      ref_stopped = 1'b1;
+    end else begin
+      ref_pc = expected.next;
+    end
+  endtask
+
+  // checker at the X register, then the stimulus for the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // every output idle from the second cycle of a reset
+      if (reset_seen && (raw_valid || fix_valid || btb_inval_valid || tcm_en)) begin
+        $error("cycle %0d: fetch side active during reset", cycle);
+        errors++;
+      end
+      reset_seen = 1'b1;
+      ref_stopped = 1'b0;
+      expect_cycle = -1;
+      expect_wake = 1'b0;
+      idle_cycles = 0;
+      stopped_cycles = 0;
+      if (reset_cycles > 0) reset_cycles--;
+      if (reset_cycles == 0) begin
+        // released with a redirect in the first cycle after the reset
+        rst_n <= 1'b1;
+        reset_seen = 1'b0;
+        redirect(pick_start(), chance(static_percent));
+      end
+    end else begin
+      if (!flush) begin
+        if (raw_valid && raw_ready) begin
+          check_bundle();
+          idle_cycles = 0;
+        end else begin
+          idle_cycles++;
+          if (check_timing && expect_cycle >= 0 && cycle >= expect_cycle) begin
+            $error("cycle %0d: no bundle at %0h, expected in cycle %0d", cycle, ref_pc,
+                   expect_cycle);
+            errors++;
+            expect_cycle = -1;
+          end
+        end
+        if (expect_wake && parked_r && cycle == wake_cycle) begin
+          expect_cycle = wake_cycle + 2;
+          expect_wake  = 1'b0;
+        end
+      end
+
+      flush <= 1'b0;
+      raw_ready <= chance(ready_percent);
+      if (ref_stopped) stopped_cycles++;
+      else stopped_cycles = 0;
+      if (stopped_cycles > 6 || ($urandom_range(999) < flush_per_mille)) begin
+        redirect(redirect_pick(), chance(static_percent));
+        stopped_cycles = 0;
+      end
+      if ($urandom_range(9999) < reset_per_10k) begin
+        rst_n <= 1'b0;
+        flush <= 1'b0;
+        reset_cycles = $urandom_range(1, 4);
+        cover_reset++;
+      end
+      if (idle_cycles > WATCHDOG_IDLE) begin
+        $fatal(1, "cycle %0d: no bundle for %0d cycles, at %0h", cycle, idle_cycles, ref_pc);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // tests
+
+  task automatic set_test();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    target_bundles      = 20000;
+    only_long           = 1'b0;
+    straight            = 1'b0;
+    transfer_percent    = 30;
+    wait_percent        = 3;
+    illegal_percent     = 1;
+    true_entry_percent  = 50;
+    false_entry_percent = 6;
+    ready_percent       = 70;
+    flush_per_mille     = 8;
+    static_percent      = 30;
+    check_timing        = 1'b0;
+    reset_per_10k       = 0;
+    case (test_name)
+      "random": reset_per_10k = 5;
+      "reset": begin
+        // resets in mid-traffic, each followed by a redirect in its first cycle
+        reset_per_10k = 60;
+        ready_percent = 80;
+      end
+      "stream18": begin
+        // 18-byte bundles back to back, every alignment, decode always ready
+        only_long = 1'b1;
+        straight = 1'b1;
+        illegal_percent = 0;
+        true_entry_percent = 0;
+        false_entry_percent = 0;
+        ready_percent = 100;
+        flush_per_mille = 2;
+        check_timing = 1'b1;
+      end
+      "mix": begin
+        straight = 1'b1;
+        illegal_percent = 0;
+        true_entry_percent = 0;
+        false_entry_percent = 0;
+        ready_percent = 100;
+        flush_per_mille = 2;
+        check_timing = 1'b1;
+      end
+      "timing": begin
+        // taken exits, corrections, parks and redirects with their fixed costs
+        illegal_percent = 0;
+        false_entry_percent = 0;
+        ready_percent = 100;
+        flush_per_mille = 5;
+        check_timing = 1'b1;
+      end
+      "backpressure": begin
+        ready_percent   = 40;
+        flush_per_mille = 4;
+      end
+      default:  $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    bundles = 0;
+    idle_cycles = 0;
+    stopped_cycles = 0;
+    expect_cycle = -1;
+    expect_wake = 1'b0;
+    ref_stopped = 1'b0;
+    cover_reset = 0;
+    cover_refetch = 0;
+    cover_late_exit = 0;
+    cover_known_exit = 0;
+    reset_seen = 1'b0;
+    cover_straddle = 0;
+    cover_exit = 0;
+    cover_fix = 0;
+    cover_park = 0;
+    cover_false_hit = 0;
+    cover_stall = 0;
+    foreach (cover_alignment[index]) cover_alignment[index] = 0;
+    foreach (cover_fault[index]) cover_fault[index] = 0;
+    foreach (cover_exit_alignment[index]) cover_exit_alignment[index] = 0;
+    trace = $test$plusargs("trace");
+    set_test();
+    build_program();
+    flush = 1'b0;
+    raw_ready = 1'b0;
+    reset_cycles = 3;
+    rst_n = 1'b0;
+    wait (bundles >= target_bundles);
+    @(posedge clk);
+    $display("%s: %0d bundles in %0d cycles", test_name, bundles, cycle);
+    $display("  start alignment %p, straddling %0d", cover_alignment, cover_straddle);
+    $display("  taken exits %0d at exit alignment %p", cover_exit, cover_exit_alignment);
+    $display("  corrections %0d, parks %0d, BTB invalidations %0d, stalled cycles %0d", cover_fix,
+             cover_park, cover_false_hit, cover_stall);
+    $display("  faults %p", cover_fault);
+    $display("  exits found late %0d, found at the cut %0d, refetches %0d, resets %0d",
+             cover_late_exit, cover_known_exit, cover_refetch, cover_reset);
+    foreach (cover_alignment[index]) begin
+      if (cover_alignment[index] == 0) begin
+        $error("no bundle started at parcel %0d of a packet", index);
+        errors++;
+      end
+    end
+    if (errors != 0) $fatal(1, "%s: FAILED with %0d errors", test_name, errors);
+    $display("TEST %s PASSED", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,340 @@
+// Fetch target queue
+//
+// The queue holds up to eight predicted 32-byte blocks between the FTG's T register and the
+// fetch buffer. A block is allocated from T and gets its prediction one cycle later, and the fetch
+// pointer offers the next two packets of the stream to the TCM read, taking them from the T block
+// itself when the queue runs dry. An entry stays until the fetch buffer holds none of its packets,
+// because the aligner reads its checkpoint and prediction while it cuts bundles.
+module gsi_ftq
+  import gsi_pkg::*;
+#(
+    localparam int unsigned PTR_W = FTQ_IDX_W + 1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_flush,
+    input  logic                               i_fix_valid,
+    input  logic        [PTR_W-1:0]            i_fix_ptr,
+    input  logic                               i_t_valid,
+    input  block_t                             i_t_block,
+    input  logic                               i_t_kill,
+    output logic                               o_t_ready,
+    input  logic                               i_pred_valid,
+    input  block_pred_t                        i_pred,
+    output logic        [      1:0]            o_cand_valid,
+    output logic        [      1:0]            o_cand_from_t,
+    output pkt_addr_t   [      1:0]            o_cand_pkt,
+    output pkt_attr_t   [      1:0]            o_cand_attr,
+    output parcel_idx_t [      1:0]            o_cand_entry,
+    output logic        [      1:0]            o_cand_part,
+    output logic        [      1:0][PTR_W-1:0] o_cand_ptr,
+    output logic                               o_cand_consecutive,
+    output logic                               o_t_killed,
+    input  logic        [      1:0]            i_issue_count,
+    input  logic                               i_oldest_valid,
+    input  logic        [PTR_W-1:0]            i_oldest_ptr,
+    input  logic        [      1:0][PTR_W-1:0] i_read_ptr,
+    output pred_ckpt_t                         o_read_ckpt,
+    output logic        [      1:0]            o_read_pred_valid,
+    output block_pred_t [      1:0]            o_read_pred,
+    output logic                               o_fill_valid,
+    output logic        [PTR_W-1:0]            o_fill_ptr
+);
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  // entries
+  block_t      [FTQ_DEPTH-1:0] blocks_r;
+  block_pred_t [FTQ_DEPTH-1:0] preds_r;
+  logic        [FTQ_DEPTH-1:0] pred_valid_r;
+  logic        [FTQ_DEPTH-1:0] pred_valid_nxt;
+
+  // Each entry also keeps the address of its second packet and whether it follows the block
+  // before it, so that no adder sits between the queue and the TCM address.
+  pkt_addr_t   [FTQ_DEPTH-1:0] second_pkt_r;
+  logic        [FTQ_DEPTH-1:0] follows_r;
+  pkt_addr_t                   last_second_pkt_r;
+  pkt_addr_t                   last_after_pkt_r;
+  logic                        t_follows_first;
+  logic                        t_follows_second;
+
+  // pointers
+  ptr_t                        head_r;
+  ptr_t                        head_nxt;
+  ptr_t                        tail_r;
+  ptr_t                        tail_nxt;
+  ptr_t                        fetch_r;
+  ptr_t                        fetch_nxt;
+  logic                        fetch_part_r;
+  logic                        fetch_part_nxt;
+  logic                        fresh_valid_r;
+  logic                        fresh_valid_nxt;
+  ptr_t                        fresh_ptr_r;
+
+  ptr_t                        count;
+  logic                        full;
+  logic                        t_offer;
+  logic                        alloc;
+  logic                        waiting;
+  logic                        fill;
+  ptr_t                        fetch_next_ptr;
+  ptr_t                        fetch_after_ptr;
+  ftq_idx_t                    first_idx;
+  ftq_idx_t                    next_idx;
+  logic                        first_second;
+  logic                        next_second;
+  logic                        next_waiting;
+  logic                        t_issued;
+
+  // positions after the first and the second candidate
+  ptr_t                        after0_ptr;
+  logic                        after0_part;
+  ptr_t                        after1_ptr;
+  logic                        after1_part;
+
+  function automatic logic needs_second(logic valid, logic exit_valid, logic exit_second);
+    return !(valid && exit_valid && !exit_second);
+  endfunction
+
+  // occupancy
+  assign count = tail_r - head_r;
+  assign full = count[PTR_W-1];
+  assign o_t_ready = !full;
+  assign t_offer = i_t_valid && !full;
+  // A kill only concerns the block after the one allocated in the previous cycle.
+  assign o_t_killed = i_t_kill && fresh_valid_r;
+  assign alloc = t_offer && !o_t_killed;
+  assign waiting = fetch_r != tail_r;
+  assign fill = i_pred_valid && fresh_valid_r;
+
+  // fetch candidates
+  assign fetch_next_ptr = fetch_r + 1'b1;
+  assign first_idx = fetch_r[FTQ_IDX_W-1:0];
+  assign next_idx = fetch_next_ptr[FTQ_IDX_W-1:0];
+  assign fetch_after_ptr = fetch_r + ptr_t'(2);
+  assign first_second = !fetch_part_r && needs_second(
+      pred_valid_r[first_idx], preds_r[first_idx].exit_valid, preds_r[first_idx].exit_second
+  );
+  assign next_second = needs_second(
+      pred_valid_r[next_idx], preds_r[next_idx].exit_valid, preds_r[next_idx].exit_second
+  );
+  assign next_waiting = fetch_next_ptr != tail_r;
+  assign t_follows_first = i_t_block.pkt == last_second_pkt_r;
+  assign t_follows_second = i_t_block.pkt == last_after_pkt_r;
+
+  always_comb begin
+    o_cand_valid  = '0;
+    o_cand_from_t = '0;
+    o_cand_pkt    = '0;
+    o_cand_attr   = '0;
+    o_cand_entry  = '0;
+    o_cand_part   = '0;
+    o_cand_ptr    = '0;
+    o_cand_consecutive = 1'b0;
+    after0_ptr    = fetch_r;
+    after0_part   = fetch_part_r;
+    after1_ptr    = fetch_r;
+    after1_part   = fetch_part_r;
+
+    if (waiting) begin
+      // first packet from the queue
+      o_cand_valid[0] = 1'b1;
+      o_cand_pkt[0]   = fetch_part_r ? second_pkt_r[first_idx] : blocks_r[first_idx].pkt;
+      o_cand_attr[0]  = blocks_r[first_idx].attr[fetch_part_r];
+      o_cand_entry[0] = fetch_part_r ? '0 : blocks_r[first_idx].entry;
+      o_cand_part[0]  = fetch_part_r;
+      o_cand_ptr[0]   = fetch_r;
+      after0_ptr      = first_second ? fetch_r : fetch_next_ptr;
+      after0_part     = first_second;
+
+      // second packet: same block, next queued block, or the T block
+      if (first_second) begin
+        o_cand_valid[1]    = 1'b1;
+        o_cand_pkt[1]      = second_pkt_r[first_idx];
+        o_cand_attr[1]     = blocks_r[first_idx].attr[1];
+        o_cand_consecutive = 1'b1;
+        o_cand_part[1]     = 1'b1;
+        o_cand_ptr[1]      = fetch_r;
+        after1_ptr         = fetch_next_ptr;
+        after1_part        = 1'b0;
+      end else if (next_waiting) begin
+        o_cand_valid[1] = 1'b1;
+        o_cand_pkt[1] = blocks_r[next_idx].pkt;
+        o_cand_attr[1] = blocks_r[next_idx].attr[0];
+        o_cand_entry[1] = blocks_r[next_idx].entry;
+        o_cand_ptr[1] = fetch_next_ptr;
+        o_cand_consecutive = fetch_part_r ? follows_r[next_idx] :
+            (blocks_r[next_idx].pkt == second_pkt_r[first_idx]);
+        after1_ptr = next_second ? fetch_next_ptr : fetch_after_ptr;
+        after1_part = next_second;
+      end else if (t_offer) begin
+        o_cand_valid[1]    = 1'b1;
+        o_cand_from_t[1]   = 1'b1;
+        o_cand_pkt[1]      = i_t_block.pkt;
+        o_cand_attr[1]     = i_t_block.attr[0];
+        o_cand_entry[1]    = i_t_block.entry;
+        o_cand_ptr[1]      = tail_r;
+        o_cand_consecutive = fetch_part_r ? t_follows_second : t_follows_first;
+        after1_ptr         = tail_r;
+        after1_part        = 1'b1;
+      end
+    end else if (t_offer) begin
+      // nothing queued: the T block is read in its own cycle
+      o_cand_valid       = 2'b11;
+      o_cand_from_t      = 2'b11;
+      o_cand_pkt[0]      = i_t_block.pkt;
+      o_cand_pkt[1]      = i_t_block.pkt + 1'b1;
+      o_cand_attr        = i_t_block.attr;
+      o_cand_entry[0]    = i_t_block.entry;
+      o_cand_part[1]     = 1'b1;
+      o_cand_ptr[0]      = tail_r;
+      o_cand_ptr[1]      = tail_r;
+      o_cand_consecutive = 1'b1;
+      after0_ptr         = tail_r;
+      after0_part        = 1'b1;
+      after1_ptr         = tail_r + 1'b1;
+      after1_part        = 1'b0;
+    end
+  end
+
+  // fetch pointer
+  assign t_issued = ((i_issue_count != 2'd0) && o_cand_from_t[0]) ||
+                    ((i_issue_count == 2'd2) && o_cand_from_t[1]);
+
+  always_comb begin
+    fetch_nxt      = fetch_r;
+    fetch_part_nxt = fetch_part_r;
+    if (i_issue_count == 2'd1) begin
+      fetch_nxt      = after0_ptr;
+      fetch_part_nxt = after0_part;
+    end else if (i_issue_count == 2'd2) begin
+      fetch_nxt      = after1_ptr;
+      fetch_part_nxt = after1_part;
+    end
+
+    // A killed T block was read but never allocated, so the pointer stops at the tail.
+    if (t_issued && !alloc) begin
+      fetch_nxt      = tail_r;
+      fetch_part_nxt = 1'b0;
+    end
+
+    // The prediction can show that the second packet is not needed after all.
+    if (fill && i_pred.exit_valid && !i_pred.exit_second &&
+        (fetch_nxt == fresh_ptr_r) && fetch_part_nxt) begin
+      fetch_nxt      = fresh_ptr_r + 1'b1;
+      fetch_part_nxt = 1'b0;
+    end
+  end
+
+  // oldest block still held by the fetch buffer
+  always_comb begin
+    if (i_oldest_valid) begin
+      head_nxt = i_oldest_ptr;
+    end else if (waiting) begin
+      head_nxt = fetch_r;
+    end else begin
+      head_nxt = tail_r;
+    end
+  end
+
+  assign tail_nxt = tail_r + ptr_t'(alloc);
+
+  always_comb begin
+    pred_valid_nxt = pred_valid_r;
+    if (alloc) begin
+      pred_valid_nxt[tail_r[FTQ_IDX_W-1:0]] = 1'b0;
+    end
+    if (fill) begin
+      pred_valid_nxt[fresh_ptr_r[FTQ_IDX_W-1:0]] = 1'b1;
+    end
+  end
+
+  assign fresh_valid_nxt = alloc && !i_flush && !i_fix_valid;
+
+  // control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r        <= '0;
+      tail_r        <= '0;
+      fetch_r       <= '0;
+      fetch_part_r  <= 1'b0;
+      fresh_valid_r <= 1'b0;
+      pred_valid_r  <= '0;
+    end else if (i_flush) begin
+      head_r        <= tail_r;
+      fetch_r       <= tail_r;
+      fetch_part_r  <= 1'b0;
+      fresh_valid_r <= 1'b0;
+      pred_valid_r  <= pred_valid_nxt;
+    end else if (i_fix_valid) begin
+      // partial flush: every block younger than the correcting bundle's last one is dropped
+      head_r        <= i_fix_ptr + 1'b1;
+      tail_r        <= i_fix_ptr + 1'b1;
+      fetch_r       <= i_fix_ptr + 1'b1;
+      fetch_part_r  <= 1'b0;
+      fresh_valid_r <= 1'b0;
+      pred_valid_r  <= pred_valid_nxt;
+    end else begin
+      head_r        <= head_nxt;
+      tail_r        <= tail_nxt;
+      fetch_r       <= fetch_nxt;
+      fetch_part_r  <= fetch_part_nxt;
+      fresh_valid_r <= fresh_valid_nxt;
+      pred_valid_r  <= pred_valid_nxt;
+    end
+  end
+
+  // entry data
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      blocks_r[tail_r[FTQ_IDX_W-1:0]]     <= i_t_block;
+      second_pkt_r[tail_r[FTQ_IDX_W-1:0]] <= i_t_block.pkt + 1'b1;
+      follows_r[tail_r[FTQ_IDX_W-1:0]]    <= t_follows_second;
+      last_second_pkt_r                   <= i_t_block.pkt + 1'b1;
+      last_after_pkt_r                    <= i_t_block.pkt + pkt_addr_t'(2);
+    end
+    if (fill) begin
+      preds_r[fresh_ptr_r[FTQ_IDX_W-1:0]] <= i_pred;
+    end
+    fresh_ptr_r <= tail_r;
+  end
+
+  // read ports for the aligner
+  assign o_read_ckpt = blocks_r[i_read_ptr[0][FTQ_IDX_W-1:0]].ckpt;
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      o_read_pred_valid[port] = pred_valid_r[i_read_ptr[port][FTQ_IDX_W-1:0]];
+      o_read_pred[port]       = preds_r[i_read_ptr[port][FTQ_IDX_W-1:0]];
+    end
+  end
+  assign o_fill_valid = fill && !i_flush && !i_fix_valid;
+  assign o_fill_ptr   = fresh_ptr_r;
+
+  // assertions
+`ifndef SYNTHESIS
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= ptr_t'(FTQ_DEPTH));
+  a_fetch_in_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fetch_r - head_r) <= count);
+  a_no_alloc_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full |-> !alloc);
+  a_head_moves_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_flush && !i_fix_valid) |-> (head_nxt - head_r) <= count);
+  a_issue_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue_count != 2'd0) |-> o_cand_valid[0]);
+  a_issue_two_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue_count == 2'd2) |-> o_cand_valid[1]);
+  a_issue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_count != 2'd3);
+  a_pred_follows_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fresh_valid_r && !i_flush && !i_fix_valid) |-> i_pred_valid);
+  a_fix_ptr_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_fix_valid && !i_flush) |-> (i_fix_ptr - head_r) < count);
+`endif
+
+endmodule

@@ -1,0 +1,153 @@
+// Predecode of the bundle in X
+//
+// The header of the raw bundle register is decoded for illegal encodings, control kind and wait
+// kind, and the block prediction captured at the cut is checked against the bundle's own parcels.
+// From these the predicted next address is made final, and a bundle in its first X cycle can raise
+// a front-end correction, park the front end, invalidate a false BTB hit or stop delivery.
+module gsi_predecode
+  import gsi_pkg::*;
+#(
+    parameter bit DECOMP_EN = 1'b1
+) (
+    input  logic                          i_first,
+    input  pc_t                           i_pc,
+    input  bundle_len_t                   i_len,
+    input  parcel_t     [MAX_PARCELS-1:0] i_parcels,
+    input  fault_e                        i_fetch_fault,
+    input  logic                          i_static_mode,
+    input  pred_ckpt_t                    i_ckpt,
+    input  logic        [            3:0] i_last,
+    input  logic                          i_contig,
+    input  logic                          i_head_fault,
+    input  logic                          i_known,
+    input  logic        [            3:0] i_known_pos,
+    input  logic                          i_late,
+    input  logic                          i_late_high,
+    input  logic                          i_exit_valid,
+    input  logic                          i_exit_second,
+    input  parcel_idx_t                   i_exit_parcel,
+    input  ctrl_kind_e                    i_exit_kind,
+    input  logic                          i_exit_loop,
+    input  pc_t                           i_exit_target,
+    input  pkt_addr_t                     i_exit_pkt,
+    output fault_e                        o_fault,
+    output pc_t                           o_next,
+    output logic                          o_taken,
+    output logic                          o_btb_hit,
+    output logic                          o_fix_valid,
+    output restart_t                      o_fix,
+    output logic                          o_btb_inval_valid,
+    output pkt_addr_t                     o_btb_inval_pkt,
+    output logic                          o_relocate,
+    output logic                          o_kill_cut,
+    output logic                          o_stop,
+    output logic                          o_drop
+);
+
+  header_t       header;
+  slot_t         last_slot;
+  logic          illegal;
+  logic          faulted;
+  pc_t           seq_next;
+  pc_t           exit_pc;
+  pc_t           direct_target;
+  logic          hinted;
+  logic          is_wait;
+
+  logic    [4:0] late_pos;
+  logic    [4:0] exit_pos;
+  logic          exit_found;
+  logic          exit_inside;
+  logic          exit_match;
+  logic          false_hit;
+  logic          refetch;
+  logic          fix_needed;
+
+  assign header = header_t'(i_parcels[0]);
+
+  // last slot, which holds a transfer or loop setup
+  always_comb begin
+    last_slot = '0;
+    for (int len = MIN_PARCELS; len <= MAX_PARCELS; len++) begin
+      if (i_len == bundle_len_t'(len)) begin
+        last_slot = {i_parcels[len-1], i_parcels[len-2]};
+      end
+    end
+  end
+
+  // faults
+  assign illegal = header_illegal(
+      header, DECOMP_EN
+  ) || ((header.ctrl == CTRL_LOOP) && (last_slot[31:27] != '0));
+  assign faulted = !refetch && ((i_fetch_fault != FAULT_NONE) || illegal);
+  assign o_fault = refetch ? FAULT_NONE : (i_fetch_fault != FAULT_NONE) ? i_fetch_fault :
+                   illegal ? FAULT_ILLEGAL : FAULT_NONE;
+
+  // addresses
+  assign seq_next = i_pc + pc_t'(i_len);
+  assign exit_pc = seq_next - 1'b1;
+  assign direct_target = i_pc +
+      pc_t'({{(PC_W - XFER_OFFSET_W) {last_slot[XFER_OFFSET_W-1]}}, last_slot[XFER_OFFSET_W-1:0]});
+
+  // taken transfers found by predecode
+  assign hinted = i_static_mode ? (header.hint && is_direct(
+      header.ctrl
+  )) : ((header.ctrl == CTRL_JUMP) || (header.ctrl == CTRL_CALL));
+  assign is_wait = (header.wait_kind == WAIT_SLEEP) || (header.wait_kind == WAIT_FRAME);
+
+  // predicted exit against the bundle's parcels
+  assign late_pos = {1'b0, i_exit_second, i_exit_parcel} + (i_late_high ? 5'd8 : 5'd0);
+  assign exit_pos = i_known ? {1'b0, i_known_pos} : late_pos;
+  assign exit_found = i_known || (i_late && i_exit_valid && !late_pos[4]);
+  assign exit_inside = exit_found && (exit_pos <= {1'b0, i_last});
+  assign exit_match = exit_inside && (exit_pos == {1'b0, i_last}) &&
+                      (i_exit_loop || (i_exit_kind == header.ctrl));
+  assign false_hit = exit_inside && !exit_match;
+
+  // A false hit whose bundle runs into a packet that does not follow its first one was cut from
+  // the wrong bytes, so it is fetched again instead of delivered. Its fault and illegal checks saw
+  // the wrong bytes too and are ignored.
+  assign refetch = !i_head_fault && false_hit && i_last[3] && !i_contig;
+
+  always_comb begin
+    o_next    = seq_next;
+    o_taken   = 1'b0;
+    o_btb_hit = 1'b0;
+    if (exit_match) begin
+      o_next    = i_exit_target;
+      o_taken   = 1'b1;
+      o_btb_hit = !i_exit_loop;
+    end else if (hinted) begin
+      o_next  = direct_target;
+      o_taken = 1'b1;
+    end
+  end
+
+  assign fix_needed = false_hit || (!exit_match && hinted) || is_wait;
+
+  // actions of the first X cycle
+  assign o_fix_valid = i_first && !faulted && (fix_needed || refetch);
+  assign o_relocate = i_first && !faulted && exit_match && !fix_needed;
+  assign o_kill_cut = i_first && (faulted || fix_needed || exit_match);
+  assign o_stop = i_first && faulted;
+  assign o_drop = i_first && refetch;
+
+  assign o_btb_inval_valid = i_first && !faulted && false_hit && !i_exit_loop;
+  assign o_btb_inval_pkt = i_exit_pkt + pkt_addr_t'(!i_known && i_exit_second);
+
+  always_comb begin
+    o_fix           = '0;
+    o_fix.target    = refetch ? i_pc : o_next;
+    o_fix.park      = is_wait && !refetch;
+    o_fix.keep_live = 1'b0;
+    o_fix.ckpt      = i_ckpt;
+    o_fix.apply     = !refetch;
+    o_fix.kind      = refetch ? CTRL_NONE : header.ctrl;
+    o_fix.taken     = !refetch && o_taken;
+    o_fix.pc        = i_pc;
+    o_fix.seq_next  = seq_next;
+    o_fix.exit_pc   = exit_pc;
+    o_fix.lstack    = '0;
+  end
+
+endmodule
