@@ -1,0 +1,67 @@
+# Greipstad-IFU checks and builds
+
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+
+include tools/tools.mk
+
+BUILDS := full nokeystream nodecomp tcmonly
+RTL_LIST := rtl/gsi_ifu.f
+OUT := build
+MODELS := $(wildcard dv/murphi/*.m)
+
+.PHONY: lint lint-list test elab mutants synth model clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+# lint of every shipped build
+lint: lint-list $(addprefix lint-,$(BUILDS))
+
+lint-list:
+	@missing=$$(for file in rtl/*.sv; do grep -qx "$$(basename $$file)" $(RTL_LIST) || echo $$file; done); \
+		if [ -n "$$missing" ]; then echo "not in $(RTL_LIST):" $$missing; exit 1; fi
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint $*"
+	$(LINT_VERILATOR) -F $(RTL_LIST) -f rtl/build/$*.f
+	$(LINT_SLANG) -F $(RTL_LIST) -f rtl/build/$*.f
+
+# simulation
+test:
+	python3 dv/run_tests.py --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/sim
+
+# elaboration as synthesis reads it
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(OUT)/elab
+	@echo "elab $*"
+	@$(ELAB) -F $(RTL_LIST) -f rtl/build/$*.f > $(OUT)/elab/$*.log 2>&1 \
+		|| { cat $(OUT)/elab/$*.log; echo "elab $*: failed"; exit 1; }
+	@if grep -E "$(ELAB_LOG_ERRORS)" $(OUT)/elab/$*.log; then echo "elab $*: warnings"; exit 1; fi
+
+# planted faults of the units listed in dv/mutants/units.txt
+mutants:
+	python3 scripts/mutants.py run --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/mutants
+
+# full-size synthesis of the default build
+synth:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "synth: FLOW_HOME is not set, so the PDK libraries can't be found"; exit 1; fi
+	@mkdir -p $(OUT)/synth
+	$(SYNTH) $(TOP) syn/gsi_ifu.sdc $(OUT)/synth $(RTL_LIST) rtl/build/full.f 2>&1 | tee $(OUT)/synth/synth.log
+	@if grep -E "$(SYNTH_LOG_ERRORS)" $(OUT)/synth/synth.log; then echo "synth: constraints not applied or clock out of reach"; exit 1; fi
+
+# protocol models, outside CI
+model:
+	@if [ -z "$(MODELS)" ]; then echo "model: no protocol model (dv/murphi/*.m) exists yet, so nothing was checked"; exit 1; fi
+	@command -v rumur > /dev/null || { echo "model: rumur is not installed (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(OUT)/model
+	@for model in $(MODELS); do \
+		name=$$(basename $$model .m); \
+		echo "model $$name"; \
+		rumur --output $(OUT)/model/$$name.c $$model; \
+		cc -O2 -mcx16 -o $(OUT)/model/$$name $(OUT)/model/$$name.c -lpthread; \
+		timeout 300 $(OUT)/model/$$name || { echo "model $$name: failed or ran past 5 minutes"; exit 1; }; \
+	done
+
+clean:
+	rm -rf $(addprefix $(OUT)/,elab sim mutants synth model)

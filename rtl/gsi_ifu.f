@@ -1,0 +1,16 @@
+gsi_pkg.sv
+gsi_sync.sv
+gsi_ram_sp.sv
+gsi_ram_1r1w.sv
+gsi_btb.sv
+gsi_gshare.sv
+gsi_ftg.sv
+gsi_inflight.sv
+gsi_ftq.sv
+gsi_predecode.sv
+gsi_aligner.sv
+gsi_fetch.sv
+gsi_tcm.sv
+gsi_decomp.sv
+gsi_regs.sv
+gsi_ifu.sv
