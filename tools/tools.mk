@@ -1,0 +1,36 @@
+# Tool commands and options, included by the top-level Makefile
+
+TOP ?= gsi_ifu
+JOBS ?= $(shell nproc)
+
+# lint
+VERILATOR ?= verilator
+SLANG ?= slang
+LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --top-module $(TOP) lint/verilator.vlt
+LINT_SLANG = $(SLANG) --quiet --top $(TOP) -Wextra -Werror
+
+# elaboration check, with the SRAM macros as black boxes
+ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches \
+	--ours syn/fakeram.sv --empty-blackboxes
+ELAB_LOG_ERRORS = ^(Warning|ERROR)
+
+# simulation, one test a call
+SIM = tools/sim.sh
+
+# synthesis at the slow corner
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/fakeram_256x128.lib \
+	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(JOBS) \
+	gatesyn tools/synth.tcl
+
+# An SDC line that can't be run is only a warning (SDC-002), and a clock out of reach only a note
+# (FLOW-042), so the log is searched for both.
+SYNTH_LOG_ERRORS = SDC-002|FLOW-042
