@@ -16,6 +16,7 @@ module gsi_fetch
     input  logic              i_rst_n,
     input  logic              i_flush,
     input  logic              i_t_valid,
+    input  logic              i_t_loaded,
     input  block_t            i_t_block,
     input  logic              i_t_kill,
     output logic              o_t_ready,
@@ -70,6 +71,7 @@ module gsi_fetch
       .i_fix_valid       (o_fix_valid),
       .i_fix_ptr         (fix_ptr),
       .i_t_valid         (i_t_valid),
+      .i_t_loaded        (i_t_loaded),
       .i_t_block         (i_t_block),
       .i_t_kill          (i_t_kill),
       .o_t_ready         (o_t_ready),
@@ -107,7 +109,9 @@ module gsi_fetch
   // is still issued together, so a bundle that straddles the TCM end meets its fault on time.
   assign o_tcm_en   = (issue_count != 2'd0) && cand_attr[0].in_tcm;
   assign o_tcm_pkt  = cand_pkt[0];
-  assign o_tcm_two  = (issue_count == 2'd2) && cand_attr[1].in_tcm;
+  // The second packet is named without waiting for the first one's enable, which a wake makes
+  // late. The TCM reads it only when o_tcm_en is high as well.
+  assign o_tcm_two  = cand_valid[1] && consecutive && (credit >= 3'd2) && cand_attr[1].in_tcm;
 
   // The T block is read before its kill is known, so a killed one is dropped when it lands.
   assign issue_kill = cand_from_t & {2{t_killed}};

@@ -26,9 +26,11 @@ module gsi_ftg
     input  pkt_addr_t                 i_btb_inval_pkt,
     input  logic                      i_btb_inval_way,
     input  logic                      i_wake,
+    input  logic                      i_wait_resolved,
     output logic                      o_held,
     output logic                      o_parked,
     output logic                      o_t_valid,
+    output logic                      o_t_loaded,
     output block_t                    o_t_block,
     output logic                      o_t_kill,
     input  logic                      i_t_ready,
@@ -92,6 +94,7 @@ module gsi_ftg
   // T register and control state
   logic        t_valid_r;
   pkt_addr_t   t_pkt_r;
+  pkt_addr_t   t_second_r;
   parcel_idx_t t_entry_r;
   pred_ckpt_t  t_ckpt_r;
   logic        started_r;
@@ -112,11 +115,22 @@ module gsi_ftg
   // park and wake
   logic        wake_now;
   logic        release_park;
+  logic        park_push;
+  logic        wake_return;
+
+  // One bit for every parked wait bundle that has not completed, oldest in bit 0, set when its
+  // park used the latched wake. A redirect drops those bundles, so it gives their wakes back.
+  localparam int unsigned WAIT_QUEUE = INFLIGHT_DEPTH + 2;
+  logic [WAIT_QUEUE-1:0] wait_valid_r;
+  logic [WAIT_QUEUE-1:0] wait_valid_nxt;
+  logic [WAIT_QUEUE-1:0] wait_used_r;
+  logic [WAIT_QUEUE-1:0] wait_used_nxt;
 
   assign wake_now     = i_wake || wake_pending_r;
   assign release_park = parked_r && wake_now;
 
   assign o_t_valid    = t_valid_r && (!parked_r || wake_now);
+  assign o_t_loaded   = t_valid_r;
   assign o_t_kill     = pred_valid_r && pred_r.exit_valid;
   assign o_pred_valid = pred_valid_r;
   assign o_pred       = pred_r;
@@ -146,7 +160,7 @@ module gsi_ftg
   logic        [1:0][PACKET_PARCELS-1:0][1:0] gshare_ctr;
 
   assign first_pkt  = t_pkt_r;
-  assign second_pkt = t_pkt_r + 1'b1;
+  assign second_pkt = t_second_r;
   assign look_ckpt  = t_ckpt_r;
 
   gsi_btb u_btb (
@@ -299,9 +313,12 @@ module gsi_ftg
       t_pkt_r   <= '0;
       t_entry_r <= '0;
       t_ckpt_r  <= '0;
+      t_second_r <= PKT_W'(1);
     end else begin
       t_valid_r <= t_valid_nxt;
       t_pkt_r   <= t_pkt_nxt;
+      // The second packet is registered beside the first to keep the increment off the lookup.
+      t_second_r <= t_pkt_nxt + 1'b1;
       t_entry_r <= t_entry_nxt;
       t_ckpt_r  <= t_ckpt_nxt;
     end
@@ -334,6 +351,31 @@ module gsi_ftg
     end else if (i_wake) begin
       wake_pending_nxt = 1'b1;
     end
+    if (wake_return) begin
+      wake_pending_nxt = 1'b1;
+    end
+  end
+
+  // wake latch bookkeeping
+  assign park_push = i_fix_restart_valid && i_fix_restart.park && started_r && !i_exe_restart_valid;
+
+  always_comb begin
+    wait_valid_nxt = wait_valid_r;
+    wait_used_nxt  = wait_used_r;
+    if (i_wait_resolved) begin
+      wait_valid_nxt = wait_valid_r >> 1;
+      wait_used_nxt  = wait_used_r >> 1;
+    end
+    wake_return = i_exe_restart_valid && ((wait_valid_nxt & wait_used_nxt) != '0);
+    if (i_exe_restart_valid) begin
+      wait_valid_nxt = '0;
+      wait_used_nxt  = '0;
+    end else if (park_push) begin
+      if (wake_pending_r || i_wake) begin
+        wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
+      end
+      wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -341,10 +383,14 @@ module gsi_ftg
       started_r      <= 1'b0;
       parked_r       <= 1'b0;
       wake_pending_r <= 1'b0;
+      wait_valid_r   <= '0;
+      wait_used_r    <= '0;
     end else begin
       started_r      <= started_r || i_exe_restart_valid;
       parked_r       <= parked_nxt;
       wake_pending_r <= wake_pending_nxt;
+      wait_valid_r   <= wait_valid_nxt;
+      wait_used_r    <= wait_used_nxt;
     end
   end
 
@@ -395,6 +441,12 @@ module gsi_ftg
   ));
   a_quiet_before_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !started_r |-> !o_t_valid);
+  a_wait_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wait_resolved |-> wait_valid_r[0]);
+
+  a_wait_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_push |-> !wait_valid_r[WAIT_QUEUE-1]);
+
   a_parked_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r && !wake_now) |-> !o_t_valid);
   a_pred_after_accept :

@@ -16,6 +16,7 @@ module gsi_ftq
     input  logic                               i_fix_valid,
     input  logic        [PTR_W-1:0]            i_fix_ptr,
     input  logic                               i_t_valid,
+    input  logic                               i_t_loaded,
     input  block_t                             i_t_block,
     input  logic                               i_t_kill,
     output logic                               o_t_ready,
@@ -74,6 +75,7 @@ module gsi_ftq
   ptr_t                        count;
   logic                        full;
   logic                        t_offer;
+  logic                        t_offer_early;
   logic                        alloc;
   logic                        waiting;
   logic                        fill;
@@ -101,6 +103,10 @@ module gsi_ftq
   assign full = count[PTR_W-1];
   assign o_t_ready = !full;
   assign t_offer = i_t_valid && !full;
+
+  // While blocks wait in the queue the FTG is never parked, so the T block's offer there can use
+  // the registered T valid and stays off the wake path.
+  assign t_offer_early = i_t_loaded && !full;
   // A kill only concerns the block after the one allocated in the previous cycle.
   assign o_t_killed = i_t_kill && fresh_valid_r;
   assign alloc = t_offer && !o_t_killed;
@@ -167,7 +173,7 @@ module gsi_ftq
             (blocks_r[next_idx].pkt == second_pkt_r[first_idx]);
         after1_ptr = next_second ? fetch_next_ptr : fetch_after_ptr;
         after1_part = next_second;
-      end else if (t_offer) begin
+      end else if (t_offer_early) begin
         o_cand_valid[1]    = 1'b1;
         o_cand_from_t[1]   = 1'b1;
         o_cand_pkt[1]      = i_t_block.pkt;
@@ -178,13 +184,19 @@ module gsi_ftq
         after1_ptr         = tail_r;
         after1_part        = 1'b1;
       end
-    end else if (t_offer) begin
+    end else begin
+      // The packet address does not wait for t_offer, which a wake makes late.
+      o_cand_pkt[0] = i_t_block.pkt;
+      o_cand_pkt[1] = i_t_block.pkt + 1'b1;
+      o_cand_attr   = i_t_block.attr;
+      o_cand_valid[1]    = t_offer_early;
+      o_cand_consecutive = 1'b1;
+    end
+
+    if (!waiting && t_offer) begin
       // nothing queued: the T block is read in its own cycle
-      o_cand_valid       = 2'b11;
+      o_cand_valid[0]    = 1'b1;
       o_cand_from_t      = 2'b11;
-      o_cand_pkt[0]      = i_t_block.pkt;
-      o_cand_pkt[1]      = i_t_block.pkt + 1'b1;
-      o_cand_attr        = i_t_block.attr;
       o_cand_entry[0]    = i_t_block.entry;
       o_cand_part[1]     = 1'b1;
       o_cand_ptr[0]      = tail_r;

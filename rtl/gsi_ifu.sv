@@ -117,6 +117,7 @@ module gsi_ifu
 
   // FTG to fetch side
   logic                      t_valid;
+  logic                      t_loaded;
   block_t                    t_block;
   logic                      t_kill;
   logic                      t_ready;
@@ -124,6 +125,7 @@ module gsi_ifu
   block_pred_t               pred;
   logic                      held;
   logic                      parked;
+  logic                      wait_resolved;
 
   // restarts and training
   logic                      exe_restart_valid;
@@ -215,9 +217,11 @@ module gsi_ifu
     .i_btb_inval_pkt    (btb_inval_pkt),
     .i_btb_inval_way    (btb_inval_way),
     .i_wake             (i_wake),
+    .i_wait_resolved    (wait_resolved),
     .o_held             (held),
     .o_parked           (parked),
     .o_t_valid          (t_valid),
+    .o_t_loaded         (t_loaded),
     .o_t_block          (t_block),
     .o_t_kill           (t_kill),
     .i_t_ready          (t_ready),
@@ -236,6 +240,7 @@ module gsi_ifu
     .i_rst_n          (i_rst_n),
     .i_flush          (flush),
     .i_t_valid        (t_valid),
+    .i_t_loaded       (t_loaded),
     .i_t_block        (t_block),
     .i_t_kill         (t_kill),
     .o_t_ready        (t_ready),
@@ -333,7 +338,8 @@ module gsi_ifu
     .o_restart_valid    (exe_restart_valid),
     .o_restart          (exe_restart),
     .o_train_valid      (train_valid),
-    .o_train            (train)
+    .o_train            (train),
+    .o_wait_resolved    (wait_resolved)
   );
 
   // bundle port

@@ -21,7 +21,8 @@ module gsi_inflight
     output logic               o_restart_valid,
     output restart_t           o_restart,
     output logic               o_train_valid,
-    output train_t             o_train
+    output train_t             o_train,
+    output logic               o_wait_resolved
 );
 
   typedef logic [INFLIGHT_IDX_W:0] count_t;
@@ -31,6 +32,7 @@ module gsi_inflight
     bundle_len_t len;
     ctrl_kind_e  kind;
     logic        faulted;
+    logic        waits;
     logic        static_mode;
     logic        btb_hit;
     logic        btb_way;
@@ -58,6 +60,9 @@ module gsi_inflight
   assign empty           = (count_r == '0);
   assign o_full          = (count_r == count_t'(INFLIGHT_DEPTH));
   assign resolve         = i_exe_valid && !empty;
+
+  // a parked wait bundle completes
+  assign o_wait_resolved = resolve && !(i_exe_redirect && i_exe_again) && head.waits && !head.faulted;
   assign pop             = resolve && !i_exe_redirect;
   assign deliver_header  = i_deliver_bundle.header;
 
@@ -104,6 +109,7 @@ module gsi_inflight
       entry_r[tail_r].len         <= i_deliver_bundle.len;
       entry_r[tail_r].kind        <= deliver_header.ctrl;
       entry_r[tail_r].faulted     <= (i_deliver_bundle.fault != FAULT_NONE);
+      entry_r[tail_r].waits       <= (deliver_header.wait_kind != WAIT_NONE);
       entry_r[tail_r].static_mode <= i_deliver_bundle.static_mode;
       entry_r[tail_r].btb_hit     <= i_deliver_bundle.btb_hit;
       entry_r[tail_r].btb_way     <= i_deliver_bundle.btb_way;

@@ -40,6 +40,7 @@ module tb_aligner;
   // DUT ports
   logic              flush;
   logic              t_valid;
+  logic              t_loaded;
   block_t            t_block;
   logic              t_kill;
   logic              t_ready;
@@ -68,6 +69,7 @@ module tb_aligner;
       .i_rst_n          (rst_n),
       .i_flush          (flush),
       .i_t_valid        (t_valid),
+      .i_t_loaded       (t_loaded),
       .i_t_block        (t_block),
       .i_t_kill         (t_kill),
       .o_t_ready        (t_ready),
@@ -279,6 +281,7 @@ module tb_aligner;
   endfunction
 
   assign t_valid    = t_valid_r || (parked_r && cycle == wake_cycle);
+  assign t_loaded   = t_valid_r || parked_r;
   assign t_block    = make_block(t_parcel_r, static_r);
   assign pred_valid = prev_valid_r;
   assign pred       = prev_valid_r ? lookup(prev_parcel_r) : '0;

@@ -51,6 +51,7 @@ module tb_ftg;
   logic                      wake;
   logic                      held;
   logic                      parked;
+  logic                      t_loaded;
   logic                      t_valid;
   block_t                    t_block;
   logic                      t_kill;
@@ -77,9 +78,11 @@ module tb_ftg;
       .i_btb_inval_pkt    (inval_pkt),
       .i_btb_inval_way    (inval_way),
       .i_wake             (wake),
+      .i_wait_resolved    (wait_resolved),
       .o_held             (held),
       .o_parked           (parked),
       .o_t_valid          (t_valid),
+      .o_t_loaded         (t_loaded),
       .o_t_block          (t_block),
       .o_t_kill           (t_kill),
       .i_t_ready          (t_ready),
@@ -106,6 +109,8 @@ module tb_ftg;
   bit m_started;
   bit m_parked;
   bit m_pending;
+  bit m_wait_used[$];
+  logic wait_resolved;
   bit m_t_valid;
   pkt_addr_t m_t_pkt;
   parcel_idx_t m_t_entry;
@@ -117,6 +122,7 @@ module tb_ftg;
 
   // coverage counters
   int n_accept, n_kill, n_kill_second, n_return, n_call, n_branch_taken, n_static_skip;
+  int n_given_back;
   int n_release_now, n_release_pending, n_keep_live, n_apply, n_exe, n_fix, n_park, n_resets;
   int n_inval, n_train, n_attr_hit, n_attr_tcm, n_entry_skip;
 
@@ -267,6 +273,7 @@ module tb_ftg;
     m_started = 0;
     m_parked = 0;
     m_pending = 0;
+    m_wait_used.delete();
     m_t_valid = 0;
     m_t_pkt = '0;
     m_t_entry = '0;
@@ -368,14 +375,26 @@ module tb_ftg;
       m_ras[m_pred_state.ras_ptr] = m_pred_state.ras_top;
     end
 
-    // park and wake
-    if (m_parked && (wake || m_pending)) begin
-      if (wake) n_release_now++;
-      else n_release_pending++;
-      m_pending = 0;
-      if (!restart_valid) m_parked = 0;
-    end else if (wake) begin
-      m_pending = 1;
+    // parked wait bundles not completed yet, and whether each used the latched wake
+    begin
+      bit given_back;
+      bit used;
+      used = m_pending || wake;
+      if (wait_resolved) void'(m_wait_used.pop_front());
+      given_back = 0;
+      foreach (m_wait_used[i]) given_back |= m_wait_used[i];
+      if (exe_valid) m_wait_used.delete();
+      else if (fix_valid && fix.park && m_started) m_wait_used.push_back(used);
+      if (exe_valid && given_back) n_given_back++;
+      if (m_parked && (wake || m_pending)) begin
+        if (wake) n_release_now++;
+        else n_release_pending++;
+        m_pending = 0;
+        if (!restart_valid) m_parked = 0;
+      end else if (wake) begin
+        m_pending = 1;
+      end
+      if (exe_valid && given_back) m_pending = 1;
     end
     if (restart_valid) m_parked = r.park;
     if (exe_valid) m_started = 1;
@@ -500,6 +519,7 @@ module tb_ftg;
     inval_pkt = '0;
     inval_way = 0;
     wake = 0;
+    wait_resolved = 0;
     t_ready = 1;
   endtask
 
@@ -515,6 +535,8 @@ module tb_ftg;
     inval_pkt = window_pc() >> 3;
     inval_way = $urandom_range(1);
     wake = ($urandom_range(99) < w_wake);
+    wait_resolved = (m_wait_used.size() > 0) && ($urandom_range(3) == 0);
+    if (m_wait_used.size() >= 16) exe_valid = 1;
     t_ready = ($urandom_range(99) < w_ready);
     if ($urandom_range(499) == 0) static_all = !static_all;
     if ($urandom_range(299) == 0) random_regions();
@@ -952,8 +974,8 @@ module tb_ftg;
         n_accept, n_kill, n_kill_second, n_branch_taken, n_call, n_return);
     $display("restarts: execute %0d, front end %0d, keep live %0d, apply %0d, park %0d", n_exe,
              n_fix, n_keep_live, n_apply, n_park);
-    $display("wake release now %0d, pending %0d; static hidden %0d; trains %0d, invalidates %0d",
-             n_release_now, n_release_pending, n_static_skip, n_train, n_inval);
+    $display("wake release now %0d, pending %0d, given back %0d; static hidden %0d; trains %0d, invalidates %0d",
+             n_release_now, n_release_pending, n_given_back, n_static_skip, n_train, n_inval);
     $display("region hits %0d, blocks across the TCM edge %0d, resets %0d", n_attr_hit, n_attr_tcm,
              n_resets);
     wait (inflight_done);
@@ -965,6 +987,7 @@ module tb_ftg;
                 "too few predictions of each kind");
     expect_true(n_release_now > 5 && n_release_pending > 5 && n_keep_live > 20,
                 "too few wakes or keep-live restarts");
+    expect_true(n_given_back > 5, "too few latched wakes given back by a redirect");
     expect_true(n_static_skip > 10 && n_attr_hit > 100 && n_attr_tcm > 5,
                 "too few static or region cases");
     expect_true(
