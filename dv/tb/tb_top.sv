@@ -1,0 +1,569 @@
+// Top-level testbench of gsi_ifu
+
+module tb_top
+  import gsi_pkg::*;
+  import gsi_model_pkg::*;
+  import gen_pkg::*;
+#(
+  parameter bit          KEYSTREAM_EN   = 1'b1,
+  parameter bit          DECOMP_EN      = 1'b1,
+  parameter bit          XIP_EN         = 1'b1,
+  parameter int unsigned TCM_BANK_BYTES = 65536,
+  parameter logic [31:0] TCM_BASE       = 32'h0000_0000
+);
+
+  localparam int unsigned TCM_BYTES = 2 * TCM_BANK_BYTES;
+  localparam int unsigned BANK1 = TCM_BASE + TCM_BANK_BYTES;
+  localparam longint unsigned CYCLE_LIMIT = 2_000_000;
+
+  // register offsets
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_BUILD = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_FAULT_ADDR = 12'h010;
+  localparam logic [11:0] REG_FAULT_INFO = 12'h014;
+  localparam logic [11:0] REG_REGION = 12'h020;
+  localparam logic [11:0] REG_CACHE_LOCK = 12'h060;
+  localparam logic [11:0] REG_CACHE_INV = 12'h064;
+  localparam logic [11:0] REG_CACHE_STATUS = 12'h068;
+  localparam logic [11:0] REG_KEY_STATUS = 12'h070;
+  localparam logic [11:0] REG_KEY_ZEROIZE = 12'h074;
+  localparam logic [11:0] REG_KEY0 = 12'h080;
+  localparam logic [11:0] REG_KEY1 = 12'h090;
+  localparam logic [11:0] REG_DICT = 12'h400;
+
+  // test environment
+  gsi_model        model;
+  gsi_timing_model timing;
+  code_image       prog;
+  bit              reset_check_first;
+  bit              fill_en = 1'b1;
+  bit              xip_traffic_expected;
+  logic [7:0]      loader_shadow[int unsigned];
+  int unsigned     seed;
+  string           name;
+
+  // clock and reset
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial rst_n = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > CYCLE_LIMIT) tb_fail($sformatf("cycle limit of %0d reached", CYCLE_LIMIT));
+  end
+
+  // bundle and execute ports
+  logic                    bundle_valid;
+  logic                    bundle_ready;
+  logic [31:0]             bundle_addr;
+  logic [3:0]              bundle_len;
+  logic [15:0]             bundle_header;
+  logic [3:0][31:0]        bundle_slot;
+  logic [3:0]              bundle_slot_valid;
+  logic [31:0]             bundle_pred_next;
+  logic [2:0]              bundle_fault;
+  logic                    exe_valid;
+  logic                    exe_redirect;
+  logic [31:0]             exe_target;
+  logic                    exe_taken;
+  logic                    exe_train;
+  logic                    exe_again;
+  logic                    exe_loop_save;
+  logic                    exe_loop_restore;
+  loop_stack_t             exe_loop_stack;
+  loop_stack_t             loop_stack;
+  logic                    wake;
+
+  // loader port
+  logic [AXI_SLV_ID_W-1:0] s_awid;
+  logic [31:0]             s_awaddr;
+  logic [7:0]              s_awlen;
+  logic [2:0]              s_awsize;
+  logic [1:0]              s_awburst;
+  logic                    s_awvalid;
+  logic                    s_awready;
+  logic [63:0]             s_wdata;
+  logic [7:0]              s_wstrb;
+  logic                    s_wlast;
+  logic                    s_wvalid;
+  logic                    s_wready;
+  logic [AXI_SLV_ID_W-1:0] s_bid;
+  logic [1:0]              s_bresp;
+  logic                    s_bvalid;
+  logic                    s_bready;
+  logic [AXI_SLV_ID_W-1:0] s_arid;
+  logic [31:0]             s_araddr;
+  logic [7:0]              s_arlen;
+  logic [2:0]              s_arsize;
+  logic [1:0]              s_arburst;
+  logic                    s_arvalid;
+  logic                    s_arready;
+  logic [AXI_SLV_ID_W-1:0] s_rid;
+  logic [63:0]             s_rdata;
+  logic [1:0]              s_rresp;
+  logic                    s_rlast;
+  logic                    s_rvalid;
+  logic                    s_rready;
+
+  // external fetch port
+  logic [AXI_MST_ID_W-1:0] m_arid;
+  logic [31:0]             m_araddr;
+  logic [7:0]              m_arlen;
+  logic [2:0]              m_arsize;
+  logic [1:0]              m_arburst;
+  logic [3:0]              m_arcache;
+  logic [2:0]              m_arprot;
+  logic                    m_arvalid;
+  logic                    m_arready;
+  logic [AXI_MST_ID_W-1:0] m_rid;
+  logic [63:0]             m_rdata;
+  logic [1:0]              m_rresp;
+  logic                    m_rlast;
+  logic                    m_rvalid;
+  logic                    m_rready;
+
+  // APB and Q-Channel
+  logic                    psel;
+  logic                    penable;
+  logic                    pwrite;
+  logic [11:0]             paddr;
+  logic [31:0]             pwdata;
+  logic [3:0]              pstrb;
+  logic [2:0]              pprot;
+  logic [31:0]             prdata;
+  logic                    pready;
+  logic                    pslverr;
+  logic                    qreq_n;
+  logic                    qaccept_n;
+  logic                    qdeny;
+  logic                    qactive;
+
+  gsi_ifu #(
+    .KEYSTREAM_EN  (KEYSTREAM_EN),
+    .DECOMP_EN     (DECOMP_EN),
+    .XIP_EN        (XIP_EN),
+    .TCM_BANK_BYTES(TCM_BANK_BYTES),
+    .TCM_BASE      (TCM_BASE)
+  ) u_dut (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .o_bundle_valid     (bundle_valid),
+    .i_bundle_ready     (bundle_ready),
+    .o_bundle_addr      (bundle_addr),
+    .o_bundle_len       (bundle_len),
+    .o_bundle_header    (bundle_header),
+    .o_bundle_slot      (bundle_slot),
+    .o_bundle_slot_valid(bundle_slot_valid),
+    .o_bundle_pred_next (bundle_pred_next),
+    .o_bundle_fault     (bundle_fault),
+    .i_exe_valid        (exe_valid),
+    .i_exe_redirect     (exe_redirect),
+    .i_exe_target       (exe_target),
+    .i_exe_taken        (exe_taken),
+    .i_exe_train        (exe_train),
+    .i_exe_again        (exe_again),
+    .i_exe_loop_save    (exe_loop_save),
+    .i_exe_loop_restore (exe_loop_restore),
+    .i_exe_loop_stack   (exe_loop_stack),
+    .o_loop_stack       (loop_stack),
+    .i_wake             (wake),
+    .i_s_awid           (s_awid),
+    .i_s_awaddr         (s_awaddr),
+    .i_s_awlen          (s_awlen),
+    .i_s_awsize         (s_awsize),
+    .i_s_awburst        (s_awburst),
+    .i_s_awvalid        (s_awvalid),
+    .o_s_awready        (s_awready),
+    .i_s_wdata          (s_wdata),
+    .i_s_wstrb          (s_wstrb),
+    .i_s_wlast          (s_wlast),
+    .i_s_wvalid         (s_wvalid),
+    .o_s_wready         (s_wready),
+    .o_s_bid            (s_bid),
+    .o_s_bresp          (s_bresp),
+    .o_s_bvalid         (s_bvalid),
+    .i_s_bready         (s_bready),
+    .i_s_arid           (s_arid),
+    .i_s_araddr         (s_araddr),
+    .i_s_arlen          (s_arlen),
+    .i_s_arsize         (s_arsize),
+    .i_s_arburst        (s_arburst),
+    .i_s_arvalid        (s_arvalid),
+    .o_s_arready        (s_arready),
+    .o_s_rid            (s_rid),
+    .o_s_rdata          (s_rdata),
+    .o_s_rresp          (s_rresp),
+    .o_s_rlast          (s_rlast),
+    .o_s_rvalid         (s_rvalid),
+    .i_s_rready         (s_rready),
+    .o_m_arid           (m_arid),
+    .o_m_araddr         (m_araddr),
+    .o_m_arlen          (m_arlen),
+    .o_m_arsize         (m_arsize),
+    .o_m_arburst        (m_arburst),
+    .o_m_arcache        (m_arcache),
+    .o_m_arprot         (m_arprot),
+    .o_m_arvalid        (m_arvalid),
+    .i_m_arready        (m_arready),
+    .i_m_rid            (m_rid),
+    .i_m_rdata          (m_rdata),
+    .i_m_rresp          (m_rresp),
+    .i_m_rlast          (m_rlast),
+    .i_m_rvalid         (m_rvalid),
+    .o_m_rready         (m_rready),
+    .i_psel             (psel),
+    .i_penable          (penable),
+    .i_pwrite           (pwrite),
+    .i_paddr            (paddr),
+    .i_pwdata           (pwdata),
+    .i_pstrb            (pstrb),
+    .i_pprot            (pprot),
+    .o_prdata           (prdata),
+    .o_pready           (pready),
+    .o_pslverr          (pslverr),
+    .i_qreq_n           (qreq_n),
+    .o_qaccept_n        (qaccept_n),
+    .o_qdeny            (qdeny),
+    .o_qactive          (qactive)
+  );
+
+  decode_bfm u_core (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_bundle_valid     (bundle_valid),
+    .o_bundle_ready     (bundle_ready),
+    .i_bundle_addr      (bundle_addr),
+    .i_bundle_len       (bundle_len),
+    .i_bundle_header    (bundle_header),
+    .i_bundle_slot      (bundle_slot),
+    .i_bundle_slot_valid(bundle_slot_valid),
+    .i_bundle_pred_next (bundle_pred_next),
+    .i_bundle_fault     (bundle_fault),
+    .o_exe_valid        (exe_valid),
+    .o_exe_redirect     (exe_redirect),
+    .o_exe_target       (exe_target),
+    .o_exe_taken        (exe_taken),
+    .o_exe_train        (exe_train),
+    .o_exe_again        (exe_again),
+    .o_exe_loop_save    (exe_loop_save),
+    .o_exe_loop_restore (exe_loop_restore),
+    .o_exe_loop_stack   (exe_loop_stack),
+    .i_loop_stack       (loop_stack),
+    .o_wake             (wake)
+  );
+
+  axi_loader u_loader (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .o_awid   (s_awid),
+    .o_awaddr (s_awaddr),
+    .o_awlen  (s_awlen),
+    .o_awsize (s_awsize),
+    .o_awburst(s_awburst),
+    .o_awvalid(s_awvalid),
+    .i_awready(s_awready),
+    .o_wdata  (s_wdata),
+    .o_wstrb  (s_wstrb),
+    .o_wlast  (s_wlast),
+    .o_wvalid (s_wvalid),
+    .i_wready (s_wready),
+    .i_bid    (s_bid),
+    .i_bresp  (s_bresp),
+    .i_bvalid (s_bvalid),
+    .o_bready (s_bready),
+    .o_arid   (s_arid),
+    .o_araddr (s_araddr),
+    .o_arlen  (s_arlen),
+    .o_arsize (s_arsize),
+    .o_arburst(s_arburst),
+    .o_arvalid(s_arvalid),
+    .i_arready(s_arready),
+    .i_rid    (s_rid),
+    .i_rdata  (s_rdata),
+    .i_rresp  (s_rresp),
+    .i_rlast  (s_rlast),
+    .i_rvalid (s_rvalid),
+    .o_rready (s_rready)
+  );
+
+  axi_mem_slave #(
+    .ID_W(AXI_MST_ID_W)
+  ) u_xmem (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_arid   (m_arid),
+    .i_araddr (m_araddr),
+    .i_arlen  (m_arlen),
+    .i_arsize (m_arsize),
+    .i_arburst(m_arburst),
+    .i_arcache(m_arcache),
+    .i_arprot (m_arprot),
+    .i_arvalid(m_arvalid),
+    .o_arready(m_arready),
+    .o_rid    (m_rid),
+    .o_rdata  (m_rdata),
+    .o_rresp  (m_rresp),
+    .o_rlast  (m_rlast),
+    .o_rvalid (m_rvalid),
+    .i_rready (m_rready)
+  );
+
+  apb_master u_apb (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .o_psel   (psel),
+    .o_penable(penable),
+    .o_pwrite (pwrite),
+    .o_paddr  (paddr),
+    .o_pwdata (pwdata),
+    .o_pstrb  (pstrb),
+    .o_pprot  (pprot),
+    .i_prdata (prdata),
+    .i_pready (pready),
+    .i_pslverr(pslverr)
+  );
+
+  qchannel_ctrl u_q (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .o_qreq_n   (qreq_n),
+    .i_qaccept_n(qaccept_n),
+    .i_qdeny    (qdeny),
+    .i_qactive  (qactive)
+  );
+
+  // No port takes a transfer while in reset, and the idle values hold. Only the reset test checks
+  // valid and ready in the first cycle of a reset, where they are gated by the reset input alone.
+  int unsigned reset_cycles;
+
+  always @(posedge clk) begin
+    reset_cycles = rst_n ? 0 : reset_cycles + 1;
+    if (!rst_n && (reset_check_first || reset_cycles > 1)) begin
+      if (bundle_valid !== 1'b0) tb_fail("o_bundle_valid not low in reset");
+      if (s_awready !== 1'b0 || s_wready !== 1'b0 || s_arready !== 1'b0) begin
+        tb_fail("loader port ready in reset");
+      end
+      if (s_bvalid !== 1'b0 || s_rvalid !== 1'b0) tb_fail("loader response valid in reset");
+      if (m_arvalid !== 1'b0) tb_fail("o_m_arvalid not low in reset");
+      if (pready !== 1'b0) tb_fail("o_pready not low in reset");
+    end
+
+    // other outputs are idle from the first edge of a reset on
+    if (!rst_n && reset_cycles > 1) begin
+      if (qaccept_n !== 1'b0 || qdeny !== 1'b0 || qactive !== 1'b0) begin
+        tb_fail("Q-Channel outputs not idle in reset");
+      end
+    end
+  end
+
+  // external port idle while the external path is not built
+  always @(posedge clk) begin
+    if (rst_n && m_arvalid === 1'b1 && !xip_traffic_expected) begin
+      tb_fail($sformatf("external read at 0x%08h with no external path", m_araddr));
+    end
+  end
+
+  task automatic reset_dut(input int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  function automatic void new_model();
+    model = new(KEYSTREAM_EN, DECOMP_EN, XIP_EN, TCM_BANK_BYTES, TCM_BASE);
+    timing = new(model);
+    u_core.model = model;
+    u_core.timing = timing;
+  endfunction
+
+  function automatic gen_cfg default_cfg();
+    gen_cfg cfg;
+    cfg = new();
+    cfg.decomp_en = DECOMP_EN;
+    return cfg;
+  endfunction
+
+  // loader writes of a byte range, in bursts of up to 16 beats within 4 KiB pages
+  task automatic loader_write_bytes(input int unsigned first, input int unsigned last,
+                                    input logic [7:0] bytes[int unsigned], input bit to_model);
+    int unsigned addr;
+    int unsigned beats;
+    logic [63:0] data[$];
+    logic [7:0]  strb[$];
+    logic [63:0] word;
+    logic [7:0]  mask;
+    logic [1:0]  resp;
+    addr = first & ~32'd7;
+    while (addr <= last) begin
+      beats = ((32'h1000 - (addr & 32'hFFF)) >> 3);
+      if (beats > 16) beats = 16;
+      if (addr + 8 * beats > last + 1) beats = ((last + 1 - addr) + 7) >> 3;
+      data.delete();
+      strb.delete();
+      for (int n = 0; n < int'(beats); n++) begin
+        word = '0;
+        mask = '0;
+        for (int b = 0; b < 8; b++) begin
+          if (bytes.exists(addr + 8 * n + b)) begin
+            word[8*b +: 8] = bytes[addr + 8 * n + b];
+            mask[b] = 1'b1;
+            if (to_model) model.write_byte(addr + 8 * n + b, bytes[addr + 8 * n + b]);
+            loader_shadow[addr + 8 * n + b] = bytes[addr + 8 * n + b];
+          end
+        end
+        data.push_back(word);
+        strb.push_back(mask);
+      end
+      u_loader.write_burst(addr, 1'b0, data, strb, resp);
+      if (resp != 2'b00) tb_fail($sformatf("loader write at 0x%08h got response %0d", addr, resp));
+      addr += 8 * beats;
+    end
+  endtask
+
+  // The program goes in with zero padding around it. Wrong-path fetch can run up to 16 bundles past
+  // the end before the redirect, and it must read the same bytes in the TCM as in the model.
+  task automatic load_program(input code_image p);
+    logic [7:0]  bytes[int unsigned];
+    int unsigned first;
+    int unsigned last;
+    first = (p.base & ~32'h1F) - 32;
+    if (p.base < TCM_BASE + 32) first = TCM_BASE;
+    last = ((p.limit + 32'h1F) & ~32'h1F) + 511;
+    if (last >= TCM_BASE + TCM_BYTES) last = TCM_BASE + TCM_BYTES - 1;
+    for (int unsigned a = first; a <= last; a++) bytes[a] = p.image.exists(a) ? p.image[a] : 8'h00;
+    loader_write_bytes(first, last, bytes, 1'b1);
+  endtask
+
+  // Random bytes in every TCM location, the same in the model, so wrong-path fetch anywhere reads
+  // defined data and the timing model sees what the design sees.
+  task automatic fill_tcm();
+    logic [63:0] data[$];
+    logic [7:0]  strb[$];
+    logic [1:0]  resp;
+    logic [63:0] word;
+    for (int unsigned addr = TCM_BASE; addr < TCM_BASE + TCM_BYTES; addr += 128) begin
+      data.delete();
+      strb.delete();
+      for (int n = 0; n < 16; n++) begin
+        word = {rng32(), rng32()};
+        data.push_back(word);
+        strb.push_back(8'hFF);
+        for (int b = 0; b < 8; b++) model.write_byte(addr + 8 * n + b, word[8*b +: 8]);
+      end
+      u_loader.write_burst(addr, 1'b0, data, strb, resp);
+      if (resp != 2'b00) tb_fail($sformatf("loader fill at 0x%08h got response %0d", addr, resp));
+    end
+  endtask
+
+  task automatic write_dictionary(input code_image p);
+    for (int i = 0; i < int'(DICT_ENTRIES); i++) begin
+      model.write_dict(i, p.dict[i]);
+      if (DECOMP_EN) u_apb.write_expect(REG_DICT + 12'(4 * i), p.dict[i], 1'b0);
+    end
+  endtask
+
+  task automatic write_region(input int n, input int unsigned first_addr, input int unsigned last_addr,
+                              input bit enable, input bit static_mode, input bit expect_error = 1'b0);
+    logic [11:0] offset;
+    offset = REG_REGION + 12'(16 * n);
+    u_apb.write_expect(offset, first_addr & 32'hFFFF_F000, expect_error);
+    u_apb.write_expect(offset + 12'h4, last_addr & 32'hFFFF_F000, expect_error);
+    u_apb.write_expect(offset + 12'h8, {30'd0, static_mode, enable}, expect_error);
+    u_apb.write_expect(offset + 12'hC, 32'd0, expect_error);
+    if (!expect_error) model.set_region(n, first_addr[31:12], last_addr[31:12], enable, static_mode, 1'b0, 1'b0, 32'd0);
+  endtask
+
+  task automatic set_static_all(input bit value);
+    u_apb.write_expect(REG_CTRL, {29'd0, 1'b1, 1'b1, value}, 1'b0);
+    model.set_static_all(value);
+  endtask
+
+  task automatic check_apb(input string where);
+    if (u_apb.errors != 0) tb_fail($sformatf("%0d APB mismatches (%s)", u_apb.errors, where));
+  endtask
+
+  // reset, load, configure while stopped and held, leave the stopped state, boot
+  task automatic bring_up(input code_image p, input bit static_all = 1'b0, input bit boot = 1'b1);
+    bit done;
+    u_core.active = 1'b0;
+    u_core.watchdog_en = 1'b0;
+    u_q.set_request(1'b0);
+    reset_dut(8);
+    new_model();
+    u_core.prog = p;
+    u_core.fault_target = p.entry;
+    if (fill_en) fill_tcm();
+    load_program(p);
+    write_dictionary(p);
+    set_static_all(static_all);
+    check_apb("configuration");
+    u_q.exit(done);
+    if (!done) tb_fail("Q-Channel exit not acknowledged");
+    if (boot) boot_at(p.entry);
+  endtask
+
+  task automatic boot_at(input int unsigned target);
+    u_core.active = 1'b1;
+    u_core.last_delivery = u_core.cycle;
+    u_core.redirect(target);
+    u_core.watchdog_en = 1'b1;
+  endtask
+
+  task automatic stop_core();
+    u_core.watchdog_en = 1'b0;
+    u_core.active = 1'b0;
+  endtask
+
+  // sequential pairs in the delivery log and the cycles they took
+  function automatic void sequential_rate(input int first, input int last, output int pairs,
+                                          output longint unsigned cycles, output int unsigned worst);
+    int unsigned addr;
+    int unsigned next;
+    longint unsigned gap;
+    pairs = 0;
+    cycles = 0;
+    worst = 0;
+    for (int i = first; i < last && i + 1 < u_core.deliver_log.size(); i++) begin
+      addr = u_core.deliver_log[i].addr;
+      if (!prog.at.exists(addr)) continue;
+      if (prog.at[addr].ctrl != CTRL_NONE || prog.at[addr].wait_kind != WAIT_NONE) continue;
+      next = addr + 2 * prog.at[addr].len();
+      if (u_core.deliver_log[i+1].addr != next) continue;
+      gap = u_core.deliver_log[i+1].cycle - u_core.deliver_log[i].cycle;
+      pairs++;
+      cycles += gap;
+      if (32'(gap) > worst) worst = 32'(gap);
+    end
+  endfunction
+
+  function automatic string ratio(int bundles, longint unsigned cycles);
+    if (cycles == 0) return "0";
+    return $sformatf("%0.4f", real'(bundles) / real'(cycles));
+  endfunction
+
+  `include "top_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", name) && !$value$plusargs("test=%s", name)) name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = $urandom();
+    test_name = name;
+    rng_seed(seed);
+    $display("TESTBENCH test %s seed %0d build KEYSTREAM_EN=%0d DECOMP_EN=%0d XIP_EN=%0d TCM_BANK_BYTES=%0d",
+             name, seed, KEYSTREAM_EN, DECOMP_EN, XIP_EN, TCM_BANK_BYTES);
+    run_test(name);
+    check_apb("end of test");
+    if (u_loader.errors != 0) tb_fail($sformatf("%0d loader protocol errors", u_loader.errors));
+    if (u_xmem.protocol_errors != 0) tb_fail("external read protocol errors");
+    $display("TEST %s PASSED", name);
+    $finish;
+  end
+
+endmodule
