@@ -582,12 +582,12 @@ package gsi_model_pkg;
     protected longint unsigned park_start;
     protected bit wake_latch;
 
-    // Every cut bundle gets a serial number, so a redirect can tell whether the wait bundle
-    // whose park used the wake latch is dropped, in which case the latch is set again.
+    // Every cut bundle gets a serial number. We keep the serials of the wait bundles whose
+    // park used the wake latch until they complete, because a redirect that drops any of them
+    // sets the latch again, and several can be in flight at once.
     protected int unsigned next_serial;
     protected int unsigned park_serial;
-    protected bit latch_owner_valid;
-    protected int unsigned latch_owner;
+    protected int unsigned latch_parks[$];
 
     // stages and the in-flight queue
     protected bit x_valid;
@@ -619,8 +619,7 @@ package gsi_model_pkg;
       wake_latch = 0;
       next_serial = 0;
       park_serial = 0;
-      latch_owner_valid = 0;
-      latch_owner = 0;
+      latch_parks.delete();
       x_valid = 0;
       x_serial = 0;
       d_valid = 0;
@@ -690,6 +689,24 @@ package gsi_model_pkg;
       end
     endfunction
 
+    protected function bit holds(int unsigned serial);
+      if (x_valid && (x_serial == serial)) return 1;
+      if (d_valid && (d_serial == serial)) return 1;
+      foreach (inflight[i]) begin
+        if (inflight[i] == serial) return 1;
+      end
+      return 0;
+    endfunction
+
+    protected function void complete(int unsigned serial);
+      foreach (latch_parks[i]) begin
+        if (latch_parks[i] == serial) begin
+          latch_parks.delete(i);
+          return;
+        end
+      end
+    endfunction
+
     protected function bit dropped_by_redirect(int unsigned serial, timing_inputs_t in);
       if (x_valid && (x_serial == serial)) return 1;
       if (d_valid && (d_serial == serial)) return 1;
@@ -702,8 +719,7 @@ package gsi_model_pkg;
 
     protected function void wake(bit event_now);
       if (parked && (cycle >= park_start) && (event_now || wake_latch)) begin
-        latch_owner_valid = wake_latch;
-        latch_owner = park_serial;
+        if (wake_latch && holds(park_serial)) latch_parks.push_back(park_serial);
         wake_latch = 0;
         parked = 0;
         earliest_cut = cycle + 1;
@@ -732,8 +748,10 @@ package gsi_model_pkg;
       // including the bundle presented now.
       if (in.exe_redirect) begin
         wake(in.wake);
-        if (latch_owner_valid && dropped_by_redirect(latch_owner, in)) wake_latch = 1;
-        latch_owner_valid = 0;
+        foreach (latch_parks[i]) begin
+          if (dropped_by_redirect(latch_parks[i], in)) wake_latch = 1;
+        end
+        latch_parks.delete();
         x_valid = 0;
         d_valid = 0;
         d_logged = 0;
@@ -749,7 +767,7 @@ package gsi_model_pkg;
 
       // delivery and resolve
       accepted = presented && in.bundle_ready;
-      if (in.exe_valid && (inflight.size() > 0)) void'(inflight.pop_front());
+      if (in.exe_valid && (inflight.size() > 0)) complete(inflight.pop_front());
       if (accepted) begin
         inflight.push_back(d_serial);
         d_valid = 0;

@@ -496,6 +496,7 @@ module tb_model;
 
   task automatic test_timing();
     gsi_model model;
+    gsi_model latch_model;
     gsi_timing_model timing;
     timing_inputs_t inputs;
     bit [31:0] seen_addr[$];
@@ -582,6 +583,65 @@ module tb_model;
       check((seen_addr[i] == expected_addr[i]) && (seen_cycle[i] == expected_cycle[i]),
             $sformatf("timing: latched wake, bundle %0d at %08h in cycle %0d, expected %08h in cycle %0d",
                       i, seen_addr[i], seen_cycle[i], expected_addr[i], expected_cycle[i]));
+    end
+
+    // Two wait bundles in flight: sleep 0x600 takes the wake latched in cycle 1 and
+    // wait-for-frame 0x60C is released by the wake in cycle 10. A re-execute of 0x600 in
+    // cycle 14 drops both and sets the latch again. When 0x600 has completed before the
+    // redirect, only 0x60C is dropped and the latch stays clear.
+    latch_model = new();
+    latch_model.set_static_all(1);
+    void'(put_bundle(latch_model, 32'h600, make_header(1, 0, KIND_NONE, 0, WAIT_KIND_SLEEP), 32'h0));
+    void'(put_bundle(latch_model, 32'h606, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(latch_model, 32'h60C, make_header(1, 0, KIND_NONE, 0, WAIT_KIND_FRAME), 32'h0));
+    void'(put_bundle(latch_model, 32'h612, make_header(1, 0, KIND_NONE), 32'h0));
+    for (int variant = 0; variant < 2; variant++) begin
+      bit resolve_first;
+      string label;
+      resolve_first = variant == 1;
+      label = resolve_first ? "sleep bundle completed" : "two wait bundles dropped";
+      timing = new(latch_model);
+      seen_addr.delete();
+      seen_cycle.delete();
+      for (int cycle = 0; cycle < 26; cycle++) begin
+        inputs = '{default: 0};
+        inputs.rst_n = 1;
+        inputs.bundle_ready = 1;
+        inputs.exe_redirect = (cycle == 0) || (cycle == 14);
+        inputs.exe_target = 32'h600;
+        inputs.exe_valid = resolve_first ? (cycle == 12) : (cycle == 14);
+        inputs.exe_again = !resolve_first && (cycle == 14);
+        inputs.wake = (cycle == 1) || (cycle == 10);
+        if (timing.expect_valid()) begin
+          seen_addr.push_back(timing.expect_bundle().addr);
+          seen_cycle.push_back(longint'(cycle));
+        end
+        if (cycle == 13) check(!timing.expect_wake_latch(), $sformatf("timing: %s, latch clear before the redirect", label));
+        if (cycle == 15) begin
+          check(timing.expect_wake_latch() == !resolve_first,
+                $sformatf("timing: %s, latch %0d after the redirect", label, timing.expect_wake_latch()));
+        end
+        timing.step(inputs);
+      end
+      // 0x600 in 4, 0x606 in 7, 0x60C in 8, 0x612 in 13, 0x618 in 14; after the redirect
+      // 0x600 in 18 and, with the latch set again, 0x606 in 21 and 0x60C in 22
+      expected_addr = '{32'h600, 32'h606, 32'h60C, 32'h612, 32'h618, 32'h600};
+      expected_cycle = '{4, 7, 8, 13, 14, 18};
+      if (!resolve_first) begin
+        expected_addr.push_back(32'h606);
+        expected_addr.push_back(32'h60C);
+        expected_cycle.push_back(21);
+        expected_cycle.push_back(22);
+      end
+      check(seen_addr.size() == expected_addr.size(),
+            $sformatf("timing: %s, %0d bundles presented, expected %0d", label, seen_addr.size(),
+                      expected_addr.size()));
+      foreach (expected_addr[i]) begin
+        if (i >= seen_addr.size()) break;
+        check((seen_addr[i] == expected_addr[i]) && (seen_cycle[i] == expected_cycle[i]),
+              $sformatf("timing: %s, bundle %0d at %08h in cycle %0d, expected %08h in cycle %0d",
+                        label, i, seen_addr[i], seen_cycle[i], expected_addr[i], expected_cycle[i]));
+      end
     end
 
     // sixteen unresolved bundles stop delivery
