@@ -74,7 +74,11 @@ def model_tests(root):
     args = list_args(listing)
     if "tb_model.sv" not in listing.read_text():
         args.append(str(bench))
-    return [Test("model", "tb_model", args, random_init=False)]
+    # The documents' single-bit Walsh criterion fails on the paper's own S-box, so the strict check
+    # runs as a known failure.
+    return [Test("model", "tb_model", args, random_init=False),
+            Test("model/strict_walsh", "tb_model", args, plusargs=["+strict_walsh"], known=True,
+                 random_init=False)]
 
 
 def unit_tests(root):
