@@ -1,10 +1,10 @@
 // Fetch target generator
 // The T register holds the next 32-byte fetch block, chosen from an execute restart, a front-end
 // restart, the predicted target or the block after the previous one. The BTB and gshare are read
-// with the block in T and the first predicted-taken exit is registered when the block leaves T.
-// In the next cycle the sequential block that entered T meanwhile is killed and the target is
-// loaded instead. Every block carries the predictor state before it, and a restart restores that
-// state and applies the restarting bundle's own effect.
+// with the block in T and its taken candidates are registered as it leaves T. In the next cycle the
+// first taken exit is resolved, the sequential block that entered T meanwhile is killed and the
+// target is loaded instead. Every block carries the predictor state before it, and a restart
+// restores that state and applies the restarting bundle's own effect.
 module gsi_ftg
   import gsi_pkg::*;
 #(
@@ -101,12 +101,11 @@ module gsi_ftg
   logic        parked_r;
   logic        wake_pending_r;
   logic        pred_valid_r;
-  block_pred_t pred_r;
-  pred_ckpt_t  pred_state_r;
   pc_t         ras_r            [RAS_DEPTH];
 
   logic        t_valid_nxt;
   pkt_addr_t   t_pkt_nxt;
+  pkt_addr_t   t_second_nxt;
   parcel_idx_t t_entry_nxt;
   pred_ckpt_t  t_ckpt_nxt;
   logic        parked_nxt;
@@ -131,9 +130,7 @@ module gsi_ftg
 
   assign o_t_valid    = t_valid_r && (!parked_r || wake_now);
   assign o_t_loaded   = t_valid_r;
-  assign o_t_kill     = pred_valid_r && pred_r.exit_valid;
   assign o_pred_valid = pred_valid_r;
-  assign o_pred       = pred_r;
   assign o_held       = !started_r || parked_r;
   assign o_parked     = parked_r;
 
@@ -151,7 +148,6 @@ module gsi_ftg
   pkt_attr_t   [1:0]                          t_attr;
   pkt_addr_t                                  first_pkt;
   pkt_addr_t                                  second_pkt;
-  pred_ckpt_t                                 look_ckpt;
   logic        [1:0][      BTB_WAYS-1:0]      btb_hit;
   parcel_idx_t [1:0][      BTB_WAYS-1:0]      btb_exit;
   ctrl_kind_e  [1:0][      BTB_WAYS-1:0]      btb_kind;
@@ -161,7 +157,6 @@ module gsi_ftg
 
   assign first_pkt  = t_pkt_r;
   assign second_pkt = t_second_r;
-  assign look_ckpt  = t_ckpt_r;
 
   gsi_btb u_btb (
       .i_clk        (i_clk),
@@ -179,8 +174,8 @@ module gsi_ftg
       .i_inval_way  (i_btb_inval_way)
   );
 
-  assign gshare_row[0] = first_pkt[GHR_W-4:0] ^ look_ckpt.ghr[GHR_W-1:3];
-  assign gshare_row[1] = second_pkt[GHR_W-4:0] ^ look_ckpt.ghr[GHR_W-1:3];
+  assign gshare_row[0] = first_pkt[GHR_W-4:0] ^ t_ckpt_r.ghr[GHR_W-1:3];
+  assign gshare_row[1] = second_pkt[GHR_W-4:0] ^ t_ckpt_r.ghr[GHR_W-1:3];
 
   gsi_gshare u_gshare (
       .i_clk        (i_clk),
@@ -192,75 +187,141 @@ module gsi_ftg
   );
 
   // candidates at or after the entry parcel
-  logic [1:0][BTB_WAYS-1:0] cand_taken;
-  logic [1:0]               packet_taken;
-  logic [1:0]               packet_way;
+  // The counter MSBs are permuted by the low history bits beside the BTB read, so the BTB exit
+  // parcel selects its counter without an XOR.
+  logic [PACKET_PARCELS-1:0]                     entry_mask;
+  logic [               1:0][PACKET_PARCELS-1:0] ctr_taken;
+  logic [               1:0][      BTB_WAYS-1:0] cand_taken;
+  logic [               1:0]                     packet_way;
+  logic [               1:0][      BTB_WAYS-1:0] cand_first;
+  pc_t  [               1:0][      BTB_WAYS-1:0] cand_target;
+
+  assign entry_mask = {PACKET_PARCELS{1'b1}} << t_entry_r;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < PACKET_PARCELS; i++) begin
+        ctr_taken[p][i] = gshare_ctr[p][parcel_idx_t'(i)^t_ckpt_r.ghr[2:0]][1];
+      end
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int w = 0; w < BTB_WAYS; w++) begin
         cand_taken[p][w] = btb_hit[p][w] && is_transfer(btb_kind[p][w]) &&
-            ((p == 1) || (btb_exit[p][w] >= t_entry_r)) && !t_attr[p].static_mode && (
-            (btb_kind[p][w] != CTRL_BRANCH) || gshare_ctr[p][btb_exit[p][w]^look_ckpt.ghr[2:0]][1]);
+            ((p == 1) || entry_mask[btb_exit[p][w]]) && !t_attr[p].static_mode &&
+            ((btb_kind[p][w] != CTRL_BRANCH) || ctr_taken[p][btb_exit[p][w]]);
+        cand_target[p][w] = (btb_kind[p][w] == CTRL_RETURN) ? t_ckpt_r.ras_top : btb_target[p][w];
       end
-      packet_taken[p] = |cand_taken[p];
       packet_way[p] = cand_taken[p][1] && (!cand_taken[p][0] || (btb_exit[p][1] < btb_exit[p][0]));
     end
   end
 
-  // first taken exit
-  logic        look_second;
-  logic        look_way;
-  logic        look_exit_valid;
-  parcel_idx_t look_exit;
-  ctrl_kind_e  look_kind;
-  pc_t         look_target;
-  pc_t         look_exit_pc;
-  pc_t         look_seq_next;
-  pc_t         look_below_top;
-  pred_ckpt_t  look_state;
-
-  assign look_exit_valid = |packet_taken;
-  assign look_second = !packet_taken[0];
-  assign look_way = packet_way[look_second];
-  assign look_exit = btb_exit[look_second][look_way];
-  assign look_kind = btb_kind[look_second][look_way];
-  assign look_exit_pc = {look_second ? second_pkt : first_pkt, look_exit};
-  assign look_seq_next = look_exit_pc + 1'b1;
-  assign look_below_top = ras_r[look_ckpt.ras_ptr-1'b1];
-  assign look_target     = (look_kind == CTRL_RETURN) ? look_ckpt.ras_top :
-                                                        btb_target[look_second][look_way];
-  assign look_state = apply_effect(
-      look_ckpt, look_kind, 1'b1, look_exit_pc[3:0], look_seq_next, look_below_top
-  );
-
-  // A block without a taken exit reports zeros, so nothing from an empty BTB way leaves the unit.
-  block_pred_t look_pred;
-
+  // first taken candidate, one-hot
   always_comb begin
-    look_pred = '0;
-    if (look_exit_valid) begin
-      look_pred.exit_valid  = 1'b1;
-      look_pred.exit_second = look_second;
-      look_pred.exit_parcel = look_exit;
-      look_pred.exit_kind   = look_kind;
-      look_pred.exit_loop   = 1'b0;
-      look_pred.btb_way     = look_way;
-      look_pred.target      = look_target;
+    for (int p = 0; p < 2; p++) begin
+      cand_first[p][0] = cand_taken[p][0] && !packet_way[p];
+      cand_first[p][1] = packet_way[p];
+    end
+    if (|cand_taken[0]) begin
+      cand_first[1] = '0;
     end
   end
 
-  // registered prediction
-  // Only the valid bit waits for accept, which arrives late from i_wake and i_t_ready.
+  // registered candidates
+  // The lookup stops at the first taken candidate. Its exit, the prediction and the state after the
+  // block are resolved from these registers in the next cycle, beside o_t_kill.
+  logic        [1:0][BTB_WAYS-1:0] cand_first_r;
+  parcel_idx_t [1:0][BTB_WAYS-1:0] cand_exit_r;
+  ctrl_kind_e  [1:0][BTB_WAYS-1:0] cand_kind_r;
+  pc_t         [1:0][BTB_WAYS-1:0] cand_target_r;
+  pkt_addr_t   [2:0]               look_pkt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_first_r <= '0;
+    end else begin
+      cand_first_r <= cand_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cand_exit_r   <= btb_exit;
+    cand_kind_r   <= btb_kind;
+    cand_target_r <= cand_target;
+    look_pkt_r[0] <= t_pkt_r;
+    look_pkt_r[1] <= t_second_r;
+    look_pkt_r[2] <= t_second_r + 1'b1;
+  end
+
+  // first taken exit
+  logic              look_exit_valid;
+  logic              look_second;
+  logic              look_way;
+  parcel_idx_t       look_exit;
+  logic        [2:0] look_kind_bits;
+  ctrl_kind_e        look_kind;
+  pc_t               look_target;
+  pkt_addr_t         look_pkt;
+  logic        [3:0] look_exit_low;
+  pc_t               look_seq_next;
+  pc_t               look_below_top;
+  pred_ckpt_t        look_state;
+
+  always_comb begin
+    look_exit      = '0;
+    look_kind_bits = '0;
+    look_target    = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        look_exit      = look_exit | ({3{cand_first_r[p][w]}} & cand_exit_r[p][w]);
+        look_kind_bits = look_kind_bits | ({3{cand_first_r[p][w]}} & cand_kind_r[p][w]);
+        look_target    = look_target | ({PC_W{cand_first_r[p][w]}} & cand_target_r[p][w]);
+      end
+    end
+  end
+
+  assign look_exit_valid = |cand_first_r;
+  assign o_t_kill = pred_valid_r && look_exit_valid;
+  assign look_second = |cand_first_r[1];
+  assign look_way = cand_first_r[0][1] || cand_first_r[1][1];
+  assign look_kind = ctrl_kind_e'(look_kind_bits);
+  assign look_pkt = look_second ? look_pkt_r[1] : look_pkt_r[0];
+  assign look_exit_low = {look_pkt[0], look_exit};
+
+  // The address after the exit parcel comes from the registered packets to keep an adder off the
+  // kill path.
+  assign look_seq_next = (look_exit == '1) ?
+      {(look_second ? look_pkt_r[2] : look_pkt_r[1]), 3'd0} : {look_pkt, look_exit + 1'b1};
+
+  // The state after the block is only used with o_t_kill. The block then left T in the previous
+  // cycle without a restart or a kill, so t_ckpt_r still holds its checkpoint and the return stack
+  // was not written.
+  assign look_below_top = ras_r[t_ckpt_r.ras_ptr-1'b1];
+  assign look_state = apply_effect(
+      t_ckpt_r, look_kind, 1'b1, look_exit_low, look_seq_next, look_below_top
+  );
+
+  // A block without a taken exit reports zeros, so nothing from an empty BTB way leaves the unit.
+  always_comb begin
+    o_pred             = '0;
+    o_pred.exit_valid  = look_exit_valid;
+    o_pred.exit_second = look_second;
+    o_pred.exit_parcel = look_exit;
+    o_pred.exit_kind   = look_kind;
+    o_pred.exit_loop   = 1'b0;
+    o_pred.btb_way     = look_way;
+    o_pred.target      = look_target;
+  end
+
+  // The candidates load every cycle and only the valid bit waits for accept, which arrives late
+  // from i_wake and i_t_ready.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pred_valid_r <= 1'b0;
-      pred_r       <= '0;
-      pred_state_r <= '0;
     end else begin
       pred_valid_r <= accept;
-      pred_r       <= look_pred;
-      pred_state_r <= look_state;
     end
   end
 
@@ -269,7 +330,7 @@ module gsi_ftg
   pred_ckpt_t restart_state;
   pc_t        restart_below_top;
 
-  assign live_state        = o_t_kill ? pred_state_r : t_ckpt_r;
+  assign live_state        = o_t_kill ? look_state : t_ckpt_r;
   assign restart_below_top = ras_r[restart.ckpt.ras_ptr-1'b1];
 
   always_comb begin
@@ -289,38 +350,52 @@ module gsi_ftg
     end
   end
 
+  // The second packet is registered beside the first to keep the increment off the lookup. Every
+  // source is incremented before the select, so the adder stays off the restart and accept paths.
+  pkt_addr_t exe_second;
+  pkt_addr_t fix_second;
+  pkt_addr_t restart_second;
+  pkt_addr_t look_target_second;
+
+  assign exe_second         = i_exe_restart.target[PC_W-1:3] + 1'b1;
+  assign fix_second         = i_fix_restart.target[PC_W-1:3] + 1'b1;
+  assign restart_second     = i_exe_restart_valid ? exe_second : fix_second;
+  assign look_target_second = look_target[PC_W-1:3] + 1'b1;
+
   // next block
   always_comb begin
-    t_valid_nxt = t_valid_r || o_t_kill;
-    t_pkt_nxt   = o_t_kill ? pred_r.target[PC_W-1:3] : t_pkt_r;
-    t_entry_nxt = o_t_kill ? pred_r.target[2:0] : t_entry_r;
-    t_ckpt_nxt  = o_t_kill ? pred_state_r : t_ckpt_r;
+    t_valid_nxt  = t_valid_r || o_t_kill;
+    t_pkt_nxt    = o_t_kill ? look_target[PC_W-1:3] : t_pkt_r;
+    t_second_nxt = o_t_kill ? look_target_second : t_second_r;
+    t_entry_nxt  = o_t_kill ? look_target[2:0] : t_entry_r;
+    t_ckpt_nxt   = o_t_kill ? look_state : t_ckpt_r;
     if (restart_valid) begin
-      t_valid_nxt = 1'b1;
-      t_pkt_nxt   = restart.target[PC_W-1:3];
-      t_entry_nxt = restart.target[2:0];
-      t_ckpt_nxt  = restart_state;
+      t_valid_nxt  = 1'b1;
+      t_pkt_nxt    = restart.target[PC_W-1:3];
+      t_second_nxt = restart_second;
+      t_entry_nxt  = restart.target[2:0];
+      t_ckpt_nxt   = restart_state;
     end else if (accept) begin
       // a sequential block keeps the state of the block before it
-      t_pkt_nxt   = t_pkt_r + PKT_W'(BLOCK_PACKETS);
-      t_entry_nxt = '0;
+      t_pkt_nxt    = t_pkt_r + PKT_W'(BLOCK_PACKETS);
+      t_second_nxt = t_second_r + PKT_W'(BLOCK_PACKETS);
+      t_entry_nxt  = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t_valid_r <= 1'b0;
-      t_pkt_r   <= '0;
-      t_entry_r <= '0;
-      t_ckpt_r  <= '0;
+      t_valid_r  <= 1'b0;
+      t_pkt_r    <= '0;
+      t_entry_r  <= '0;
+      t_ckpt_r   <= '0;
       t_second_r <= PKT_W'(1);
     end else begin
-      t_valid_r <= t_valid_nxt;
-      t_pkt_r   <= t_pkt_nxt;
-      // The second packet is registered beside the first to keep the increment off the lookup.
-      t_second_r <= t_pkt_nxt + 1'b1;
-      t_entry_r <= t_entry_nxt;
-      t_ckpt_r  <= t_ckpt_nxt;
+      t_valid_r  <= t_valid_nxt;
+      t_pkt_r    <= t_pkt_nxt;
+      t_second_r <= t_second_nxt;
+      t_entry_r  <= t_entry_nxt;
+      t_ckpt_r   <= t_ckpt_nxt;
     end
   end
 
@@ -395,9 +470,9 @@ module gsi_ftg
   end
 
   // return stack: restore the top entry on a restart, push on a call
-  // A predicted call is written one cycle after its block leaves T, from the registered
-  // prediction, to keep the array write off the lookup path. Its sequential block is killed in
-  // that cycle, so nothing reads the entry early, and a restoring restart drops the write.
+  // A predicted call is written one cycle after its block leaves T, when its exit is resolved, to
+  // keep the array write off the lookup path. Its sequential block is killed in that cycle, so
+  // nothing reads the entry early, and a restoring restart drops the write.
   logic     ras_restore;
   ras_ptr_t ras_restore_ptr;
   logic     ras_push;
@@ -408,9 +483,9 @@ module gsi_ftg
   assign ras_restore_ptr = restart.ckpt.ras_ptr;
 
   always_comb begin
-    ras_push      = o_t_kill && (pred_r.exit_kind == CTRL_CALL);
-    ras_push_ptr  = pred_state_r.ras_ptr;
-    ras_push_data = pred_state_r.ras_top;
+    ras_push      = o_t_kill && (look_kind == CTRL_CALL);
+    ras_push_ptr  = look_state.ras_ptr;
+    ras_push_data = look_state.ras_top;
     if (ras_restore) begin
       ras_push      = restart.apply && (restart.kind == CTRL_CALL);
       ras_push_ptr  = restart.ckpt.ras_ptr + 1'b1;
@@ -451,6 +526,14 @@ module gsi_ftg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r && !wake_now) |-> !o_t_valid);
   a_pred_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred_valid |-> $past(accept));
+  a_pred_follows_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> o_pred_valid);
+  a_single_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cand_first_r));
+  a_no_ras_write_on_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !ras_restore && !ras_push);
+  a_ckpt_kept_after_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> $stable(t_ckpt_r));
   a_kill_needs_pred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_t_kill |-> o_pred_valid);
   a_outputs_known :
