@@ -635,6 +635,26 @@ The engine has eight pipeline stages of four round slots each, 32 slots for the 
 rounds and the whitening. The key schedule is computed beside the data in every stage,
 so the engine takes one block a cycle and a block keeps the key it entered with.
 
+Reads, fills and lookups that meet
+----------------------------------
+
+The protocol models (see the protocol models document) showed five places where two
+events on one read, line or way need a fixed order. The design keeps these rules:
+
+1. A read ID and its ciphertext buffer are free again only when the last beat has
+   been accepted and the keystream of the last beat is ready, whichever is later
+   (cycle i+11 for a read issued in cycle i). A read whose beats all carry errors or
+   were killed would otherwise hand its ID to a new read that is then decrypted with
+   the old read's keystream.
+2. A zeroize also kills a read that was presented before it and is accepted after it.
+3. A prefetch of a line that the lookup in A misses in the same cycle is dropped, so
+   the line is read once and installed once.
+4. The victim way stops hitting (its valid bit is cleared) at the first data write of
+   the new line, not when the line is installed. A lookup between the writes would
+   otherwise hit the old tag and get half of the new line.
+5. Line writes are serialized. A fill starts writing only when no other line write is
+   in progress, so two fills never pick the same invalid way.
+
 Prefetch
 --------
 
