@@ -359,7 +359,8 @@ unresolved, which acts like backpressure.
 Static mode and the TCM-only timing model
 -----------------------------------------
 
-In static mode the BTB, gshare and return stack are neither read nor trained.
+In static mode the BTB, gshare and return stack are neither read nor trained, and a
+bundle in static mode leaves the history and the return stack as they were.
 Predecode takes a direct transfer whose hint is set, and everything else runs on
 sequentially. Returns and indirect transfers are therefore predicted not taken, and
 the core corrects them with a redirect. The FTG loop predictor and the loop buffer

@@ -141,7 +141,7 @@ module gsi_predecode
     o_fix.park      = is_wait && !refetch;
     o_fix.keep_live = 1'b0;
     o_fix.ckpt      = i_ckpt;
-    o_fix.apply     = !refetch;
+    o_fix.apply     = !refetch && !i_static_mode;
     o_fix.kind      = refetch ? CTRL_NONE : header.ctrl;
     o_fix.taken     = !refetch && o_taken;
     o_fix.pc        = i_pc;
