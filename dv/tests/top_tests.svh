@@ -1429,6 +1429,484 @@ task automatic test_wake();
   if (worst != 3 || best != 3) tb_fail($sformatf("wake to bundle %0d..%0d cycles, not 3", best, worst));
 endtask
 
+// BTB hit on a block fetched straight after a redirect, with the target block arriving while the
+// fetch buffer still holds the whole first block
+
+class cold_case;
+  int unsigned entry;
+  int unsigned exit_addr;
+  int unsigned target;
+  int unsigned spin;
+  int          exit_packet;
+  int          leading;
+  int          target_offset;
+endclass
+
+// Lengths of the bundles before the exit and of the exit itself, so the exit's last parcel lands
+// in the wanted packet of the block. Returns 0 when no shape fits.
+function automatic bit cold_shape(input int entry_offset, input int leading, input int exit_packet,
+                                  output int lengths[$], output int exit_length);
+  int total;
+  for (int tries = 0; tries < 400; tries++) begin
+    lengths.delete();
+    total = entry_offset;
+    for (int i = 0; i < leading; i++) begin
+      lengths.push_back(rng_chance(70) ? 2 : 3);
+      total += lengths[i];
+    end
+    exit_length = rng_range(3, 5);
+    total += exit_length;
+    if (exit_packet == 0 && total - 1 <= 7) return 1'b1;
+    if (exit_packet == 1 && total - 1 >= 8 && total - 1 <= 15) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic cold_case build_cold_case(input int unsigned base, input int exit_packet,
+                                             input int leading, input int target_offset);
+  cold_case   c;
+  bundle_desc b;
+  int         lengths[$];
+  int         exit_length;
+  int         entry_offset;
+  int unsigned addr;
+  bit         found;
+  c = new();
+  c.exit_packet = exit_packet;
+  c.leading = leading;
+  c.target_offset = target_offset;
+
+  found = 1'b0;
+  for (int tries = 0; tries < 50 && !found; tries++) begin
+    entry_offset = (exit_packet == 0) ? rng_range(0, 7 - 2 * leading - 3) : rng_range(0, 7);
+    if (entry_offset < 0) entry_offset = 0;
+    found = cold_shape(entry_offset, leading, exit_packet, lengths, exit_length);
+  end
+  if (!found) tb_fail($sformatf("no block shape for exit packet %0d with %0d bundles before it", exit_packet, leading));
+
+  // the block
+  c.entry = base + 2 * entry_offset;
+  addr = c.entry;
+  foreach (lengths[i]) begin
+    b = new();
+    if (!prog.shape(b, lengths[i], 1'b0, DECOMP_EN)) tb_fail("no shape for a short bundle");
+    b.addr = addr;
+    b.decode = 2'(rng32());
+    prog.add_placed(b);
+    addr += 2 * b.len();
+  end
+  c.exit_addr = addr;
+  c.target = base + 32'h60 + 2 * target_offset;
+  b = new();
+  if (!prog.shape(b, exit_length, 1'b1, DECOMP_EN)) tb_fail("no shape for the exit bundle");
+  b.addr = addr;
+  b.decode = 2'(rng32());
+  b.ctrl = rng_chance(50) ? CTRL_BRANCH : CTRL_JUMP;
+  b.behaviour = BEH_ALWAYS;
+  b.hint = 1'b1;
+  b.target_addr = c.target;
+  prog.add_placed(b);
+
+  // three bundles at the target, then a jump to itself that spins until the next redirect
+  addr = c.target;
+  for (int i = 0; i < 3; i++) begin
+    b = new();
+    void'(prog.shape(b, rng_range(2, 9), 1'b0, DECOMP_EN));
+    b.addr = addr;
+    b.decode = 2'(rng32());
+    prog.add_placed(b);
+    addr += 2 * b.len();
+  end
+  c.spin = addr;
+  b = new();
+  void'(prog.shape(b, 3, 1'b1, DECOMP_EN));
+  b.addr = addr;
+  b.ctrl = CTRL_JUMP;
+  b.behaviour = BEH_ALWAYS;
+  b.hint = 1'b1;
+  b.target_addr = addr;
+  prog.add_placed(b);
+  return c;
+endfunction
+
+// one pass through a case: redirect to the block and wait until the spin loop runs
+task automatic cold_pass(input cold_case c, output longint unsigned redirect_at);
+  u_core.redirect(c.entry);
+  redirect_at = u_core.last_redirect;
+  while (u_core.deliver_log.size() == 0 || u_core.deliver_log[u_core.deliver_log.size() - 1].addr != c.spin
+         || u_core.deliver_log[u_core.deliver_log.size() - 1].cycle <= redirect_at) begin
+    @(posedge clk);
+  end
+  repeat (4) @(posedge clk);
+endtask
+
+// cycles from the exit's delivery to the next delivery, after a given cycle
+function automatic int cold_gap(input cold_case c, input longint unsigned after, output int unsigned next_addr);
+  for (int i = deliver_at_or_after(after); i >= 0 && i + 1 < u_core.deliver_log.size(); i++) begin
+    if (u_core.deliver_log[i].addr == c.exit_addr) begin
+      next_addr = u_core.deliver_log[i+1].addr;
+      return int'(u_core.deliver_log[i+1].cycle - u_core.deliver_log[i].cycle);
+    end
+  end
+  next_addr = 0;
+  return -1;
+endfunction
+
+task automatic test_btb_cold_target();
+  cold_case        cases[$];
+  cold_case        c;
+  longint unsigned redirect_at;
+  int              gap;
+  int unsigned     next_addr;
+  int              worst[2];
+  int              best[2];
+  int              cold_worst;
+  int              cold_best;
+  int              before_max[2];
+  int              before_min[2];
+  int              measured[2];
+  int              failures;
+  bit [7:0]        offsets[2];
+  string           first_failure;
+
+  // every target offset with the exit in the second packet after three or more short bundles, and
+  // with the exit in the first packet, where at most two bundles fit before it
+  prog = new();
+  prog.base = TCM_BASE + 32'h1000;
+  for (int offset = 0; offset < 8; offset++) begin
+    cases.push_back(build_cold_case(TCM_BASE + 32'h1000 + 32'h100 * cases.size(), 1, 3, offset));
+    cases.push_back(build_cold_case(TCM_BASE + 32'h1000 + 32'h100 * cases.size(), 1, rng_range(4, 6), offset));
+    cases.push_back(build_cold_case(TCM_BASE + 32'h1000 + 32'h100 * cases.size(), 0, 2, offset));
+    cases.push_back(build_cold_case(TCM_BASE + 32'h1000 + 32'h100 * cases.size(), 0, rng_range(0, 1), offset));
+  end
+  prog.main_count = prog.bundles.size();
+  prog.entry = cases[0].entry;
+
+  use_core_defaults();
+  bring_up(prog, 1'b0, 1'b0);
+  u_core.active = 1'b1;
+  u_core.last_delivery = u_core.cycle;
+  u_core.watchdog_en = 1'b1;
+
+  foreach (worst[p]) begin
+    worst[p] = 0;
+    best[p] = 1000;
+    before_max[p] = 0;
+    before_min[p] = 1000;
+    measured[p] = 0;
+    offsets[p] = '0;
+  end
+  cold_worst = 0;
+  cold_best = 1000;
+  failures = 0;
+  first_failure = "";
+
+  foreach (cases[i]) begin
+    c = cases[i];
+
+    // untrained pass: predecode corrects a jump, and the core redirects a branch
+    cold_pass(c, redirect_at);
+    gap = cold_gap(c, redirect_at, next_addr);
+    if (gap < 0) tb_fail($sformatf("case %0d: exit 0x%08h not delivered", i, c.exit_addr));
+    if (prog.at[c.exit_addr].ctrl == CTRL_JUMP) begin
+      if (next_addr != c.target) tb_fail($sformatf("case %0d: jump 0x%08h not followed by its target", i, c.exit_addr));
+      if (gap > cold_worst) cold_worst = gap;
+      if (gap < cold_best) cold_best = gap;
+    end
+
+    // trained pass
+    cold_pass(c, redirect_at);
+    gap = cold_gap(c, redirect_at, next_addr);
+    if (gap < 0 || next_addr != c.target) tb_fail($sformatf("case %0d: exit 0x%08h not followed by its target", i, c.exit_addr));
+    measured[c.exit_packet]++;
+    offsets[c.exit_packet][c.target_offset] = 1'b1;
+    if (gap > worst[c.exit_packet]) worst[c.exit_packet] = gap;
+    if (gap < best[c.exit_packet]) best[c.exit_packet] = gap;
+    if (c.leading > before_max[c.exit_packet]) before_max[c.exit_packet] = c.leading;
+    if (c.leading < before_min[c.exit_packet]) before_min[c.exit_packet] = c.leading;
+    if (gap != 2) begin
+      failures++;
+      $display("btb_cold_target: case %0d entry 0x%08h, %0d bundles before the exit at 0x%08h (packet %0d), target 0x%08h: gap %0d cycles",
+               i, c.entry, c.leading, c.exit_addr, c.exit_packet, c.target, gap);
+      if (first_failure == "") begin
+        first_failure = $sformatf("exit 0x%08h in packet %0d after %0d bundles, target offset %0d: next bundle %0d cycles later, expected 2",
+                                  c.exit_addr, c.exit_packet, c.leading, c.target_offset, gap);
+      end
+    end
+  end
+  stop_core();
+
+  for (int p = 0; p < 2; p++) begin
+    tb_measure($sformatf("btb_cold_target_packet%0d_cases", p), $sformatf("%0d", measured[p]));
+    tb_measure($sformatf("btb_cold_target_packet%0d_bundles_before", p), $sformatf("%0d..%0d", before_min[p], before_max[p]));
+    tb_measure($sformatf("btb_cold_target_packet%0d_target_offsets", p), $sformatf("%b", offsets[p]));
+    tb_measure($sformatf("btb_cold_target_packet%0d_gap_cycles", p), $sformatf("%0d..%0d", best[p], worst[p]));
+  end
+  tb_measure("btb_cold_target_untrained_jump_gap_cycles", $sformatf("%0d..%0d", cold_best, cold_worst));
+  tb_measure("btb_cold_target_gaps_not_2", $sformatf("%0d", failures));
+  if (offsets[0] != 8'hFF || offsets[1] != 8'hFF) tb_fail("not every target offset was measured");
+  if (failures != 0) tb_fail($sformatf("%0d of %0d trained exits not followed two cycles later, first: %s",
+                                       failures, cases.size(), first_failure));
+endtask
+
+// interrupts while parked on a wait bundle
+
+task automatic wait_delivered(input int unsigned addr);
+  while (u_core.deliver_log.size() == 0 || u_core.deliver_log[u_core.deliver_log.size() - 1].addr != addr) begin
+    @(posedge clk);
+  end
+endtask
+
+// cycles from a redirect to the first presentation after it, which must be the given address
+function automatic int unsigned presented_after_redirect(input string label, input longint unsigned at,
+                                                         input int unsigned expected);
+  int first;
+  first = present_after(at);
+  if (first < 0) tb_fail($sformatf("%s: nothing presented after the redirect to 0x%08h", label, expected));
+  if (u_core.present_log[first].addr != expected) begin
+    tb_fail($sformatf("%s: 0x%08h presented first, expected 0x%08h", label, u_core.present_log[first].addr, expected));
+  end
+  return 32'(u_core.present_log[first].cycle - at);
+endfunction
+
+task automatic test_wake_interrupt();
+  gen_cfg          cfg;
+  int              indexes[$];
+  int              handler;
+  int              w;
+  int unsigned     successor;
+  longint unsigned delivered;
+  longint unsigned at;
+  int unsigned     latency;
+  int unsigned     entry_worst;
+  int unsigned     entry_best;
+  int unsigned     return_worst;
+  int unsigned     return_best;
+  int unsigned     unresolved;
+  bit              with_unresolved;
+  bit              with_wake;
+  int unsigned     checked_before;
+  string           label;
+
+  cfg = default_cfg();
+  prog = new();
+  prog.build_straight(cfg, TCM_BASE + 32'h300 + 2 * rng_range(0, 7), 220);
+  indexes = '{20, 45, 70, 95, 120, 145};
+  foreach (indexes[i]) prog.bundles[indexes[i]].wait_kind = (i % 2 == 0) ? WAIT_SLEEP : WAIT_FRAME;
+  prog.encode_all();
+  handler = 180;
+
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.watchdog_limit = 2000;
+  bring_up(prog);
+
+  entry_worst = 0;
+  entry_best = '1;
+  return_worst = 0;
+  return_best = '1;
+
+  // cases: plain, bundles unresolved, wake in the redirect cycle, both, and plain again, which also
+  // shows that the wake of the cases before was not latched
+  for (int k = 0; k < 5; k++) begin
+    w = indexes[k];
+    with_unresolved = (k == 1 || k == 3);
+    with_wake = (k == 2 || k == 3);
+    label = $sformatf("wait bundle %0d (%s%s)", w, with_unresolved ? "unresolved" : "resolved",
+                      with_wake ? ", wake with the redirect" : "");
+    successor = prog.bundles[w + 1].addr;
+
+    // late resolves, so the wait bundle and those before it are still unresolved when it parks
+    if (with_unresolved) begin
+      wait_delivered(prog.bundles[w - 12].addr);
+      u_core.resolve_min = 60;
+      u_core.resolve_max = 60;
+    end
+    wait_delivered(prog.bundles[w].addr);
+    delivered = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+    if (with_unresolved) begin
+      repeat (rng_range(3, 8)) @(posedge clk);
+    end else begin
+      u_core.drain();
+      repeat (rng_range(3, 10)) @(posedge clk);
+    end
+    if (present_after(delivered) >= 0) begin
+      tb_fail($sformatf("%s: bundle 0x%08h presented while parked", label, u_core.present_log[present_after(delivered)].addr));
+    end
+    unresolved = u_core.pending.size();
+    if (with_unresolved && unresolved == 0) tb_fail($sformatf("%s: no bundle unresolved at the interrupt", label));
+    if (!with_unresolved && unresolved != 0) tb_fail($sformatf("%s: %0d bundles unresolved at the interrupt", label, unresolved));
+    tb_measure($sformatf("wake_interrupt_case%0d_unresolved", k), $sformatf("%0d", unresolved));
+
+    // the interrupt
+    checked_before = u_core.checked;
+    if (with_wake) u_core.wake_request = 1'b1;
+    u_core.redirect(prog.bundles[handler].addr);
+    at = u_core.last_redirect;
+    if (with_wake && u_core.last_wake != at) tb_fail($sformatf("%s: wake not in the redirect cycle", label));
+    u_core.resolve_min = 1;
+    u_core.resolve_max = 3;
+    repeat (10) @(posedge clk);
+    latency = presented_after_redirect(label, at, prog.bundles[handler].addr);
+    tb_measure($sformatf("wake_interrupt_case%0d_handler_cycles", k), $sformatf("%0d", latency));
+    if (latency > entry_worst) entry_worst = latency;
+    if (latency < entry_best) entry_best = latency;
+
+    // the handler returns to the successor of the wait bundle
+    run_until_checked(checked_before + 6);
+    u_core.redirect(successor);
+    at = u_core.last_redirect;
+    repeat (10) @(posedge clk);
+    latency = presented_after_redirect($sformatf("%s, return", label), at, successor);
+    tb_measure($sformatf("wake_interrupt_case%0d_return_cycles", k), $sformatf("%0d", latency));
+    if (latency > return_worst) return_worst = latency;
+    if (latency < return_best) return_best = latency;
+  end
+
+  // the last wait bundle still parks and wakes as usual
+  wait_delivered(prog.bundles[indexes[5]].addr);
+  delivered = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+  repeat (rng_range(5, 20)) @(posedge clk);
+  if (present_after(delivered) >= 0) tb_fail("last wait bundle: a bundle was presented while parked");
+  u_core.pulse_wake();
+  at = u_core.last_wake;
+  repeat (8) @(posedge clk);
+  latency = presented_after_redirect("last wait bundle, wake", at, prog.bundles[indexes[5] + 1].addr);
+  tb_measure("wake_interrupt_final_wake_cycles", $sformatf("%0d", latency));
+  run_until_checked(u_core.checked + 20);
+  stop_core();
+
+  tb_measure("wake_interrupt_handler_cycles", $sformatf("%0d..%0d", entry_best, entry_worst));
+  tb_measure("wake_interrupt_return_cycles", $sformatf("%0d..%0d", return_best, return_worst));
+  if (entry_worst != 4 || entry_best != 4) begin
+    tb_fail($sformatf("first handler bundle %0d..%0d cycles after the interrupt, not 4", entry_best, entry_worst));
+  end
+  if (return_worst != 4 || return_best != 4) begin
+    tb_fail($sformatf("successor %0d..%0d cycles after the return redirect, not 4", return_best, return_worst));
+  end
+  if (latency != 3) tb_fail($sformatf("last wait bundle: successor %0d cycles after the wake, not 3", latency));
+endtask
+
+// dictionary and region writes while parked with the Q-Channel stopped, and a wake before the exit
+
+task automatic test_quiesce_wake();
+  gen_cfg          cfg;
+  int              indexes[2];
+  int              w;
+  int unsigned     addr;
+  logic [7:0]      dict_index[2];
+  logic [31:0]     word;
+  bit              done;
+  longint unsigned delivered;
+  longint unsigned woke;
+  int              first;
+  int unsigned     latency;
+  int unsigned     worst;
+  int unsigned     best;
+  int unsigned     after_wake;
+  int              seen_new;
+
+  // Bundles after each wait bundle start with a compressed slot at one chosen dictionary index,
+  // which the test rewrites while parked.
+  cfg = default_cfg();
+  prog = new();
+  prog.build_straight(cfg, TCM_BASE + 32'h400 + 2 * rng_range(0, 7), 200);
+  indexes = '{60, 130};
+  foreach (indexes[r]) begin
+    prog.bundles[indexes[r]].wait_kind = WAIT_FRAME;
+    dict_index[r] = 8'(rng32());
+    if (r == 1 && dict_index[1] == dict_index[0]) dict_index[1] = dict_index[0] + 8'd1;
+    for (int j = 1; j <= 4; j++) begin
+      prog.bundles[indexes[r] + j].slots = rng_range(1, 4);
+      prog.bundles[indexes[r] + j].cmask = 4'(rng32()) | 4'b0001;
+      prog.bundles[indexes[r] + j].cmask &= 4'((1 << prog.bundles[indexes[r] + j].slots) - 1);
+    end
+  end
+  prog.place(prog.base);
+  foreach (indexes[r]) begin
+    for (int j = 1; j <= 4; j++) begin
+      addr = prog.bundles[indexes[r] + j].addr;
+      prog.put_parcel(addr + 2, {dict_index[r], 8'(rng32())});
+    end
+  end
+
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.watchdog_limit = 2000;
+  bring_up(prog);
+  worst = 0;
+  best = '1;
+  seen_new = 0;
+
+  foreach (indexes[r]) begin
+    w = indexes[r];
+    wait_delivered(prog.bundles[w].addr);
+    delivered = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+    repeat (5) @(posedge clk);
+    u_apb.read_expect(REG_STATUS, 32'h0000_0005, 1'b0, 32'h0000_0007);
+
+    // stop the AXI master through the power controller
+    u_q.request(done);
+    if (!done) tb_fail($sformatf("round %0d: Q-Channel request not accepted", r));
+    tb_measure($sformatf("quiesce_wake_round%0d_qaccept_fall_cycles", r), $sformatf("%0d", u_q.last_cycles - 1));
+    if (u_q.last_cycles - 1 != 3) begin
+      tb_fail($sformatf("round %0d: o_qaccept_n fell %0d cycles after i_qreq_n, not 3", r, u_q.last_cycles - 1));
+    end
+    u_apb.read_expect(REG_STATUS, 32'h0000_0007, 1'b0, 32'h0000_0007);
+
+    // a new word at the chosen index, and the program's page switched to static mode and back
+    word = prog.dict[dict_index[r]] ^ (rng32() | 32'h0000_0100);
+    u_apb.write_expect(REG_DICT + 12'(4 * dict_index[r]), word, 1'b0);
+    u_apb.read_expect(REG_DICT + 12'(4 * dict_index[r]), word, 1'b0);
+    model.write_dict(dict_index[r], word);
+    prog.dict[dict_index[r]] = word;
+    write_region(2, prog.base, prog.limit + 1024, r == 0, 1'b1);
+    check_apb($sformatf("round %0d writes while parked and stopped", r));
+    if (present_after(delivered) >= 0) tb_fail($sformatf("round %0d: bundle presented while parked", r));
+
+    // wake with the Q-Channel still stopped
+    u_core.pulse_wake();
+    woke = u_core.last_wake;
+    repeat (8) @(posedge clk);
+    first = present_after(delivered);
+    if (first < 0) tb_fail($sformatf("round %0d: nothing presented after the wake", r));
+    if (u_core.present_log[first].addr != prog.bundles[w + 1].addr) begin
+      tb_fail($sformatf("round %0d: 0x%08h presented after the wake, expected 0x%08h", r,
+                        u_core.present_log[first].addr, prog.bundles[w + 1].addr));
+    end
+    latency = 32'(u_core.present_log[first].cycle - woke);
+    tb_measure($sformatf("quiesce_wake_round%0d_wake_cycles", r), $sformatf("%0d", latency));
+    if (latency > worst) worst = latency;
+    if (latency < best) best = latency;
+
+    // TCM fetch goes on while stopped, then leave the stopped state
+    after_wake = u_core.checked;
+    run_until_checked(after_wake + 12);
+    u_apb.read_expect(REG_STATUS, 32'h0000_0002, 1'b0, 32'h0000_0007);
+    u_q.exit(done);
+    if (!done) tb_fail($sformatf("round %0d: Q-Channel exit not acknowledged", r));
+    tb_measure($sformatf("quiesce_wake_round%0d_qaccept_rise_cycles", r), $sformatf("%0d", u_q.last_cycles - 1));
+    if (u_q.last_cycles - 1 != 3) begin
+      tb_fail($sformatf("round %0d: o_qaccept_n rose %0d cycles after i_qreq_n, not 3", r, u_q.last_cycles - 1));
+    end
+
+    // the rewritten word was delivered, through the scoreboard
+    for (int i = deliver_at_or_after(woke); i >= 0 && i < u_core.deliver_log.size(); i++) begin
+      for (int j = 1; j <= 4; j++) begin
+        if (u_core.deliver_log[i].addr == prog.bundles[w + j].addr) seen_new++;
+      end
+    end
+  end
+  run_until_checked(u_core.checked + 40);
+  stop_core();
+  check_apb("end of rounds");
+
+  tb_measure("quiesce_wake_wake_cycles", $sformatf("%0d..%0d", best, worst));
+  tb_measure("quiesce_wake_bundles_with_new_word", $sformatf("%0d", seen_new));
+  if (seen_new < 8) tb_fail($sformatf("only %0d of 8 bundles with the rewritten word delivered", seen_new));
+  if (worst != 3 || best != 3) tb_fail($sformatf("wake to successor %0d..%0d cycles with the Q-Channel stopped, not 3", best, worst));
+endtask
+
 // dispatch
 
 task automatic run_test(input string test);
@@ -1448,6 +1926,9 @@ task automatic run_test(input string test);
     "inflight_limit":    test_inflight_limit();
     "random_mixed":      test_random_mixed();
     "loader_errors":     test_loader_errors();
+    "btb_cold_target":   test_btb_cold_target();
+    "wake_interrupt":    test_wake_interrupt();
+    "quiesce_wake":      test_quiesce_wake();
     default:             tb_fail($sformatf("no test named %s", test));
   endcase
 endtask
