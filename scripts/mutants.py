@@ -22,7 +22,9 @@ HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py applies to a copy of",
     "# rtl/, never to the product, and runs against the test named in the row. Lines were drawn with",
     "# shuf --random-source=dv/mutants/random_source, half in control logic. Later draws only add rows.",
-    "# The random source is random.Random(1).randbytes(65536) of Python.",
+    "# The random source is random.Random(1).randbytes(65536) of Python. A row whose fault no test can",
+    "# see is either proved equivalent (scripts/mutants.py prove ID, with dv/mutants/ID.eqy) or waived",
+    "# with its reason, at most two.",
 ]
 WRAPPERS = ("gsi_pkg.sv", "gsi_ifu.sv", "gsi_sync.sv", "gsi_ram_sp.sv", "gsi_ram_1r1w.sv")
 SKIP = re.compile(r"\b(assert|assume|cover|property|import|parameter|localparam|input|output|"
@@ -199,17 +201,24 @@ def make_copy(work):
     return work
 
 
-def run_row(row, sim, out):
-    """Applies one row to a copy of the tree and runs its test."""
-    work = make_copy(out / row["id"] / "tree")
+def apply_row(row, work):
+    """Writes the row's fault into the copy at work; False when its line is gone."""
     source = work / row["file"]
     lines = source.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
-        return "line-gone"
+        return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
+    return True
+
+
+def run_row(row, sim, out):
+    """Applies one row to a copy of the tree and runs its test."""
+    work = make_copy(out / row["id"] / "tree")
+    if not apply_row(row, work):
+        return "line-gone"
 
     tests = {test.name: test for test in run_tests.all_tests(work)}
     test = tests.get(row["test"])
@@ -245,7 +254,8 @@ def run(args):
     # every catching test must pass on the unchanged tree first
     baseline = {}
     tests = {test.name: test for test in run_tests.all_tests(ROOT)}
-    for name in sorted({row["test"] for row in rows if not row["state"].startswith("waived")}):
+    settled = ("waived", "equivalent")
+    for name in sorted({row["test"] for row in rows if not row["state"].startswith(settled)}):
         test = tests.get(name)
         if test is None:
             baseline[name] = "no-test"
@@ -254,7 +264,7 @@ def run(args):
             print(f"test {name} fails on the unchanged tree, so its rows are not run")
 
     def one(row):
-        if row["state"].startswith("waived"):
+        if row["state"].startswith(settled):
             state = row["state"]
         elif row["test"] in baseline:
             state = baseline[row["test"]]
@@ -274,14 +284,38 @@ def run(args):
 
     counts = {}
     for state in states.values():
-        key = "waived" if state.startswith("waived") else state
+        key = state.split(":", 1)[0] if state.startswith(settled) else state
         counts[key] = counts.get(key, 0) + 1
     if not rows:
         print(f"no row of {table.name} belongs to a unit in {Path(args.units).name}, so no mutant ran")
     print(f"units: {' '.join(sorted(units)) or 'none listed'}")
     print(", ".join(f"{count} {state}" for state, count in sorted(counts.items())) or "0 rows run")
-    bad = sum(count for state, count in counts.items() if state not in ("killed", "waived"))
+    bad = sum(count for state, count in counts.items() if state not in ("killed",) + settled)
+    if counts.get("waived", 0) > 2:
+        print("more than two rows are waived")
+        bad += 1
     return 1 if bad else 0
+
+
+def prove(args):
+    """Runs the equivalence proof of one row (dv/mutants/<id>.eqy) between rtl/ and a faulty copy."""
+    rows = {row["id"]: row for row in read_table(Path(args.table))}
+    row = rows.get(args.id)
+    config = ROOT / "dv/mutants" / f"{args.id}.eqy"
+    if row is None or not config.exists():
+        print(f"no row {args.id} or no proof {config.relative_to(ROOT)}")
+        return 1
+    out = Path(args.out).resolve() / args.id
+    work = make_copy(out / "tree")
+    if not apply_row(row, work):
+        print(f"{args.id}: line gone")
+        return 1
+    text = config.read_text().replace("@GOLD@", str(ROOT / "rtl")).replace("@GATE@", str(work / "rtl"))
+    (out / "proof.eqy").write_text(text)
+    result = subprocess.run(["eqy", "-f", "-d", str(out / "eqy"), "-j", str(args.jobs),
+                             str(out / "proof.eqy")], cwd=out)
+    print(f"{args.id}: {'proved equivalent' if result.returncode == 0 else 'not proved'}")
+    return result.returncode
 
 
 def main():
@@ -298,8 +332,13 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--out", default=str(ROOT / "build/mutants"))
     run_parser.add_argument("--record", action="store_true", help="write the states into the table")
+    prove_parser = commands.add_parser("prove")
+    prove_parser.add_argument("id")
+    prove_parser.add_argument("--table", default=str(TABLE))
+    prove_parser.add_argument("--jobs", type=int, default=2)
+    prove_parser.add_argument("--out", default=str(ROOT / "build/mutants/proofs"))
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
