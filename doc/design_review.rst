@@ -7,8 +7,9 @@ in it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second review covered the loop, interrupt and sleep rules
 that the specification adds. Each fault below is fixed in the specification.
 
-The last column names the test in the test list, or says that it is planned and not
-yet written. The status column records what was run.
+The covering column names the test in the test list, or says that it is planned and
+not yet written. The status column records what was run with ``make test``,
+``make elab`` and ``make synth``.
 
 First review
 ============
@@ -32,7 +33,8 @@ First review
      - Region attributes are looked up per packet. A bundle takes the mode of
        its first parcel, and a fill takes the attributes of its own line.
      - planned, not yet written (``xip_region_boundary``)
-     - open
+     - Region lookup per packet runs in ``unit/ftg``, including blocks across
+       the TCM edge. The external path is not built, so no fill or key is tested.
    * - DR-2
      - A zeroize killed the keystream of a fill while ``RREADY`` held its beat,
        so the R channel hung and quiesce was never accepted. A prefetch beat
@@ -43,7 +45,7 @@ First review
        accepted, dropped and faulted, and their line is not installed.
      - planned, not yet written (``keystream_zeroize``,
        ``xip_decrypt_latency``)
-     - open
+     - not built, not run
    * - DR-3
      - A wait-for-frame bundle at the end of a loop parked on the fall-through
        block, so the wake resumed after the loop with iterations lost.
@@ -53,7 +55,7 @@ First review
        both cases.
      - ``wake`` for waits outside loops. Waits at loop ends planned, not yet
        written (``loop_wait``).
-     - open
+     - ``wake`` passes for waits outside loops. Loops are not built.
    * - DR-4
      - The FTG loop predictor was not restored on a redirect or partial flush,
        so it predicted an exit too early after a mispredicted branch inside a
@@ -65,7 +67,7 @@ First review
        capture are loaded into it, and an assertion compares it with the loop
        stack at every delivered loop end.
      - planned, not yet written (``loop_fetch``, ``loop_redirect``)
-     - open
+     - not built, not run
    * - DR-5
      - A faulted bundle at a loop end counted the loop down, and its retry
        counted it again. A redirect with nothing unresolved, as during sleep,
@@ -74,10 +76,11 @@ First review
      - A faulted bundle changes no state. In-flight entries hold the state
        before their bundle, a redirect says whether its bundle runs again, and
        a redirect with nothing unresolved keeps the live state.
-     - planned, not yet written (``wake_interrupt``, ``loop_fault``).
-       ``random_dynamic`` and ``static_timing`` raise random interrupts but do
-       not aim one at a parked front end.
-     - open
+     - ``wake_interrupt`` (interrupt while parked, with and without bundles
+       unresolved), ``random_dynamic`` (re-execute redirects). Loop faults planned,
+       not yet written (``loop_fault``).
+     - ``wake_interrupt`` and ``random_dynamic`` pass. The loop part is not
+       built.
    * - DR-6
      - A taken bundle whose target lay in the second packet of an aligned
        32-byte block and ran into the next block cost two bubbles, because the
@@ -85,8 +88,9 @@ First review
      - high
      - A fetch block is the 32-byte window that starts at the target's
        packet, and the fetch and the BTB lookup cover the same two packets.
-     - ``btb_bubble``
-     - open
+     - ``btb_bubble``, ``btb_cold_target``
+     - Both pass with one bubble for all 64 pairs of exit and target offset
+       (``make test``).
    * - DR-7
      - With three loops sharing one end, the two inner ones at count one
        popped and the outer one was never checked, so its loop-back was lost
@@ -96,7 +100,7 @@ First review
        pop from the innermost outward, and the first matching level above one
        loops back.
      - planned, not yet written (``loop_shared_end``)
-     - open
+     - not built, not run
    * - DR-8
      - A taken branch from the TCM into a cache hit cost two bubbles with an
        empty FTQ and one with a full one, because a cache hit took a cycle
@@ -105,7 +109,7 @@ First review
      - Both ways' data macros are read in A while the flop tags are compared,
        and the way is selected in L.
      - planned, not yet written (``cache_timing``)
-     - open
+     - not built, not run
    * - DR-9
      - After a wait bundle the whole IFU was quiesced, so a wake had to wait
        for the Q-Channel exit through the synchronizer and took six cycles or
@@ -113,11 +117,11 @@ First review
      - high
      - The Q-Channel covers the AXI master only. Dictionary and region writes
        need the stopped state and held delivery.
-     - ``wake`` measures the wake with the Q-Channel running, and ``regs``
-       wakes after writes made while parked and stopped. A wake measured while
-       stopped and quiesce during replay are planned, not yet written
-       (``quiesce_wake``, ``quiesce_replay``).
-     - open
+     - ``wake`` (Q-Channel running), ``quiesce_wake`` (stopped, after dictionary
+       and region writes). Quiesce during replay planned, not yet written
+       (``quiesce_replay``).
+     - ``wake`` and ``quiesce_wake`` pass with three cycles. Replay is not
+       built.
    * - DR-10
      - With four packets and a credit from registered state, 18-byte bundles
        arrived at 16 bytes a cycle, a bubble every nine cycles. A credit using
@@ -127,7 +131,8 @@ First review
        start of the cycle. The aligner frees at most two, so at least two
        packets are always held or in flight.
      - ``throughput``. The timing of the credit path from ``make synth``.
-     - open
+     - ``throughput`` passes at one bundle a cycle. ``make synth`` meets the
+       clock with the credit from registered state.
    * - DR-11
      - The in-flight queue, cache tags and dictionary are over 4,096 bits and
        need several accesses a cycle, which a single-port macro cannot give.
@@ -135,7 +140,8 @@ First review
      - Only single-port arrays over 4,096 bits map to macros. Multi-port
        arrays stay in flops, and the BTB is 1R1W.
      - ``make elab``, memory mapping report of ``make synth``
-     - open
+     - ``make elab`` passes. ``make synth`` maps the TCM to 32 macros and keeps
+       the in-flight queue, dictionary and BTB in flops.
 
 Second review
 =============
@@ -158,7 +164,7 @@ Second review
      - A taken transfer pops ``loop_pop`` levels (header bits 13:12). A
        mispredicted transfer is recomputed from its resolved direction.
      - planned, not yet written (``loop_pop``)
-     - open
+     - not built, not run
    * - R2-2
      - A branch whose bundle ends a loop body asks for both the loop-back and
        its own target, and the loop stack, replay and FTG disagreed on which
@@ -167,7 +173,7 @@ Second review
      - A control transfer or loop setup whose last parcel is the last body
        parcel of an active loop is a loop fault.
      - planned, not yet written (``loop_fault``)
-     - open
+     - not built, not run
    * - R2-3
      - An interrupt inside a loop left the loop stack live, so the handler
        matched the interrupted loop's end or ran out of levels, and the
@@ -177,7 +183,7 @@ Second review
        it. An interrupt return loads ``i_exe_loop_stack`` and drops the
        capture.
      - planned, not yet written (``loop_interrupt``)
-     - open
+     - not built, not run
    * - R2-4
      - A wake that arrived before the wait bundle reached predecode was lost,
        and the core slept until the next frame. A wait bundle dropped by a
@@ -185,9 +191,9 @@ Second review
      - high
      - ``i_wake`` is latched when the front end is not parked. A wait bundle
        uses the latch, and a redirect that drops it sets the latch again.
-     - ``wake`` for the latched wake. The restore after a dropped wait bundle
-       planned, not yet written (``wake_restore``).
-     - open
+     - ``wake`` (latched wake, and a redirect that drops the wait bundle that
+       used it), ``static_timing`` (random redirects over parked wait bundles)
+     - Both pass (``make test``).
    * - R2-5
      - A dictionary write while parked in replay left bundles expanded with
        the old dictionary in the loop buffer, and replay delivered them after
@@ -197,7 +203,7 @@ Second review
        successor block is loaded into T so the wake still takes three cycles,
        and the loop is captured again from fetch.
      - planned, not yet written (``loop_dict_write``)
-     - open
+     - not built, not run
    * - R2-6
      - After a redirect inside a buffered loop the capture was gone and the
        loop ran from fetch to its end, so a loop that resumed after an
@@ -207,4 +213,4 @@ Second review
        level starts a new capture at its next loop-back and replays from the
        iteration after.
      - planned, not yet written (``loop_redirect``)
-     - open
+     - not built, not run

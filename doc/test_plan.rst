@@ -61,8 +61,9 @@ Targets
      - written
    * - Three cycles from wake while the Q-Channel is stopped
      - ``quiesce_wake``
-     - Wake with the Q-Channel stopped, requested and exiting.
-     - planned
+     - Wake with the Q-Channel stopped, after dictionary and region writes,
+       then the exit and compressed bundles that use the new word.
+     - written
    * - Decryption adds no cycle to a sequential miss whose first beat returns
        eight or more cycles after the request
      - ``xip_decrypt_latency``
@@ -232,13 +233,19 @@ Design review
        the FTG passed the end, redirects during capture and replay.
      - planned
    * - DR-5
-     - ``wake_interrupt``, ``loop_fault``
-     - Bus error on a loop-end bundle and its retry, interrupt redirect while
-       parked, re-execute redirect inside a loop.
+     - ``wake_interrupt``
+     - Interrupt redirect while parked, with and without bundles unresolved,
+       and with a wake in the same cycle.
+     - written
+   * - DR-5
+     - ``loop_fault``
+     - Bus error on a loop-end bundle and its retry, re-execute redirect inside
+       a loop.
      - planned
    * - DR-6
-     - ``btb_bubble``
-     - See the target row.
+     - ``btb_bubble``, ``btb_cold_target``
+     - See the target row. A trained exit that ends a block fetched with the
+       FTQ empty, with the fetch buffer still full when its target arrives.
      - written
    * - DR-7
      - ``loop_shared_end``
@@ -251,8 +258,12 @@ Design review
        full.
      - planned
    * - DR-9
-     - ``quiesce_wake``, ``quiesce_replay``
-     - Wait, quiesce, then wake in three cycles. Quiesce during replay.
+     - ``quiesce_wake``
+     - Wait, quiesce, then wake in three cycles.
+     - written
+   * - DR-9
+     - ``quiesce_replay``
+     - Quiesce during replay.
      - planned
    * - DR-10
      - ``throughput``
@@ -292,9 +303,9 @@ Design review
      - Wake before the wait bundle is delivered.
      - written
    * - R2-4
-     - ``wake_restore``
+     - ``wake``, ``static_timing``
      - A redirect that drops a wait bundle after it used the latch.
-     - planned
+     - written
    * - R2-5
      - ``loop_dict_write``
      - Dictionary and region write while parked in replay, wake latency after
