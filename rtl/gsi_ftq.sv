@@ -339,6 +339,8 @@ module gsi_ftq
   a_issue_two_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_issue_count == 2'd2) |-> o_cand_valid[1]);
+  a_queued_means_unparked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (waiting && i_t_loaded) |-> i_t_valid);
   a_issue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_count != 2'd3);
   a_pred_follows_alloc :
