@@ -993,7 +993,7 @@ task automatic test_regs();
   u_apb.read_expect(REG_CTRL, 32'h0000_0000, 1'b0);
   u_apb.write_expect(REG_CTRL, 32'h0000_0006, 1'b0);
 
-  // units not built in this landing read 0 and ignore writes
+  // units not built yet read 0 and ignore writes
   u_apb.write_expect(REG_CACHE_LOCK, 32'h3, 1'b0);
   u_apb.read_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
   u_apb.write_expect(REG_CACHE_INV, 32'h2, 1'b0);
