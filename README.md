@@ -130,6 +130,10 @@ reasoning. `dv/tests/known_issues.txt` lists the tests that fail and do not fail
 - The loader slave keeps one read and one write burst open at a time, so back-to-back bursts leave
   a gap of about a cycle, and fetch can hold the loader off for as long as it reads the half the
   loader needs.
+- The fetch buffer keeps fetch faults per packet, which is exact for region faults. Bus errors of
+  the external path come per 8-byte beat and will need finer marks when that path is built.
+- The AXI4 memory model for the external port (`dv/bfm/axi_mem_slave.sv`) is written but not
+  exercised yet.
 - The top-level tests run the four builds with 64 KiB banks. The 8 KiB banks of `make pnr` are
   covered only by the TCM's own testbench and by hand runs of the top-level tests.
 - `make pnr`, equivalence checks of netlists, gate-level simulation, coverage and formal proofs are
