@@ -441,12 +441,12 @@ module gsi_ftg
       wait_valid_nxt = wait_valid_r >> 1;
       wait_used_nxt  = wait_used_r >> 1;
     end
-    wake_return = i_exe_restart_valid && ((wait_valid_nxt & wait_used_nxt) != '0);
+    wake_return = i_exe_restart_valid && (wait_used_nxt != '0);
     if (i_exe_restart_valid) begin
       wait_valid_nxt = '0;
       wait_used_nxt  = '0;
     end else if (park_push) begin
-      if (wake_pending_r || i_wake) begin
+      if (wake_now) begin
         wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
       end
       wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};

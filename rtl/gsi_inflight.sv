@@ -154,7 +154,7 @@ module gsi_inflight
   assign unused_inputs = ^{i_exe_target[0], i_deliver_bundle.slot, i_deliver_bundle.slot_valid,
                            i_deliver_bundle.pred_next, i_deliver_bundle.pred_taken,
                            deliver_header.decode, deliver_header.loop_pop,
-                           deliver_header.wait_kind, deliver_header.hint, deliver_header.cmask,
+                           deliver_header.hint, deliver_header.cmask,
                            deliver_header.slots_m1};
 
 `ifndef SYNTHESIS
