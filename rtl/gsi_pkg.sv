@@ -253,6 +253,57 @@ package gsi_pkg;
     logic [MAX_SLOTS-1:0]  slot_valid;
   } lbuf_entry_t;
 
+  // external path geometry
+  localparam int unsigned LINE_BEATS = 4;
+  localparam int unsigned BEAT_BYTES = 8;
+  localparam int unsigned LINE_ADDR_W = 27;  // byte address bits 31:5
+  localparam int unsigned IC_SETS = 128;
+  localparam int unsigned IC_SET_W = 7;
+  localparam int unsigned IC_WAYS = 2;
+  localparam int unsigned IC_TAG_W = 20;  // byte address bits 31:12
+  localparam int unsigned XREADS = 4;  // IDs 0 and 1 demand, 2 and 3 prefetch
+  localparam int unsigned KS_STAGES = 8;
+  localparam int unsigned KS_ROUNDS_PER_STAGE = 4;
+
+  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+  typedef logic [1:0] beat_idx_t;
+  typedef logic [AXI_MST_ID_W-1:0] xid_t;
+  typedef logic [AXI_DATA_W-1:0] beat_t;
+  typedef logic [KEY_BITS-1:0] key_t;
+
+  // read that the cache asks the external port to issue
+  typedef struct packed {
+    xid_t        id;
+    line_addr_t  line;
+    beat_idx_t   beat;       // critical beat, first on the bus
+    logic        encrypted;
+    logic        key_slot;
+    logic [31:0] nonce;
+  } xread_t;
+
+  // decrypted beat handed from the external port to the cache
+  typedef struct packed {
+    xid_t      id;
+    beat_idx_t beat;
+    beat_t     data;
+    fault_e    fault;  // FAULT_NONE, FAULT_BUS or FAULT_KEY
+    logic      last;   // fourth beat of its read
+  } xbeat_t;
+
+  // key slot writes from the register block
+  typedef struct packed {
+    logic        slot;
+    logic [1:0]  word;  // 0 k31..k0, 1 k63..k32, 2 k79..k64
+    logic [31:0] data;
+  } key_write_t;
+
+  // cache maintenance from the register block
+  typedef struct packed {
+    logic       inv_line;
+    logic       inv_all;
+    line_addr_t line;
+  } cache_inv_t;
+
   // header helpers
   function automatic bundle_len_t bundle_len(header_t h);
     bundle_len_t len;

@@ -1929,6 +1929,12 @@ task automatic run_test(input string test);
     "btb_cold_target":   test_btb_cold_target();
     "wake_interrupt":    test_wake_interrupt();
     "quiesce_wake":      test_quiesce_wake();
-    default:             tb_fail($sformatf("no test named %s", test));
+    default: begin
+      bit found;
+      run_loop_test(test, found);
+      if (!found) run_xip_test(test, found);
+      if (!found) run_reg_test(test, found);
+      if (!found) tb_fail($sformatf("no test named %s", test));
+    end
   endcase
 endtask

@@ -1,0 +1,9 @@
+// Loop control and loop buffer tests
+
+// dispatch
+task automatic run_loop_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,9 @@
+// Instruction cache, external port, keystream and Q-Channel tests
+
+// dispatch
+task automatic run_xip_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    default: found = 1'b0;
+  endcase
+endtask
