@@ -201,13 +201,26 @@ def make_copy(work):
     return work
 
 
+def find_line(row, root):
+    """Index of the row's line in root: its recorded number, else the nearest line with the same text."""
+    source = root / row["file"]
+    if not source.exists():
+        return None
+    codes = [line.split("//", 1)[0].strip() for line in source.read_text().splitlines()]
+    recorded = int(row["line"]) - 1
+    matches = [index for index, code in enumerate(codes) if code == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - recorded))
+
+
 def apply_row(row, work):
     """Writes the row's fault into the copy at work; False when its line is gone."""
     source = work / row["file"]
-    lines = source.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+    index = find_line(row, work)
+    if index is None:
         return False
+    lines = source.read_text().splitlines(keepends=True)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
@@ -297,6 +310,23 @@ def run(args):
     return 1 if bad else 0
 
 
+def relocate(args):
+    """Moves each row to the current number of its line after edits; rows whose line is gone leave."""
+    table = Path(args.table)
+    rows, kept = read_table(table), []
+    for row in rows:
+        index = find_line(row, ROOT)
+        if index is None:
+            print(f"{row['id']}  line gone from {row['file']}, row removed")
+            continue
+        if str(index + 1) != row["line"]:
+            print(f"{row['id']}  {row['file']}:{row['line']} -> {index + 1}")
+            row["line"] = str(index + 1)
+        kept.append(row)
+    write_table(table, kept)
+    return 0
+
+
 def prove(args):
     """Runs the equivalence proof of one row (dv/mutants/<id>.eqy) between rtl/ and a faulty copy."""
     rows = {row["id"]: row for row in read_table(Path(args.table))}
@@ -337,8 +367,10 @@ def main():
     prove_parser.add_argument("--table", default=str(TABLE))
     prove_parser.add_argument("--jobs", type=int, default=2)
     prove_parser.add_argument("--out", default=str(ROOT / "build/mutants/proofs"))
+    relocate_parser = commands.add_parser("relocate")
+    relocate_parser.add_argument("--table", default=str(TABLE))
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
+    return {"draw": draw, "run": run, "prove": prove, "relocate": relocate}[args.command](args)
 
 
 if __name__ == "__main__":
