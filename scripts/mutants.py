@@ -109,11 +109,13 @@ def write_table(path, rows):
     path.write_text("\n".join(lines) + "\n")
 
 
-def candidates(root, taken):
+def candidates(root, taken, units=None):
     """Lines of the units where some operator applies, split into control and other."""
     control, other = [], []
     for source in sorted(root.glob("rtl/gsi_*.sv")):
         if source.name in WRAPPERS:
+            continue
+        if units and source.stem.removeprefix("gsi_") not in units:
             continue
         in_checks = False
         for number, text in enumerate(source.read_text().splitlines(), 1):
@@ -163,7 +165,7 @@ def draw(args):
     table = Path(args.table)
     rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
-    control, other = candidates(ROOT, taken)
+    control, other = candidates(ROOT, taken, args.units)
     half = args.count // 2
     picked = [(key, "control") for key in shuffle(control, half)]
     picked += [(key, "other") for key in shuffle(other, args.count - len(picked))]
@@ -354,6 +356,7 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--table", default=str(TABLE))
+    draw_parser.add_argument("--units", nargs="*", help="draw only from these units (file names without gsi_)")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--table", default=str(TABLE))
