@@ -1,0 +1,355 @@
+// Keystream engine
+//
+// PRESENT-80 in counter mode, unrolled into eight stages of four round slots with the key schedule
+// beside the state, so one counter block enters every cycle. A read is registered when it issues
+// in cycle i, and its four counter blocks enter in burst order in cycles i+1 to i+4. The last
+// stage's result for burst position k is seen in cycle i+8+k and kept in the read's entry after
+// that. Killed blocks still flow to the end, so an entry is never rewritten while its read is open.
+module gsi_keystream
+  import gsi_pkg::*;
+(
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_key_write_valid,
+    input  key_write_t                                 i_key_write,
+    input  logic       [KEY_SLOTS-1:0]                 i_zeroize,
+    output logic       [KEY_SLOTS-1:0]                 o_key_loaded,
+    output logic       [KEY_SLOTS-1:0]                 o_key_zeroized,
+    input  logic                                       i_issue_valid,
+    input  xread_t                                     i_issue,
+    output logic       [   XREADS-1:0][LINE_BEATS-1:0] o_entry_done,
+    output logic       [   XREADS-1:0][LINE_BEATS-1:0] o_entry_killed,
+    output beat_t      [   XREADS-1:0][LINE_BEATS-1:0] o_entry_data
+);
+
+  localparam int unsigned KEY_WORDS = 3;
+  localparam int unsigned ROUNDS = 31;
+  localparam int unsigned BLOCK_W = 64;
+
+  typedef logic [BLOCK_W-1:0] cipher_block_t;
+  typedef logic [$clog2(LINE_BEATS)-1:0] pos_t;
+
+  // one counter block on its way through the rounds
+  typedef struct packed {
+    logic          valid;
+    logic          killed;
+    logic          slot;
+    xid_t          id;
+    pos_t          pos;
+    cipher_block_t state;
+    key_t          key;
+  } stage_t;
+
+  // S-box of PRESENT: An Ultra-Lightweight Block Cipher, section 3
+  function automatic logic [3:0] sbox(logic [3:0] x);
+    logic [3:0] y;
+    case (x)
+      4'h0: y = 4'hC;
+      4'h1: y = 4'h5;
+      4'h2: y = 4'h6;
+      4'h3: y = 4'hB;
+      4'h4: y = 4'h9;
+      4'h5: y = 4'h0;
+      4'h6: y = 4'hA;
+      4'h7: y = 4'hD;
+      4'h8: y = 4'h3;
+      4'h9: y = 4'hE;
+      4'hA: y = 4'hF;
+      4'hB: y = 4'h8;
+      4'hC: y = 4'h4;
+      4'hD: y = 4'h7;
+      4'hE: y = 4'h1;
+      default: y = 4'h2;
+    endcase
+    return y;
+  endfunction
+
+  // one round and its key schedule step, as in the same section
+  function automatic stage_t round(stage_t in, logic [4:0] number);
+    stage_t        out;
+    cipher_block_t mixed;
+    cipher_block_t substituted;
+    key_t          rotated;
+    out   = in;
+    mixed = in.state ^ in.key[KEY_BITS-1:KEY_BITS-BLOCK_W];
+    for (int nibble = 0; nibble < BLOCK_W / 4; nibble++) begin
+      substituted[4*nibble+:4] = sbox(mixed[4*nibble+:4]);
+    end
+    for (int bit_index = 0; bit_index < BLOCK_W - 1; bit_index++) begin
+      out.state[(16*bit_index)%(BLOCK_W-1)] = substituted[bit_index];
+    end
+    out.state[BLOCK_W-1] = substituted[BLOCK_W-1];
+    rotated = {in.key[18:0], in.key[KEY_BITS-1:19]};
+    rotated[79:76] = sbox(rotated[79:76]);
+    rotated[19:15] = rotated[19:15] ^ number;
+    out.key = rotated;
+    return out;
+  endfunction
+
+  // key slots
+  key_t [KEY_SLOTS-1:0]                key_r;
+  key_t [KEY_SLOTS-1:0]                key_nxt;
+  logic [KEY_SLOTS-1:0][KEY_WORDS-1:0] words_r;
+  logic [KEY_SLOTS-1:0][KEY_WORDS-1:0] words_nxt;
+  logic [KEY_SLOTS-1:0]                zeroized_r;
+  logic [KEY_SLOTS-1:0]                zeroized_nxt;
+  logic [KEY_SLOTS-1:0]                loaded;
+  logic [KEY_SLOTS-1:0]                locked;
+
+  always_comb begin
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      loaded[slot] = (&words_r[slot]) && !zeroized_r[slot];
+      locked[slot] = loaded[slot] || zeroized_r[slot];
+    end
+  end
+
+  always_comb begin
+    key_nxt      = key_r;
+    words_nxt    = words_r;
+    zeroized_nxt = zeroized_r;
+    if (i_key_write_valid && !locked[i_key_write.slot]) begin
+      case (i_key_write.word)
+        2'd0: key_nxt[i_key_write.slot][31:0] = i_key_write.data;
+        2'd1: key_nxt[i_key_write.slot][63:32] = i_key_write.data;
+        2'd2: key_nxt[i_key_write.slot][79:64] = i_key_write.data[15:0];
+        default: ;
+      endcase
+      if (i_key_write.word != 2'd3) words_nxt[i_key_write.slot][i_key_write.word] = 1'b1;
+    end
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      if (i_zeroize[slot]) begin
+        key_nxt[slot]      = '0;
+        words_nxt[slot]    = '0;
+        zeroized_nxt[slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_r      <= '0;
+      words_r    <= '0;
+      zeroized_r <= '0;
+    end else begin
+      key_r      <= key_nxt;
+      words_r    <= words_nxt;
+      zeroized_r <= zeroized_nxt;
+    end
+  end
+
+  assign o_key_loaded   = loaded;
+  assign o_key_zeroized = zeroized_r;
+
+  // block sequencer
+  logic issue;
+  logic in_killed_at_issue;
+
+  assign issue              = i_issue_valid && i_issue.encrypted;
+  assign in_killed_at_issue = !loaded[i_issue.key_slot] || i_zeroize[i_issue.key_slot];
+
+  logic              seq_valid_r;
+  logic              seq_killed_r;
+  logic              seq_slot_r;
+  xid_t              seq_id_r;
+  pos_t              seq_pos_r;
+  line_addr_t        seq_line_r;
+  beat_idx_t         seq_beat_r;
+  logic       [31:0] seq_nonce_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_valid_r  <= 1'b0;
+      seq_killed_r <= 1'b0;
+      seq_pos_r    <= '0;
+    end else if (issue) begin
+      seq_valid_r  <= 1'b1;
+      seq_killed_r <= in_killed_at_issue;
+      seq_pos_r    <= '0;
+    end else if (seq_valid_r) begin
+      seq_valid_r  <= seq_pos_r != pos_t'(LINE_BEATS - 1);
+      seq_killed_r <= seq_killed_r || i_zeroize[seq_slot_r];
+      seq_pos_r    <= seq_pos_r + pos_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      seq_slot_r  <= i_issue.key_slot;
+      seq_id_r    <= i_issue.id;
+      seq_line_r  <= i_issue.line;
+      seq_beat_r  <= i_issue.beat;
+      seq_nonce_r <= i_issue.nonce;
+    end else if (seq_valid_r) begin
+      seq_beat_r <= seq_beat_r + beat_idx_t'(1);
+    end
+  end
+
+  // pipeline input
+  stage_t        in_block;
+  cipher_block_t counter_block;
+
+  assign counter_block = {seq_nonce_r, 3'b000, seq_line_r, seq_beat_r};
+
+  always_comb begin
+    in_block        = '0;
+    in_block.valid  = seq_valid_r;
+    in_block.killed = seq_killed_r || i_zeroize[seq_slot_r];
+    in_block.slot   = seq_slot_r;
+    in_block.id     = seq_id_r;
+    in_block.pos    = seq_pos_r;
+    in_block.state  = counter_block;
+    in_block.key    = key_r[seq_slot_r];
+  end
+
+  // Rounds. A killed block keeps moving so that its entry is written at the usual time, but its
+  // state and key bits are cleared.
+  stage_t [KS_STAGES-1:0] stage_in;
+  stage_t [KS_STAGES-1:0] stage_out;
+  stage_t [KS_STAGES-2:0] stage_r;
+
+  assign stage_in[0] = in_block;
+
+  for (genvar stage = 0; stage < KS_STAGES; stage++) begin : g_stage
+    if (stage > 0) begin : g_from_reg
+      assign stage_in[stage] = stage_r[stage-1];
+    end
+
+    always_comb begin
+      stage_t work;
+      work = stage_in[stage];
+      for (int slot_index = 0; slot_index < KS_ROUNDS_PER_STAGE; slot_index++) begin
+        if (stage * KS_ROUNDS_PER_STAGE + slot_index < ROUNDS) begin
+          work = round(work, 5'(stage * KS_ROUNDS_PER_STAGE + slot_index + 1));
+        end else begin
+          work.state = work.state ^ work.key[KEY_BITS-1:KEY_BITS-BLOCK_W];
+        end
+      end
+      work.killed = stage_in[stage].killed || i_zeroize[stage_in[stage].slot];
+      if (work.killed) begin
+        work.state = '0;
+        work.key   = '0;
+      end
+      stage_out[stage] = work;
+    end
+
+    if (stage < KS_STAGES - 1) begin : g_reg
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          stage_r[stage].valid <= 1'b0;
+        end else begin
+          stage_r[stage].valid <= stage_out[stage].valid;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        stage_r[stage].killed <= stage_out[stage].killed;
+        stage_r[stage].slot   <= stage_out[stage].slot;
+        stage_r[stage].id     <= stage_out[stage].id;
+        stage_r[stage].pos    <= stage_out[stage].pos;
+        stage_r[stage].state  <= stage_out[stage].state;
+        stage_r[stage].key    <= stage_out[stage].key;
+      end
+    end
+  end
+
+  // keystream entries
+  logic   [XREADS-1:0][LINE_BEATS-1:0] done_r;
+  logic   [XREADS-1:0][LINE_BEATS-1:0] done_nxt;
+  logic   [XREADS-1:0][LINE_BEATS-1:0] killed_r;
+  logic   [XREADS-1:0][LINE_BEATS-1:0] killed_nxt;
+  beat_t  [XREADS-1:0][LINE_BEATS-1:0] data_r;
+  beat_t  [XREADS-1:0][LINE_BEATS-1:0] data_nxt;
+  logic   [XREADS-1:0]                 entry_slot_r;
+  logic   [XREADS-1:0]                 entry_slot_nxt;
+  stage_t                              last;
+
+  assign last = stage_out[KS_STAGES-1];
+
+  logic unused_last;
+  assign unused_last = ^{last.slot, last.key};
+
+  always_comb begin
+    done_nxt       = done_r;
+    killed_nxt     = killed_r;
+    data_nxt       = data_r;
+    entry_slot_nxt = entry_slot_r;
+
+    for (int id = 0; id < XREADS; id++) begin
+      if (i_zeroize[entry_slot_r[id]]) begin
+        killed_nxt[id] = '1;
+        data_nxt[id]   = '0;
+      end
+    end
+
+    // A read that issues under an empty slot is killed from the start, so an error beat that
+    // arrives before its block leaves the engine is already marked killed.
+    if (issue) begin
+      done_nxt[i_issue.id]       = '0;
+      killed_nxt[i_issue.id]     = {LINE_BEATS{in_killed_at_issue}};
+      entry_slot_nxt[i_issue.id] = i_issue.key_slot;
+    end
+
+    if (last.valid) begin
+      done_nxt[last.id][last.pos]   = 1'b1;
+      killed_nxt[last.id][last.pos] = killed_nxt[last.id][last.pos] || last.killed;
+      data_nxt[last.id][last.pos]   = last.state;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r       <= '1;
+      killed_r     <= '1;
+      entry_slot_r <= '0;
+    end else begin
+      done_r       <= done_nxt;
+      killed_r     <= killed_nxt;
+      entry_slot_r <= entry_slot_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_r <= data_nxt;
+  end
+
+  // The last stage is seen in the cycle it computes, a cycle before its entry is written, and a
+  // zeroize is seen at once.
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      for (int pos = 0; pos < LINE_BEATS; pos++) begin
+        logic hit;
+        hit = last.valid && (last.id == xid_t'(id)) && (last.pos == pos_t'(pos));
+        o_entry_done[id][pos] = done_r[id][pos] || hit;
+        o_entry_killed[id][pos] = killed_r[id][pos] || i_zeroize[entry_slot_r[id]]
+                                  || (hit && last.killed);
+        o_entry_data[id][pos] = o_entry_killed[id][pos] ? '0 : (hit ? last.state : data_r[id][pos]);
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  a_one_block_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> (!seq_valid_r || (seq_pos_r == pos_t'(LINE_BEATS - 1))));
+  a_issue_on_finished_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> &done_r[i_issue.id]);
+  a_entry_written_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last.valid |-> !done_r[last.id][last.pos]);
+  a_no_issue_and_write_on_one_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(issue && last.valid && (i_issue.id == last.id)));
+  for (genvar slot = 0; slot < KEY_SLOTS; slot++) begin : g_slot_assert
+    a_locked_until_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (locked[slot] && i_rst_n) |=> locked[slot]);
+    a_zeroized_never_loaded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) zeroized_r[slot] |-> !loaded[slot]);
+  end
+  a_killed_block_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (last.valid && last.killed) |-> (last.state == '0));
+`endif
+
+endmodule
