@@ -1,10 +1,12 @@
 // Fetch buffer and aligner
 //
-// Packets read from the TCM land in a four-packet ring, and the two packets at its head (either
-// one possibly still arriving from the SRAM) form a 16-parcel window from which one bundle a cycle
-// is cut into the raw bundle register. The cut does not wait for a block's prediction, so a bundle
-// that ends at a predicted taken exit is recognised in X. There the rest of the exit block is
-// dropped and that cycle's cut is killed, which is the single idle cycle of a taken exit.
+// Packets read from the TCM or the cache land in a four-packet ring, and the two packets at its
+// head (either one possibly still arriving from the SRAM) form a 16-parcel window from which one
+// bundle a cycle is cut into the raw bundle register. A packet that missed in the cache keeps its
+// slot and collects its two beats from the line buffer it waits on, each with its own fault.
+// The cut does not wait for a block's prediction, so a bundle that ends at a predicted taken exit
+// is recognised in X. There the rest of the exit block is dropped and that cycle's cut is killed,
+// which is the single idle cycle of a taken exit.
 module gsi_aligner
   import gsi_pkg::*;
 #(
@@ -22,7 +24,17 @@ module gsi_aligner
     input  logic        [      1:0][PTR_W-1:0] i_req_ptr,
     input  logic        [      1:0]            i_req_kill,
     output logic        [      2:0]            o_credit,
-    input  packet_t     [      1:0]            i_tcm_data,
+    input  logic                               i_cut_hold,
+    input  packet_t     [      1:0]            i_l_data,
+    input  logic        [      1:0][      1:0] i_l_beat_valid,
+    input  fault_e      [      1:0][      1:0] i_l_beat_fault,
+    input  xid_t        [      1:0]            i_l_id,
+    input  logic        [      1:0]            i_l_defer,
+    input  logic        [      1:0]            i_defer_done,
+    input  xid_t        [      1:0]            i_defer_id,
+    input  beat_t       [XREADS-1:0][LINE_BEATS-1:0] i_fwd_data,
+    input  logic        [XREADS-1:0][LINE_BEATS-1:0] i_fwd_valid,
+    input  fault_e      [XREADS-1:0][LINE_BEATS-1:0] i_fwd_fault,
     output logic        [      1:0][PTR_W-1:0] o_read_ptr,
     input  pred_ckpt_t                         i_read_ckpt,
     input  logic        [      1:0]            i_read_pred_valid,
@@ -40,7 +52,12 @@ module gsi_aligner
     output logic                               o_btb_inval_way,
     output logic                               o_raw_valid,
     output raw_bundle_t                        o_raw,
-    input  logic                               i_raw_ready
+    input  logic                               i_raw_ready,
+    // loop predictor pass-through
+    input  loop_stack_t                        i_lpred,
+    input  logic                               i_lbuf_en,
+    output logic                               o_x_held,
+    output logic                               o_x_wait_parked
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -51,7 +68,6 @@ module gsi_aligner
     ptr_t        ptr;
     logic        part;
     parcel_idx_t entry;
-    logic        fault;
     logic        static_mode;
   } pkt_meta_t;
 
@@ -62,6 +78,10 @@ module gsi_aligner
 
   // fetch buffer
   packet_t     [   BUF_PACKETS-1:0]      slot_data_r;
+  logic        [   BUF_PACKETS-1:0][1:0] slot_bvalid_r;
+  fault_e      [   BUF_PACKETS-1:0][1:0] slot_bfault_r;
+  xid_t        [   BUF_PACKETS-1:0]      slot_id_r;
+  logic        [   BUF_PACKETS-1:0]      slot_defer_r;
   pkt_meta_t   [   BUF_PACKETS-1:0]      slot_meta_r;
   slot_idx_t                             head_r;
   slot_idx_t                             head_nxt;
@@ -80,13 +100,24 @@ module gsi_aligner
   logic                                  have1;
   pkt_meta_t   [               1:0]      window_meta;
   packet_t     [               1:0]      window_data;
+  logic        [               1:0][1:0] window_bvalid;
+  fault_e      [               1:0][1:0] window_bfault;
   parcel_t     [              15:0]      window;
+  logic        [               3:0]      beat_valid;
+  fault_e      [               3:0]      beat_fault;
 
   // cut
   parcel_idx_t                           start;
   parcel_t     [   MAX_PARCELS-1:0]      cut_parcels;
   bundle_len_t [PACKET_PARCELS-1:0]      head_len;
   logic        [PACKET_PARCELS-1:0][4:0] head_stop;
+  logic        [PACKET_PARCELS-1:0][4:0] head_last;
+  logic        [PACKET_PARCELS-1:0][3:0] head_beats;
+  logic        [               3:0]      cut_beats;
+  logic                                  head_valid;
+  logic                                  head_fault;
+  logic                                  beats_valid;
+  fault_e                                cut_fault_code;
   bundle_len_t                           cut_len;
   logic        [               4:0]      stop_pos;
   logic                                  straddle;
@@ -140,26 +171,42 @@ module gsi_aligner
 
   // window: buffered packets first, then the ones arriving from the SRAM
   always_comb begin
-    window_meta[0] = flight_r[0];
-    window_data[0] = i_tcm_data[0];
-    window_meta[1] = flight_r[1];
-    window_data[1] = i_tcm_data[1];
+    window_meta[0]   = flight_r[0];
+    window_data[0]   = i_l_data[0];
+    window_bvalid[0] = i_l_beat_valid[0];
+    window_bfault[0] = i_l_beat_fault[0];
+    window_meta[1]   = flight_r[1];
+    window_data[1]   = i_l_data[1];
+    window_bvalid[1] = i_l_beat_valid[1];
+    window_bfault[1] = i_l_beat_fault[1];
     if (occ_r >= 3'd2) begin
-      window_meta[0] = slot_meta_r[head_r];
-      window_data[0] = slot_data_r[head_r];
-      window_meta[1] = slot_meta_r[head_r+1'b1];
-      window_data[1] = slot_data_r[head_r+1'b1];
+      window_meta[0]   = slot_meta_r[head_r];
+      window_data[0]   = slot_data_r[head_r];
+      window_bvalid[0] = slot_bvalid_r[head_r];
+      window_bfault[0] = slot_bfault_r[head_r];
+      window_meta[1]   = slot_meta_r[head_r+1'b1];
+      window_data[1]   = slot_data_r[head_r+1'b1];
+      window_bvalid[1] = slot_bvalid_r[head_r+1'b1];
+      window_bfault[1] = slot_bfault_r[head_r+1'b1];
     end else if (occ_r == 3'd1) begin
-      window_meta[0] = slot_meta_r[head_r];
-      window_data[0] = slot_data_r[head_r];
-      window_meta[1] = flight_r[0];
-      window_data[1] = i_tcm_data[0];
+      window_meta[0]   = slot_meta_r[head_r];
+      window_data[0]   = slot_data_r[head_r];
+      window_bvalid[0] = slot_bvalid_r[head_r];
+      window_bfault[0] = slot_bfault_r[head_r];
+      window_meta[1]   = flight_r[0];
+      window_data[1]   = i_l_data[0];
+      window_bvalid[1] = i_l_beat_valid[0];
+      window_bfault[1] = i_l_beat_fault[0];
     end
   end
 
   assign have0  = held != 3'd0;
   assign have1  = held >= 3'd2;
   assign window = window_data;
+
+  // beats of the window, four parcels each
+  assign beat_valid = {window_bvalid[1] & {2{have1}}, window_bvalid[0] & {2{have0}}};
+  assign beat_fault = {window_bfault[1], window_bfault[0]};
 
   // bundle at the head
   assign start  = at_entry_r ? window_meta[0].entry : offset_r;
@@ -177,16 +224,36 @@ module gsi_aligner
     for (int parcel = 0; parcel < PACKET_PARCELS; parcel++) begin
       head_len[parcel]  = bundle_len(header_t'(window_data[0][PARCEL_BITS*parcel+:PARCEL_BITS]));
       head_stop[parcel] = 5'(parcel) + {1'b0, head_len[parcel]};
+      head_last[parcel]  = head_stop[parcel] - 5'd1;
+      head_beats[parcel] = (4'b1111 << (parcel / 4)) & (4'b1111 >> (2'd3 - head_last[parcel][3:2]));
     end
   end
 
   assign cut_len    = head_len[start];
   assign stop_pos   = head_stop[start];
   assign straddle   = stop_pos > 5'd8;
-  assign cut_fault  = window_meta[0].fault || (straddle && window_meta[1].fault);
-  assign data_ready = have0 && (window_meta[0].fault || !straddle || have1);
+  assign cut_beats  = head_beats[start];
+
+  // The header's beat alone decides a faulted header, because its length is garbage then.
+  assign head_valid = beat_valid[{1'b0, start[2]}];
+  assign head_fault = beat_fault[{1'b0, start[2]}] != FAULT_NONE;
+  assign beats_valid = &(beat_valid | ~cut_beats);
+
+  always_comb begin
+    cut_fault_code = FAULT_NONE;
+    for (int beat = 3; beat >= 0; beat--) begin
+      if (cut_beats[beat] && beat_valid[beat] && (beat_fault[beat] != FAULT_NONE)) begin
+        cut_fault_code = beat_fault[beat];
+      end
+    end
+    if (head_fault) cut_fault_code = beat_fault[{1'b0, start[2]}];
+  end
+
+  assign cut_fault  = cut_fault_code != FAULT_NONE;
+  assign data_ready = have0 && head_valid && (head_fault || beats_valid);
   assign x_free     = !raw_valid_r || i_raw_ready;
-  assign cut        = data_ready && x_free && !stop_r && !x_kill_cut && !i_flush;
+  assign cut        = data_ready && x_free && !stop_r && !x_kill_cut && !i_flush &&
+                      !i_cut_hold;
 
   // A faulted bundle is the last one, so its garbage length never moves the head.
   assign consumed   = cut_fault ? 2'd0 : stop_pos[4:3];
@@ -269,11 +336,40 @@ module gsi_aligner
       flight_r[packet].ptr         <= i_req_ptr[packet];
       flight_r[packet].part        <= i_req_part[packet];
       flight_r[packet].entry       <= i_req_entry[packet];
-      flight_r[packet].fault       <= !i_req_attr[packet].in_tcm;
       flight_r[packet].static_mode <= i_req_attr[packet].static_mode;
+    end
+
+    // A slot still waiting for a beat takes it from its line buffer as soon as it is there. A slot
+    // whose miss was deferred learns its buffer when the cache allocates one.
+    for (int slot = 0; slot < BUF_PACKETS; slot++) begin
+      if (slot_defer_r[slot] && i_defer_done[slot_id_r[slot][0]]) begin
+        slot_defer_r[slot] <= 1'b0;
+        slot_id_r[slot]    <= i_defer_id[slot_id_r[slot][0]];
+      end
+      for (int beat = 0; beat < 2; beat++) begin
+        if (!slot_defer_r[slot] && !slot_bvalid_r[slot][beat] &&
+            i_fwd_valid[slot_id_r[slot]][{slot_meta_r[slot].pkt[0], 1'(beat)}]) begin
+          slot_data_r[slot][AXI_DATA_W*beat+:AXI_DATA_W] <=
+              i_fwd_data[slot_id_r[slot]][{slot_meta_r[slot].pkt[0], 1'(beat)}];
+          slot_bfault_r[slot][beat] <=
+              i_fwd_fault[slot_id_r[slot]][{slot_meta_r[slot].pkt[0], 1'(beat)}];
+          slot_bvalid_r[slot][beat] <= 1'b1;
+        end
+      end
+    end
+
+    for (int packet = 0; packet < 2; packet++) begin
       if (packet < int'(live_r)) begin
-        slot_data_r[head_r+occ_r[1:0]+slot_idx_t'(packet)] <= i_tcm_data[packet];
-        slot_meta_r[head_r+occ_r[1:0]+slot_idx_t'(packet)] <= flight_r[packet];
+        slot_data_r[head_r+occ_r[1:0]+slot_idx_t'(packet)]   <= i_l_data[packet];
+        slot_meta_r[head_r+occ_r[1:0]+slot_idx_t'(packet)]   <= flight_r[packet];
+        slot_bvalid_r[head_r+occ_r[1:0]+slot_idx_t'(packet)] <= i_l_beat_valid[packet];
+        slot_bfault_r[head_r+occ_r[1:0]+slot_idx_t'(packet)] <= i_l_beat_fault[packet];
+        slot_id_r[head_r+occ_r[1:0]+slot_idx_t'(packet)]     <= i_l_id[packet];
+        slot_defer_r[head_r+occ_r[1:0]+slot_idx_t'(packet)]  <= i_l_defer[packet];
+        if (i_l_defer[packet] && i_defer_done[i_l_id[packet][0]]) begin
+          slot_id_r[head_r+occ_r[1:0]+slot_idx_t'(packet)]    <= i_defer_id[i_l_id[packet][0]];
+          slot_defer_r[head_r+occ_r[1:0]+slot_idx_t'(packet)] <= 1'b0;
+        end
       end
     end
   end
@@ -320,7 +416,7 @@ module gsi_aligner
       raw_r.pc <= {window_meta[0].pkt, start};
       raw_r.len <= cut_len;
       raw_r.parcels <= cut_parcels;
-      raw_r.fault <= cut_fault ? FAULT_REGION : FAULT_NONE;
+      raw_r.fault <= cut_fault_code;
       raw_r.pred_next <= '0;
       raw_r.pred_taken <= 1'b0;
       raw_r.static_mode <= window_meta[0].static_mode;
@@ -331,7 +427,7 @@ module gsi_aligner
 
       x_last_r <= stop_pos[3:0] - 1'b1;
       x_contig_r <= window_meta[1].pkt == window_meta[0].pkt + 1'b1;
-      x_head_fault_r <= window_meta[0].fault;
+      x_head_fault_r <= head_fault;
       x_last_ptr_r <= straddle ? window_meta[1].ptr : window_meta[0].ptr;
       x_known_r <= known0 || known1;
       x_known_pos_r     <= known0 ? {1'b0, i_read_pred[0].exit_parcel} :
@@ -369,6 +465,8 @@ module gsi_aligner
       .i_exit_loop      (x_exit_pred_r.exit_loop),
       .i_exit_target    (x_exit_pred_r.target),
       .i_exit_pkt       (x_exit_pkt_r),
+      .i_lpred          (i_lpred),
+      .i_lbuf_en        (i_lbuf_en),
       .o_fault          (x_fault),
       .o_next           (x_next),
       .o_taken          (x_taken),
@@ -380,10 +478,12 @@ module gsi_aligner
       .o_relocate       (x_relocate),
       .o_kill_cut       (x_kill_cut),
       .o_stop           (x_stop),
-      .o_drop           (x_drop)
+      .o_drop           (x_drop),
+      .o_wait_parked    (o_x_wait_parked)
   );
 
   assign o_btb_inval_way = x_exit_pred_r.btb_way;
+  assign o_x_held        = raw_valid_r;
   assign o_fix_ptr       = x_last_ptr_r;
 
   always_comb begin

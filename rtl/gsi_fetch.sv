@@ -3,7 +3,8 @@
 // The queue offers the next two packets of the predicted block stream, and each cycle the fetch
 // reads as many of them as the buffer had free at the start of the cycle, provided they are
 // consecutive. Counting free packets from registered state only keeps the cut and decode
-// backpressure out of the path to the TCM enable.
+// backpressure out of the path to the TCM enable. Packets outside the TCM are looked up in the
+// cache in the same cycle, and one that misses is completed later from its line buffer.
 module gsi_fetch
   import gsi_pkg::*;
 #(
@@ -15,6 +16,8 @@ module gsi_fetch
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_flush,
+    input  logic              i_hold,
+    input  logic              i_cut_hold,
     input  logic              i_t_valid,
     input  logic              i_t_loaded,
     input  block_t            i_t_block,
@@ -31,9 +34,33 @@ module gsi_fetch
     output pkt_addr_t         o_tcm_pkt,
     output logic              o_tcm_two,
     input  packet_t     [1:0] i_tcm_data,
+    output logic        [1:0] o_xip_lookup,
+    output pkt_addr_t         o_xip_pkt,
+    output pkt_attr_t   [1:0] o_xip_attr,
+    output parcel_idx_t [1:0] o_xip_entry,
+    output logic        [1:0] o_xip_drop,
+    output logic              o_xip_restart,
+    input  logic              i_xip_ok,
+    input  packet_t     [1:0] i_xip_data,
+    input  logic        [1:0][1:0] i_xip_beat_valid,
+    input  fault_e      [1:0][1:0] i_xip_beat_fault,
+    input  xid_t        [1:0] i_xip_id,
+    input  logic        [1:0] i_xip_defer,
+    input  logic        [1:0] i_defer_done,
+    input  xid_t        [1:0] i_defer_id,
+    input  beat_t       [XREADS-1:0][LINE_BEATS-1:0] i_fwd_data,
+    input  logic        [XREADS-1:0][LINE_BEATS-1:0] i_fwd_valid,
+    input  fault_e      [XREADS-1:0][LINE_BEATS-1:0] i_fwd_fault,
     output logic              o_raw_valid,
     output raw_bundle_t       o_raw,
-    input  logic              i_raw_ready
+    input  logic              i_raw_ready,
+    // loop predictor pass-through
+    input  loop_stack_t       i_lpred,
+    input  logic              i_lbuf_en,
+    output logic              o_front_valid,
+    output pred_ckpt_t        o_front_ckpt,
+    output logic              o_x_held,
+    output logic              o_x_wait_parked
 );
 
   localparam int unsigned PTR_W = FTQ_IDX_W + 1;
@@ -51,6 +78,15 @@ module gsi_fetch
   logic        [      2:0]            credit;
   logic                               consecutive;
   logic                               t_killed;
+  logic        [      1:0]            outside;
+  logic        [      1:0]            credit_count;
+
+  // packets landing in L
+  logic        [      1:0]            lane_tcm_r;
+  packet_t     [      1:0]            lane_data;
+  logic        [      1:0][      1:0] lane_beat_valid;
+  fault_e      [      1:0][      1:0] lane_beat_fault;
+  logic        [      1:0]            lane_defer;
 
   // aligner to queue
   logic                               oldest_valid;
@@ -94,19 +130,53 @@ module gsi_fetch
       .o_read_pred_valid (read_pred_valid),
       .o_read_pred       (read_pred),
       .o_fill_valid      (fill_valid),
-      .o_fill_ptr        (fill_ptr)
+      .o_fill_ptr        (fill_ptr),
+      .o_front_valid     (o_front_valid),
+      .o_front_ckpt      (o_front_ckpt)
   );
 
   // fetch issue
+  assign outside[0] = !cand_attr[0].in_tcm;
+  assign outside[1] = !cand_attr[1].in_tcm;
+
   always_comb begin
-    issue_count = 2'd0;
-    if (cand_valid[0] && (credit != 3'd0)) begin
-      issue_count = (cand_valid[1] && consecutive && (credit >= 3'd2)) ? 2'd2 : 2'd1;
+    credit_count = 2'd0;
+    if (cand_valid[0] && (credit != 3'd0) && !i_hold) begin
+      credit_count = (cand_valid[1] && consecutive && (credit >= 3'd2)) ? 2'd2 : 2'd1;
     end
   end
 
-  // Packets outside the TCM are not read and land with a region fault. A pair that leaves the TCM
-  // is still issued together, so a bundle that straddles the TCM end meets its fault on time.
+  // No cache packet is read while a miss waits for a fill buffer. A cache packet followed by a TCM
+  // packet goes alone because the TCM read starts at the first packet.
+  if (XIP_EN) begin : g_xip_issue
+    always_comb begin
+      issue_count = credit_count;
+      if (outside[0] && !i_xip_ok) begin
+        issue_count = 2'd0;
+      end else if ((credit_count == 2'd2) &&
+                   ((outside[1] && !i_xip_ok) || (outside[0] && !outside[1]))) begin
+        issue_count = 2'd1;
+      end
+    end
+
+    assign o_xip_lookup[0] = (issue_count != 2'd0) && outside[0];
+    assign o_xip_lookup[1] = (issue_count == 2'd2) && outside[1];
+  end else begin : g_no_xip_issue
+    assign issue_count  = credit_count;
+    assign o_xip_lookup = 2'b00;
+  end
+
+  assign o_xip_pkt   = cand_pkt[0];
+  assign o_xip_attr  = cand_attr;
+  assign o_xip_entry = cand_entry;
+
+  // packets that are dropped when they land, so their misses are not kept waiting
+  assign o_xip_restart = i_flush || o_fix_valid;
+  assign o_xip_drop    = {2{o_xip_restart}} | issue_kill;
+
+  // Without the external path, packets outside the TCM are not read and land with a region fault.
+  // A pair that leaves the TCM is still issued together, so a bundle that straddles the TCM end
+  // meets its fault on time.
   assign o_tcm_en   = (issue_count != 2'd0) && cand_attr[0].in_tcm;
   assign o_tcm_pkt  = cand_pkt[0];
   // The second packet is named without waiting for the first one's enable, which a wake makes
@@ -115,6 +185,32 @@ module gsi_fetch
 
   // The T block is read before its kill is known, so a killed one is dropped when it lands.
   assign issue_kill = cand_from_t & {2{t_killed}};
+
+  // TCM or cache data in L
+  always_ff @(posedge i_clk) begin
+    lane_tcm_r[0] <= !outside[0];
+    lane_tcm_r[1] <= !outside[1];
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_data[lane]       = i_tcm_data[lane];
+      lane_beat_valid[lane] = 2'b11;
+      lane_defer[lane]      = 1'b0;
+      lane_beat_fault[lane] = {FAULT_NONE, FAULT_NONE};
+      if (!lane_tcm_r[lane]) begin
+        if (XIP_EN) begin
+          lane_data[lane]       = i_xip_data[lane];
+          lane_beat_valid[lane] = i_xip_beat_valid[lane];
+          lane_beat_fault[lane] = i_xip_beat_fault[lane];
+          lane_defer[lane]      = i_xip_defer[lane];
+        end else begin
+          lane_data[lane]       = '0;
+          lane_beat_fault[lane] = {FAULT_REGION, FAULT_REGION};
+        end
+      end
+    end
+  end
 
   // fetch buffer, aligner and predecode
   gsi_aligner #(
@@ -131,7 +227,17 @@ module gsi_fetch
       .i_req_ptr        (cand_ptr),
       .i_req_kill       (issue_kill),
       .o_credit         (credit),
-      .i_tcm_data       (i_tcm_data),
+      .i_cut_hold       (i_cut_hold),
+      .i_l_data         (lane_data),
+      .i_l_beat_valid   (lane_beat_valid),
+      .i_l_beat_fault   (lane_beat_fault),
+      .i_l_id           (i_xip_id),
+      .i_l_defer        (lane_defer),
+      .i_defer_done     (i_defer_done),
+      .i_defer_id       (i_defer_id),
+      .i_fwd_data       (i_fwd_data),
+      .i_fwd_valid      (i_fwd_valid),
+      .i_fwd_fault      (i_fwd_fault),
       .o_read_ptr       (read_ptr),
       .i_read_ckpt      (read_ckpt),
       .i_read_pred_valid(read_pred_valid),
@@ -149,11 +255,23 @@ module gsi_fetch
       .o_btb_inval_way  (o_btb_inval_way),
       .o_raw_valid      (o_raw_valid),
       .o_raw            (o_raw),
-      .i_raw_ready      (i_raw_ready)
+      .i_raw_ready      (i_raw_ready),
+      .i_lpred          (i_lpred),
+      .i_lbuf_en        (i_lbuf_en),
+      .o_x_held         (o_x_held),
+      .o_x_wait_parked  (o_x_wait_parked)
   );
 
-  // The external path is not built, so every packet outside the TCM faults whatever XIP_EN says.
   logic unused_params;
-  assign unused_params = ^{XIP_EN, TCM_BANK_BYTES, TCM_BASE};
+  assign unused_params = ^{TCM_BANK_BYTES, TCM_BASE};
+
+  // assertions
+`ifndef SYNTHESIS
+  a_no_read_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> (issue_count == 2'd0));
+  a_cache_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_xip_lookup != 2'b00) |-> i_xip_ok);
+`endif
 
 endmodule

@@ -1,4 +1,5 @@
 ../../../rtl/gsi_pkg.sv
+../../../rtl/gsi_lpred_pkg.sv
 ../../../rtl/gsi_predecode.sv
 ../../../rtl/gsi_aligner.sv
 ../../../rtl/gsi_ftq.sv

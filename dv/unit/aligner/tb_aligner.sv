@@ -68,6 +68,13 @@ module tb_aligner;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_flush          (flush),
+      .i_hold           (1'b0),
+      .i_cut_hold       (1'b0),
+      .i_lpred          ('0),
+      .i_lbuf_en        (1'b1),
+      .o_front_valid    (),
+      .o_front_ckpt     (),
+      .o_x_held         (),
       .i_t_valid        (t_valid),
       .i_t_loaded       (t_loaded),
       .i_t_block        (t_block),
@@ -84,6 +91,23 @@ module tb_aligner;
       .o_tcm_pkt        (tcm_pkt),
       .o_tcm_two        (tcm_two),
       .i_tcm_data       (tcm_data),
+      .o_xip_lookup     (),
+      .o_xip_pkt        (),
+      .o_xip_attr       (),
+      .o_xip_entry      (),
+      .o_xip_drop       (),
+      .o_xip_restart    (),
+      .i_xip_ok         (1'b0),
+      .i_xip_data       ('0),
+      .i_xip_beat_valid ('0),
+      .i_xip_beat_fault ({4{FAULT_NONE}}),
+      .i_xip_id         ('0),
+      .i_xip_defer      (2'b00),
+      .i_defer_done     (2'b00),
+      .i_defer_id       ('0),
+      .i_fwd_data       ('0),
+      .i_fwd_valid      ('0),
+      .i_fwd_fault      ({16{FAULT_NONE}}),
       .o_raw_valid      (raw_valid),
       .o_raw            (raw),
       .i_raw_ready      (raw_ready)
@@ -135,7 +159,8 @@ module tb_aligner;
       header[9] = (ctrl >= 1 && ctrl <= 3) ? 1'($urandom()) : 1'b0;
       header[11:10] = (ctrl == 0 && !straight && chance(wait_percent)) ? 2'($urandom_range(1, 2)) :
           2'd0;
-      header[13:12] = (ctrl >= 1 && ctrl <= 5 && chance(20)) ? 2'($urandom()) : 2'd0;
+      // Loops run from fetch are the FTG's, so no transfer leaves a loop level here.
+      header[13:12] = 2'd0;
     end
     len = 1;
     for (int slot = 0; slot < slots; slot++) len += header[2+slot] ? 1 : 2;
@@ -182,6 +207,7 @@ module tb_aligner;
         slot[23:0] = 24'(pick_start() - start);
       end else if (ctrl == 6) begin
         slot[31:27] = chance(illegal_percent) ? 5'($urandom()) : 5'd0;
+        slot[26] = 1'b1;
       end
       if (len >= 2 && ctrl != 0 && !mem[start][2+mem[start][1:0]]) begin
         mem[last]   = slot[31:16];

@@ -1,0 +1,1027 @@
+// Unit testbench of the instruction cache
+
+module tb_icache;
+  import gsi_pkg::*;
+
+  localparam int HALF_PERIOD = 5;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WAIT_LIMIT = 400;
+  localparam line_addr_t BASE_LINE = line_addr_t'(32'h0800_0000 >> 5);
+  localparam int POOL_SETS = 4;
+  localparam int POOL_TAGS = 3;
+
+  // clock, reset and watchdog
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+  string test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+  // DUT ports
+  logic        [       1:0]                   lookup;
+  pkt_addr_t                                  lookup_pkt;
+  pkt_attr_t   [       1:0]                   lookup_attr;
+  parcel_idx_t [       1:0]                   lookup_entry;
+  region_cfg_t [ REGIONS-1:0]                 region_cfg;
+  logic        [KEY_SLOTS-1:0]                key_loaded;
+  logic        [       1:0]                   lookup_drop;
+  logic                                       restart;
+  logic                                       lookup_ok;
+  packet_t     [       1:0]                   l_data;
+  logic        [       1:0][           1:0]   l_beat_valid;
+  fault_e      [       1:0][           1:0]   l_beat_fault;
+  xid_t        [       1:0]                   l_id;
+  logic        [       1:0]                   l_defer;
+  logic        [       1:0]                   defer_done;
+  xid_t        [       1:0]                   defer_id;
+  beat_t       [  XREADS-1:0][LINE_BEATS-1:0] fwd_data;
+  logic        [  XREADS-1:0][LINE_BEATS-1:0] fwd_valid;
+  fault_e      [  XREADS-1:0][LINE_BEATS-1:0] fwd_fault;
+  logic                                       pf_valid;
+  xread_t                                     pf;
+  logic                                       pf_done;
+  logic        [ IC_WAYS-1:0]                 lock;
+  logic                                       inv_valid;
+  cache_inv_t                                 inv;
+  logic                                       inv_busy;
+  logic        [KEY_SLOTS-1:0]                zeroize;
+  logic        [  XREADS-1:0]                 req_valid;
+  xread_t      [  XREADS-1:0]                 req;
+  logic        [  XREADS-1:0]                 req_issued;
+  logic        [  XREADS-1:0]                 read_free;
+  logic                                       beat_valid;
+  xbeat_t                                     beat;
+  logic                                       run;
+  logic                                       demand_waiting;
+
+  gsi_icache u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_lookup        (lookup),
+      .i_lookup_pkt    (lookup_pkt),
+      .i_lookup_attr   (lookup_attr),
+      .i_lookup_entry  (lookup_entry),
+      .i_lookup_drop   (lookup_drop),
+      .i_restart       (restart),
+      .i_region_cfg    (region_cfg),
+      .i_key_loaded    (key_loaded),
+      .o_lookup_ok     (lookup_ok),
+      .o_l_data        (l_data),
+      .o_l_beat_valid  (l_beat_valid),
+      .o_l_beat_fault  (l_beat_fault),
+      .o_l_id          (l_id),
+      .o_l_defer       (l_defer),
+      .o_defer_done    (defer_done),
+      .o_defer_id      (defer_id),
+      .o_fwd_data      (fwd_data),
+      .o_fwd_valid     (fwd_valid),
+      .o_fwd_fault     (fwd_fault),
+      .i_pf_valid      (pf_valid),
+      .i_pf            (pf),
+      .o_pf_done       (pf_done),
+      .i_lock          (lock),
+      .i_inv_valid     (inv_valid),
+      .i_inv           (inv),
+      .o_inv_busy      (inv_busy),
+      .i_zeroize       (zeroize),
+      .o_req_valid     (req_valid),
+      .o_req           (req),
+      .i_req_issued    (req_issued),
+      .i_read_free     (read_free),
+      .i_beat_valid    (beat_valid),
+      .i_beat          (beat),
+      .i_run           (run),
+      .o_demand_waiting(demand_waiting)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // memory: a fixed pattern, and beats that always answer with an error
+
+  logic [LINE_BEATS-1:0] bad_beats[line_addr_t];
+
+  function automatic beat_t mem_beat(line_addr_t line, int index);
+    logic [63:0] value;
+    value = {5'd0, line, 32'(index)} * 64'h9E37_79B9_7F4A_7C15;
+    return value ^ (value >> 29);
+  endfunction
+
+  function automatic logic is_bad(line_addr_t line, int index);
+    if (!bad_beats.exists(line)) return 1'b0;
+    return bad_beats[line][index];
+  endfunction
+
+  function automatic line_addr_t pool_line(int set, int tag);
+    return BASE_LINE + line_addr_t'(set) + line_addr_t'(tag * IC_SETS);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // external port: issue at random, beats in wrap order after a latency, interleaved across IDs
+
+  typedef enum {
+    READ_IDLE,
+    READ_REQUESTED,
+    READ_ISSUED,
+    READ_DRAINED
+  } read_state_e;
+
+  typedef struct {
+    read_state_e state;
+    xread_t      read;
+    int          requested;
+    int          due;
+    int          sent;
+    int          free_at;
+    logic        killed;
+    logic        covered;
+  } read_model_t;
+
+  read_model_t reads[XREADS];
+  int          latency_min;
+  int          latency_max;
+  int          issue_percent;
+  int          read_count[line_addr_t];
+  int          total_reads;
+  int          last_beat_cycle;
+  int          last_inv_cycle;
+  int          last_zeroize_cycle[KEY_SLOTS];
+  int          defer_start[2];
+  logic        cover_on_sight[XREADS];
+  logic        kill_on_sight[XREADS];
+
+  task automatic reset_reads();
+    for (int id = 0; id < XREADS; id++) begin
+      reads[id].state   = READ_IDLE;
+      reads[id].killed  = 1'b0;
+      reads[id].covered = 1'b0;
+      cover_on_sight[id] = 1'b0;
+      kill_on_sight[id] = 1'b0;
+    end
+    last_beat_cycle = 0;
+    last_inv_cycle = -1;
+    last_zeroize_cycle[0] = -1;
+    last_zeroize_cycle[1] = -1;
+    read_count.delete();
+    total_reads = 0;
+  endtask
+
+  // inputs change half a cycle after the edge, the model's bookkeeping with them
+  always @(negedge clk) begin
+    int candidates[$];
+    req_issued <= '0;
+    read_free  <= '0;
+    beat_valid <= 1'b0;
+    if (rst_n) begin
+      // requests seen for the first time
+      for (int id = 0; id < XREADS; id++) begin
+        if (req_valid[id] && (reads[id].state == READ_IDLE)) begin
+          check_request(id);
+          reads[id].state     = READ_REQUESTED;
+          reads[id].read      = req[id];
+          reads[id].requested = cycle;
+          reads[id].sent      = 0;
+          reads[id].killed    = kill_on_sight[id];
+          reads[id].covered   = cover_on_sight[id];
+          kill_on_sight[id]   = 1'b0;
+          cover_on_sight[id]  = 1'b0;
+          if (read_count.exists(req[id].line)) read_count[req[id].line]++;
+          else read_count[req[id].line] = 1;
+          total_reads++;
+        end
+      end
+
+      // one address handshake a cycle, demand first
+      for (int id = 0; id < XREADS; id++) begin
+        if ((reads[id].state == READ_REQUESTED) && run &&
+            ($urandom_range(99) < issue_percent)) begin
+          req_issued[id] <= 1'b1;
+          reads[id].state = READ_ISSUED;
+          reads[id].due   = cycle + $urandom_range(latency_max, latency_min);
+          break;
+        end
+      end
+
+      // one beat a cycle from any read that is due
+      candidates = {};
+      for (int id = 0; id < XREADS; id++) begin
+        if ((reads[id].state == READ_ISSUED) && (cycle >= reads[id].due)) candidates.push_back(id);
+      end
+      if (candidates.size() != 0) begin
+        int id;
+        int index;
+        id = candidates[$urandom_range(candidates.size() - 1)];
+        index = (int'(reads[id].read.beat) + reads[id].sent) % LINE_BEATS;
+        beat_valid <= 1'b1;
+        beat.id    <= xid_t'(id);
+        beat.beat  <= beat_idx_t'(index);
+        beat.last  <= reads[id].sent == LINE_BEATS - 1;
+        if (reads[id].killed) begin
+          beat.data  <= '0;
+          beat.fault <= FAULT_KEY;
+        end else begin
+          beat.data  <= mem_beat(reads[id].read.line, index);
+          beat.fault <= is_bad(reads[id].read.line, index) ? FAULT_BUS : FAULT_NONE;
+        end
+        reads[id].sent++;
+        reads[id].due = cycle + $urandom_range(2);
+        if (reads[id].sent == LINE_BEATS) begin
+          last_beat_cycle = cycle;
+          if ($urandom_range(2) == 0) begin
+            read_free[id] <= 1'b1;
+            reads[id].state = READ_IDLE;
+          end else begin
+            reads[id].state   = READ_DRAINED;
+            reads[id].free_at = cycle + 1 + $urandom_range(2);
+          end
+        end
+      end
+
+      // the ID is given back no earlier than its last beat
+      for (int id = 0; id < XREADS; id++) begin
+        if ((reads[id].state == READ_DRAINED) && (cycle >= reads[id].free_at)) begin
+          read_free[id] <= 1'b1;
+          reads[id].state = READ_IDLE;
+        end
+      end
+    end
+  end
+
+  // The cache acts on an invalidate or zeroize one cycle after the write. It covers the reads
+  // allocated before that cycle, including those whose request the model has not seen yet.
+  logic                 inv_valid_q;
+  cache_inv_t           inv_q;
+  logic [KEY_SLOTS-1:0] zeroize_q;
+
+  always @(posedge clk) begin
+    if (rst_n && inv_valid_q) last_inv_cycle = cycle;
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      if (rst_n && zeroize_q[slot]) last_zeroize_cycle[slot] = cycle;
+    end
+
+    // A deferred miss counts as allocated at its lookup, so an invalidate or zeroize since then
+    // covers the read it gets.
+    for (int entry = 0; entry < 2; entry++) begin
+      if (rst_n && defer_done[entry]) begin
+        xid_t id;
+        id = defer_id[entry];
+        if (last_inv_cycle >= defer_start[entry]) cover_on_sight[id] = 1'b1;
+        if (last_zeroize_cycle[0] >= defer_start[entry] ||
+            last_zeroize_cycle[1] >= defer_start[entry]) begin
+          kill_on_sight[id] = 1'b1;
+        end
+      end
+    end
+
+    if (rst_n && (inv_valid_q || (zeroize_q != '0))) begin
+      for (int id = 0; id < XREADS; id++) begin
+        xread_t read;
+        logic active;
+        logic hit;
+        active = reads[id].state inside {READ_REQUESTED, READ_ISSUED};
+        read = active ? reads[id].read : req[id];
+        if (active || req_valid[id]) begin
+          hit = inv_valid_q && (inv_q.inv_all || (read.line == inv_q.line));
+          if (read.encrypted && zeroize_q[read.key_slot]) begin
+            if (active) reads[id].killed = 1'b1;
+            else kill_on_sight[id] = 1'b1;
+          end
+          if (hit) begin
+            if (active) reads[id].covered = 1'b1;
+            else cover_on_sight[id] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    inv_valid_q <= rst_n && inv_valid;
+    inv_q       <= inv;
+    zeroize_q   <= rst_n ? zeroize : '0;
+  end
+
+  // a new read never duplicates a live one of the same line
+  task automatic check_request(int id);
+    if (req[id].id != xid_t'(id)) begin
+      errors++;
+      $error("cycle %0d: request on slot %0d carries ID %0d", cycle, id, req[id].id);
+    end
+    if ((id >= 2) && (req[id].beat != '0)) begin
+      errors++;
+      $error("cycle %0d: prefetch read starts at beat %0d", cycle, req[id].beat);
+    end
+    for (int other = 0; other < XREADS; other++) begin
+      if ((other != id) && (reads[other].state inside {READ_REQUESTED, READ_ISSUED}) &&
+          (reads[other].read.line == req[id].line) && !reads[other].covered &&
+          !reads[other].killed) begin
+        errors++;
+        $error("cycle %0d: line %h read on ID %0d while ID %0d still reads it", cycle,
+               req[id].line, id, other);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // fetch side: every looked-up packet must come back with the memory's bytes or its fault
+
+  typedef struct {
+    pkt_addr_t  pkt;
+    fault_e     expect_fault;  // REGION or KEY decided at the lookup, else NONE
+    logic       encrypted;
+    logic       key_slot;
+    logic [1:0] got;
+    logic       deferred;      // id holds the deferred entry until a buffer is allocated
+    xid_t       id;
+    int         issued;
+  } packet_check_t;
+
+  packet_check_t waiting[$];
+  packet_check_t in_l[2];
+  logic [1:0]    in_l_valid;
+  logic          loose_slot[KEY_SLOTS];
+  int            packets_checked;
+  int            hits_seen;
+  int            deferred_seen;
+
+  function automatic void check_beat(packet_check_t check, int half_beat, beat_t data,
+                                     fault_e fault);
+    line_addr_t line;
+    int index;
+    fault_e expected;
+    line = check.pkt[PKT_W-1:1];
+    index = 2 * int'(check.pkt[0]) + half_beat;
+    expected = check.expect_fault;
+    if ((expected == FAULT_NONE) && is_bad(line, index)) expected = FAULT_BUS;
+    // After a zeroize of its slot the read may have been killed.
+    if (check.encrypted && loose_slot[check.key_slot] && (fault == FAULT_KEY) &&
+        (expected != FAULT_REGION)) begin
+      return;
+    end
+    if (fault != expected) begin
+      errors++;
+      $error("cycle %0d: packet %h beat %0d fault %s, expected %s", cycle, check.pkt, half_beat,
+             fault.name(), expected.name());
+    end else if ((fault == FAULT_NONE) && (data != mem_beat(line, index))) begin
+      errors++;
+      $error("cycle %0d: packet %h beat %0d data %h, expected %h", cycle, check.pkt, half_beat,
+             data, mem_beat(line, index));
+    end
+  endfunction
+
+  // L results and forwarded beats, sampled at the clock edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting.delete();
+      in_l_valid <= '0;
+    end else if (restart) begin
+      // a restart drops every packet in the fetch buffer and every one landing next
+      waiting.delete();
+      in_l_valid <= '0;
+    end else begin
+      for (int index = waiting.size() - 1; index >= 0; index--) begin
+        if (waiting[index].deferred) begin
+          if (defer_done[waiting[index].id[0]]) begin
+            waiting[index].id = defer_id[waiting[index].id[0]];
+            waiting[index].deferred = 1'b0;
+          end
+          continue;
+        end
+        for (int half_beat = 0; half_beat < 2; half_beat++) begin
+          if (!waiting[index].got[half_beat] &&
+              fwd_valid[waiting[index].id][{waiting[index].pkt[0], 1'(half_beat)}]) begin
+            check_beat(waiting[index], half_beat,
+                       fwd_data[waiting[index].id][{waiting[index].pkt[0], 1'(half_beat)}],
+                       fwd_fault[waiting[index].id][{waiting[index].pkt[0], 1'(half_beat)}]);
+            waiting[index].got[half_beat] = 1'b1;
+          end
+        end
+        if (waiting[index].got == 2'b11) begin
+          packets_checked++;
+          waiting.delete(index);
+        end else if (cycle - waiting[index].issued > WAIT_LIMIT) begin
+          errors++;
+          $error("cycle %0d: packet %h never completed", cycle, waiting[index].pkt);
+          waiting.delete(index);
+        end
+      end
+
+      for (int lane = 0; lane < 2; lane++) begin
+        if (in_l_valid[lane]) begin
+          packet_check_t check;
+          check = in_l[lane];
+          check.id = l_id[lane];
+          check.deferred = l_defer[lane];
+          if (l_defer[lane]) deferred_seen++;
+          if (l_defer[lane] && (lane == 0 || !l_defer[0] || l_id[0] != l_id[1])) begin
+            defer_start[l_id[lane][0]] = cycle - 1;
+          end
+          check.got = l_defer[lane] ? 2'b00 : l_beat_valid[lane];
+          if (l_defer[lane] && defer_done[l_id[lane][0]]) begin
+            check.id = defer_id[l_id[lane][0]];
+            check.deferred = 1'b0;
+          end
+          for (int half_beat = 0; half_beat < 2; half_beat++) begin
+            if (l_beat_valid[lane][half_beat]) begin
+              if (!l_defer[lane]) begin
+              check_beat(check, half_beat, l_data[lane][64*half_beat+:64],
+                         l_beat_fault[lane][half_beat]);
+            end
+            end
+          end
+          if (check.got == 2'b11) begin
+            packets_checked++;
+            if (check.expect_fault == FAULT_NONE) hits_seen++;
+          end else begin
+            waiting.push_back(check);
+          end
+        end
+      end
+
+      for (int lane = 0; lane < 2; lane++) begin
+        in_l_valid[lane] <= lookup[lane] && !lookup_drop[lane];
+        in_l[lane].pkt <= lookup_pkt + pkt_addr_t'(lane);
+        in_l[lane].got <= '0;
+        in_l[lane].issued <= cycle;
+        in_l[lane].encrypted <= lookup_attr[lane].encrypted;
+        in_l[lane].key_slot <= lookup_attr[lane].key_slot;
+        in_l[lane].expect_fault <= !lookup_attr[lane].hit ? FAULT_REGION :
+            (lookup_attr[lane].encrypted && !key_loaded[lookup_attr[lane].key_slot]) ? FAULT_KEY :
+            FAULT_NONE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // stimulus helpers, all driven half a cycle after the edge
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // region -1 is the external window outside every region
+  function automatic pkt_attr_t plain_attr(int region);
+    pkt_attr_t attr;
+    attr = '0;
+    if (region < 0) return attr;
+    attr.hit = 1'b1;
+    attr.region = REGION_IDX_W'(region);
+    attr.encrypted = region_cfg[region].encrypted;
+    attr.key_slot = region_cfg[region].key_slot;
+    return attr;
+  endfunction
+
+  // one lookup, one or two packets, waiting for room as the fetch side does
+  task automatic do_lookup(pkt_addr_t pkt, logic two, int region = 0, parcel_idx_t entry = '0);
+    while (!lookup_ok) @(negedge clk);
+    lookup          = two ? 2'b11 : 2'b01;
+    lookup_pkt      = pkt;
+    lookup_attr[0]  = plain_attr(region);
+    lookup_attr[1]  = plain_attr(region);
+    lookup_entry[0] = entry;
+    lookup_entry[1] = '0;
+    @(negedge clk);
+    lookup = '0;
+  endtask
+
+  task automatic wait_quiet();
+    int quiet;
+    quiet = 0;
+    while (quiet < 30) begin
+      @(negedge clk);
+      quiet++;
+      for (int id = 0; id < XREADS; id++) begin
+        if (reads[id].state != READ_IDLE) quiet = 0;
+      end
+      if (waiting.size() != 0) quiet = 0;
+    end
+  endtask
+
+  function automatic int reads_of(line_addr_t line);
+    return read_count.exists(line) ? read_count[line] : 0;
+  endfunction
+
+  task automatic expect_reads(line_addr_t line, int count, string what);
+    if (reads_of(line) != count) begin
+      errors++;
+      $error("%s: line %h read %0d times, expected %0d", what, line, reads_of(line), count);
+    end
+  endtask
+
+  // fill a line and return once it is installed, or dropped
+  task automatic fill(line_addr_t line, int region = 0);
+    do_lookup({line, 1'b0}, 1'b1, region);
+    wait_quiet();
+  endtask
+
+  task automatic invalidate(logic all, line_addr_t line);
+    inv_valid    = 1'b1;
+    inv.inv_all  = all;
+    inv.inv_line = !all;
+    inv.line     = line;
+    @(negedge clk);
+    inv_valid = 1'b0;
+    // a lookup in the cycle after the write can still hit
+    @(negedge clk);
+  endtask
+
+  task automatic zeroize_slot(int slot);
+    zeroize[slot] = 1'b1;
+    loose_slot[slot] = 1'b1;
+    @(negedge clk);
+    zeroize[slot] = 1'b0;
+  endtask
+
+  task automatic start_reset();
+    rst_n = 1'b0;
+    lookup = '0;
+    lookup_pkt = '0;
+    lookup_attr = '0;
+    lookup_entry = '0;
+    lookup_drop = '0;
+    restart = 1'b0;
+    pf_valid = 1'b0;
+    pf = '0;
+    lock = '0;
+    inv_valid = 1'b0;
+    inv = '0;
+    zeroize = '0;
+    run = 1'b1;
+    key_loaded = 2'b11;
+    loose_slot[0] = 1'b0;
+    loose_slot[1] = 1'b0;
+    reset_reads();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // directed cases
+
+  // miss, critical beat first, then a hit with TCM timing and no read
+  task automatic test_basic();
+    line_addr_t line;
+    line = pool_line(5, 0);
+    do_lookup({line, 1'b1}, 1'b0, 0, 3'd6);
+    @(posedge clk);
+    if (!(reads[0].state != READ_IDLE && reads[0].read.beat == 2'd3)) begin
+      errors++;
+      $error("basic: demand read not on ID 0 from beat 3 (beat %0d)", reads[0].read.beat);
+    end
+    wait_quiet();
+    do_lookup({line, 1'b0}, 1'b1);
+    @(posedge clk);
+    if (l_beat_valid != 4'b1111) begin
+      errors++;
+      $error("basic: hit not complete in L (%b)", l_beat_valid);
+    end
+    wait_quiet();
+    expect_reads(line, 1, "basic");
+  endtask
+
+  // a block across two lines misses in both and gets two demand reads
+  task automatic test_two_lines();
+    line_addr_t line;
+    line = pool_line(6, 1);
+    do_lookup({line, 1'b1}, 1'b1, 0, 3'd2);
+    wait_quiet();
+    expect_reads(line, 1, "two lines");
+    expect_reads(line + 1'b1, 1, "two lines");
+    do_lookup({line, 1'b1}, 1'b1);
+    wait_quiet();
+    expect_reads(line, 1, "two lines, again");
+    expect_reads(line + 1'b1, 1, "two lines, again");
+  endtask
+
+  // xfetch_3: a prefetch of the line the lookup misses in the same cycle is dropped
+  task automatic test_same_cycle_prefetch();
+    line_addr_t line;
+    line = pool_line(8, 0);
+    pf_valid     = 1'b1;
+    pf.line      = line;
+    pf.encrypted = 1'b0;
+    do_lookup({line, 1'b0}, 1'b0);
+    pf_valid = 1'b0;
+    wait_quiet();
+    expect_reads(line, 1, "same-cycle prefetch");
+    do_lookup({line, 1'b1}, 1'b0);
+    wait_quiet();
+    expect_reads(line, 1, "same-cycle prefetch, installed once");
+  endtask
+
+  // xfetch_4: lookups of the victim around the new line's first write never see the new bytes
+  task automatic test_victim_write(int offset);
+    line_addr_t old_line;
+    line_addr_t other_line;
+    line_addr_t new_line;
+    int start;
+    old_line   = pool_line(10, 0);
+    other_line = pool_line(10, 1);
+    new_line   = pool_line(10, 2);
+    fill(old_line);
+    fill(other_line);
+    latency_min = 6;
+    latency_max = 6;
+    start = cycle;
+    do_lookup({new_line, 1'b0}, 1'b1);
+    while (last_beat_cycle <= start) @(negedge clk);
+    idle(offset);
+    do_lookup({old_line, 1'b0}, 1'b0);
+    do_lookup({old_line, 1'b1}, 1'b0);
+    do_lookup({old_line, 1'b0}, 1'b1);
+    wait_quiet();
+    latency_min = 2;
+    latency_max = 12;
+  endtask
+
+  // xfetch_5: two fills into one set a cycle apart go to different ways
+  task automatic test_two_fills();
+    line_addr_t keep_line;
+    line_addr_t line_x;
+    line_addr_t line_w;
+    keep_line = pool_line(12, 0);
+    line_x    = pool_line(12, 1);
+    line_w    = pool_line(12, 2);
+    fill(keep_line);
+    latency_min = 5;
+    latency_max = 5;
+    issue_percent = 100;
+    lookup          = 2'b01;
+    lookup_pkt      = {line_x, 1'b0};
+    lookup_attr[0]  = plain_attr(0);
+    lookup_entry    = '0;
+    @(negedge clk);
+    lookup_pkt      = {line_w, 1'b0};
+    @(negedge clk);
+    lookup = '0;
+    wait_quiet();
+    do_lookup({line_x, 1'b0}, 1'b1);
+    do_lookup({line_w, 1'b0}, 1'b1);
+    wait_quiet();
+    expect_reads(line_x, 1, "two fills");
+    expect_reads(line_w, 1, "two fills");
+    latency_min = 2;
+    latency_max = 12;
+    issue_percent = 60;
+  endtask
+
+  // locks: both ways locked serve but install nothing, one lock keeps its line
+  task automatic test_lock();
+    line_addr_t line_a;
+    line_addr_t line_b;
+    line_addr_t line_c;
+    line_a = pool_line(20, 0);
+    line_b = pool_line(20, 1);
+    line_c = pool_line(20, 2);
+    lock = 2'b11;
+    fill(line_a);
+    fill(line_a);
+    expect_reads(line_a, 2, "both ways locked");
+    lock = 2'b00;
+    fill(line_a);
+    lock = 2'b01;
+    fill(line_b);
+    fill(line_c);
+    fill(line_a);
+    expect_reads(line_a, 3, "way 0 locked keeps its line");
+    fill(line_b);
+    expect_reads(line_b, 2, "the unlocked way is the only victim");
+    lock = 2'b00;
+  endtask
+
+  // invalidate by line and all, and a covered fill that serves its lookup but is not installed
+  task automatic test_invalidate();
+    line_addr_t line_a;
+    line_addr_t line_b;
+    line_a = pool_line(24, 0);
+    line_b = pool_line(25, 0);
+    fill(line_a);
+    fill(line_b);
+    invalidate(1'b0, line_a);
+    fill(line_a);
+    fill(line_b);
+    expect_reads(line_a, 2, "invalidate line");
+    expect_reads(line_b, 1, "invalidate line leaves others");
+    invalidate(1'b1, '0);
+    fill(line_b);
+    expect_reads(line_b, 2, "invalidate all");
+
+    latency_min = 20;
+    latency_max = 20;
+    do_lookup({line_a, 1'b0}, 1'b1);
+    idle(3);
+    invalidate(1'b1, '0);
+    @(posedge clk);
+    if (!inv_busy) begin
+      errors++;
+      $error("invalidate: INV_BUSY low with a covered fill in flight");
+    end
+    do_lookup({line_a, 1'b1}, 1'b0);
+    wait_quiet();
+    if (inv_busy) begin
+      errors++;
+      $error("invalidate: INV_BUSY still high after the fill completed");
+    end
+    expect_reads(line_a, 4, "covered fill and the new miss");
+    fill(line_a);
+    expect_reads(line_a, 4, "new miss installed");
+    latency_min = 2;
+    latency_max = 12;
+  endtask
+
+  // beats with errors are forwarded with their fault, and the line is not installed
+  task automatic test_bus_error();
+    line_addr_t line;
+    line = pool_line(30, 0);
+    bad_beats[line] = 4'b0100;
+    fill(line);
+    fill(line);
+    expect_reads(line, 2, "line with an error");
+    bad_beats.delete(line);
+  endtask
+
+  // region and key faults issue nothing
+  task automatic test_faults();
+    line_addr_t line;
+    line = pool_line(32, 0);
+    key_loaded = 2'b01;
+    do_lookup({line, 1'b0}, 1'b1, 2);
+    lookup          = 2'b11;
+    lookup_pkt      = {line, 1'b1};
+    lookup_attr[0]  = '0;
+    lookup_attr[1]  = '0;
+    @(negedge clk);
+    lookup = '0;
+    wait_quiet();
+    key_loaded = 2'b11;
+    expect_reads(line, 0, "faulted lookups");
+    expect_reads(line + 1'b1, 0, "faulted lookups");
+  endtask
+
+  // a zeroize invalidates the lines filled under its slot and kills its reads in flight
+  task automatic test_zeroize();
+    line_addr_t line_plain;
+    line_addr_t line_slot0;
+    line_addr_t line_slot1;
+    line_plain = pool_line(40, 0);
+    line_slot0 = pool_line(44, 0);
+    line_slot1 = pool_line(48, 0);
+    fill(line_plain, 0);
+    fill(line_slot0, 3);
+    fill(line_slot1, 2);
+    zeroize_slot(1);
+    fill(line_plain, 0);
+    fill(line_slot0, 3);
+    fill(line_slot1, 2);
+    expect_reads(line_plain, 1, "zeroize keeps plaintext lines");
+    expect_reads(line_slot0, 1, "zeroize keeps the other slot");
+    expect_reads(line_slot1, 2, "zeroize invalidates its slot");
+
+    // killed in flight: never installed
+    latency_min = 15;
+    latency_max = 15;
+    do_lookup({line_slot0, 1'b0}, 1'b1, 3);
+    invalidate(1'b0, line_slot0);
+    fill(line_slot0 + 1'b1, 3);
+    do_lookup({line_slot0 + 2'd2, 1'b0}, 1'b1, 3);
+    idle(2);
+    zeroize_slot(0);
+    wait_quiet();
+    fill(line_slot0 + 2'd2, 3);
+    fill(line_slot0 + 1'b1, 3);
+    expect_reads(line_slot0 + 2'd2, 2, "fill killed by a zeroize");
+    expect_reads(line_slot0 + 1'b1, 2, "line of the zeroized slot");
+    latency_min = 2;
+    latency_max = 12;
+  endtask
+
+  // a miss waits while the Q-Channel is not in run
+  task automatic test_quiesce();
+    line_addr_t line;
+    line = pool_line(50, 0);
+    run = 1'b0;
+    do_lookup({line, 1'b0}, 1'b1);
+    idle(1);
+    if (!demand_waiting) begin
+      errors++;
+      $error("quiesce: no demand_waiting with a miss held");
+    end
+    idle(10);
+    if (reads[0].state == READ_ISSUED || reads[1].state == READ_ISSUED) begin
+      errors++;
+      $error("quiesce: read issued while not in run");
+    end
+    run = 1'b1;
+    wait_quiet();
+    if (demand_waiting) begin
+      errors++;
+      $error("quiesce: demand_waiting still high");
+    end
+    expect_reads(line, 1, "quiesce");
+  endtask
+
+  // misses beyond the two demand buffers are deferred, a restart drops them, and hits still go
+  task automatic test_defer();
+    line_addr_t line_a;
+    line_addr_t line_b;
+    line_addr_t line_c;
+    line_addr_t line_d;
+    line_a = pool_line(60, 0);
+    line_b = pool_line(62, 0);
+    line_c = pool_line(64, 0);
+    line_d = pool_line(66, 0);
+    latency_min = 30;
+    latency_max = 30;
+    issue_percent = 100;
+    do_lookup({line_a, 1'b0}, 1'b1);
+    do_lookup({line_b, 1'b0}, 1'b1);
+    do_lookup({line_c, 1'b0}, 1'b1);
+    @(posedge clk);
+    if (lookup_ok) begin
+      errors++;
+      $error("defer: lookup_ok high with a deferred miss");
+    end
+    wait_quiet();
+    expect_reads(line_a, 1, "defer");
+    expect_reads(line_b, 1, "defer");
+    expect_reads(line_c, 1, "deferred miss");
+
+    // a restart drops the deferred miss, so its line is never read
+    do_lookup({line_a + 1'b1, 1'b0}, 1'b1);
+    do_lookup({line_b + 1'b1, 1'b0}, 1'b1);
+    do_lookup({line_d, 1'b0}, 1'b1);
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    if (!lookup_ok) begin
+      errors++;
+      $error("defer: lookup_ok low after the restart");
+    end
+
+    // a hit while both demand buffers are busy completes in L
+    do_lookup({line_a, 1'b0}, 1'b1);
+    @(posedge clk);
+    if (l_beat_valid != 4'b1111) begin
+      errors++;
+      $error("defer: hit behind busy buffers not complete in L (%b)", l_beat_valid);
+    end
+    wait_quiet();
+    expect_reads(line_d, 0, "deferred miss dropped by a restart");
+    expect_reads(line_a, 1, "hit behind busy buffers");
+    latency_min = 2;
+    latency_max = 12;
+    issue_percent = 60;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // random traffic over a few sets, with prefetches, invalidates, locks and error lines
+
+  task automatic test_random(int cycles, int restart_percent = 0);
+    int pf_hold;
+    for (int set = 0; set < POOL_SETS; set++) begin
+      if ($urandom_range(2) == 0) bad_beats[pool_line(set, 2)] = 4'($urandom_range(15, 1));
+    end
+    pf_hold = 0;
+    repeat (cycles) begin
+      // lookup
+      if ($urandom_range(99) < 60) begin
+        pkt_addr_t pkt;
+        logic two;
+        int region;
+        pkt = {pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1)),
+               1'($urandom_range(1))};
+        two = $urandom_range(1);
+        region = ($urandom_range(19) == 0) ? -1 : ($urandom_range(9) == 0) ? 2 : 0;
+        if (lookup_ok) begin
+          lookup          = two ? 2'b11 : 2'b01;
+          lookup_pkt      = pkt;
+          lookup_attr[0]  = plain_attr(region);
+          lookup_attr[1]  = plain_attr(region);
+          lookup_entry[0] = parcel_idx_t'($urandom_range(7));
+          lookup_entry[1] = '0;
+        end else begin
+          lookup = '0;
+        end
+      end else begin
+        lookup = '0;
+      end
+
+      // prefetch offer, held for a while
+      if (pf_valid && (pf_done || pf_hold == 0)) pf_valid = 1'b0;
+      if (!pf_valid && ($urandom_range(99) < 30)) begin
+        pf_valid     = 1'b1;
+        pf.line      = pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1));
+        pf.encrypted = 1'b0;
+        pf.key_slot  = 1'b0;
+        pf_hold      = $urandom_range(4);
+      end
+      if (pf_hold != 0) pf_hold--;
+
+      // maintenance
+      inv_valid = $urandom_range(999) < 4;
+      inv.inv_all = $urandom_range(3) == 0;
+      inv.inv_line = $urandom_range(7) != 0;
+      inv.line = pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1));
+      if ($urandom_range(999) < 3) lock = 2'($urandom_range(3));
+      restart = $urandom_range(99) < restart_percent;
+      lookup_drop = {2{restart}};
+      @(negedge clk);
+      inv_valid = 1'b0;
+      restart = 1'b0;
+      lookup_drop = '0;
+    end
+    lookup   = '0;
+    pf_valid = 1'b0;
+    lock     = '0;
+    wait_quiet();
+    bad_beats.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // test sequence
+
+  initial begin
+    errors = 0;
+    packets_checked = 0;
+    hits_seen = 0;
+    deferred_seen = 0;
+    latency_min = 2;
+    latency_max = 12;
+    issue_percent = 60;
+    region_cfg = '0;
+    for (int region = 0; region < REGIONS; region++) begin
+      region_cfg[region].enable = 1'b1;
+      region_cfg[region].nonce  = 32'h1000_0000 + 32'(region);
+    end
+    region_cfg[2].encrypted = 1'b1;
+    region_cfg[2].key_slot  = 1'b1;
+    region_cfg[3].encrypted = 1'b1;
+    region_cfg[3].key_slot  = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    start_reset();
+
+    case (test_name)
+      "directed": begin
+        test_basic();
+        test_two_lines();
+        test_same_cycle_prefetch();
+        test_two_fills();
+        test_lock();
+        test_invalidate();
+        test_bus_error();
+        test_faults();
+        test_quiesce();
+      end
+      "victim": begin
+        for (int offset = 0; offset < 8; offset++) begin
+          start_reset();
+          test_victim_write(offset);
+        end
+      end
+      "zeroize": test_zeroize();
+      "defer": test_defer();
+      "random": test_random(20000);
+      "random_restart": test_random(20000, 3);
+      "reset": begin
+        // reset in mid-traffic, then a lookup in the first cycle after it
+        repeat (5) begin
+          fork
+            test_random(300 + $urandom_range(300));
+          join_none
+          repeat ($urandom_range(250, 50)) @(negedge clk);
+          disable fork;
+          start_reset();
+          test_basic();
+        end
+      end
+      default: begin
+        errors++;
+        $error("unknown test %s", test_name);
+      end
+    endcase
+
+    idle(5);
+    if (packets_checked == 0) begin
+      errors++;
+      $error("no packet checked");
+    end
+    $display("%0d packets checked, %0d complete in L, %0d deferred, %0d reads", packets_checked,
+             hits_seen, deferred_seen, total_reads);
+    if (errors == 0) $display("PASSED");
+    else $display("FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,720 @@
+// Instruction cache
+//
+// Two ways of 128 sets with 32-byte lines. Tags, valid bits, key slots and LRU bits are flops banked
+// by set parity, so both lines of a block that crosses a line boundary are looked up in A while
+// both ways' data macros are read, and the hit way picks the data in L. Every read ID owns a line
+// buffer that collects its beats, forwards them to the fetch buffer and, once complete and clean,
+// writes the line into the macros, one line at a time. A miss that finds both demand buffers busy
+// waits in a deferred entry for the first one to free, so a read never has to be taken back.
+module gsi_icache
+  import gsi_pkg::*;
+(
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic        [      1:0]                      i_lookup,
+    input  pkt_addr_t                                    i_lookup_pkt,
+    input  pkt_attr_t   [      1:0]                      i_lookup_attr,
+    input  parcel_idx_t [      1:0]                      i_lookup_entry,
+    input  logic        [      1:0]                      i_lookup_drop,
+    input  logic                                         i_restart,
+    input  region_cfg_t [REGIONS-1:0]                    i_region_cfg,
+    input  logic        [KEY_SLOTS-1:0]                  i_key_loaded,
+    output logic                                         o_lookup_ok,
+    output packet_t     [      1:0]                      o_l_data,
+    output logic        [      1:0][           1:0]      o_l_beat_valid,
+    output fault_e      [      1:0][           1:0]      o_l_beat_fault,
+    output xid_t        [      1:0]                      o_l_id,
+    output logic        [      1:0]                      o_l_defer,
+    output logic        [      1:0]                      o_defer_done,
+    output xid_t        [      1:0]                      o_defer_id,
+    output beat_t       [ XREADS-1:0][LINE_BEATS-1:0]    o_fwd_data,
+    output logic        [ XREADS-1:0][LINE_BEATS-1:0]    o_fwd_valid,
+    output fault_e      [ XREADS-1:0][LINE_BEATS-1:0]    o_fwd_fault,
+    input  logic                                         i_pf_valid,
+    input  xread_t                                       i_pf,
+    output logic                                         o_pf_done,
+    input  logic        [IC_WAYS-1:0]                    i_lock,
+    input  logic                                         i_inv_valid,
+    input  cache_inv_t                                   i_inv,
+    output logic                                         o_inv_busy,
+    input  logic        [KEY_SLOTS-1:0]                  i_zeroize,
+    output logic        [ XREADS-1:0]                    o_req_valid,
+    output xread_t      [ XREADS-1:0]                    o_req,
+    input  logic        [ XREADS-1:0]                    i_req_issued,
+    input  logic        [ XREADS-1:0]                    i_read_free,
+    input  logic                                         i_beat_valid,
+    input  xbeat_t                                       i_beat,
+    input  logic                                         i_run,
+    output logic                                         o_demand_waiting
+);
+
+  localparam int unsigned ROWS = IC_SETS / 2;
+  localparam int unsigned DEMAND = 2;
+
+  typedef logic [IC_TAG_W-1:0] tag_t;
+
+  typedef enum logic [1:0] {
+    LANE_HIT,
+    LANE_FAULT,
+    LANE_WAIT
+  } lane_kind_e;
+
+  // Invalidate and zeroize strobes come straight from the APB access phase, so they are
+  // registered here and act one cycle after the write.
+  logic                 inv_valid_r;
+  cache_inv_t           inv_r;
+  logic [KEY_SLOTS-1:0] zeroize_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_valid_r <= 1'b0;
+      zeroize_r   <= '0;
+    end else begin
+      inv_valid_r <= i_inv_valid;
+      zeroize_r   <= i_zeroize;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    inv_r <= i_inv;
+  end
+
+  // tag store, banked by set parity
+  tag_t  [1:0][ROWS-1:0][IC_WAYS-1:0] tag_r;
+  logic  [1:0][ROWS-1:0][IC_WAYS-1:0] valid_r;
+  logic  [1:0][ROWS-1:0][IC_WAYS-1:0] valid_nxt;
+  logic  [1:0][ROWS-1:0][IC_WAYS-1:0] enc_r;
+  logic  [1:0][ROWS-1:0][IC_WAYS-1:0] key_r;
+  logic  [1:0][ROWS-1:0]              lru_r;
+  logic  [1:0][ROWS-1:0]              lru_nxt;
+
+  // line buffers, one per read ID
+  logic        [XREADS-1:0]                 fb_busy_r;
+  logic        [XREADS-1:0]                 fb_busy_nxt;
+  logic        [XREADS-1:0]                 fb_id_busy_r;
+  logic        [XREADS-1:0]                 fb_id_busy_nxt;
+  logic        [XREADS-1:0]                 fb_req_r;
+  logic        [XREADS-1:0]                 fb_req_nxt;
+  logic        [XREADS-1:0]                 fb_covered_r;
+  logic        [XREADS-1:0]                 fb_covered_nxt;
+  logic        [XREADS-1:0]                 fb_killed_r;
+  logic        [XREADS-1:0]                 fb_killed_nxt;
+  logic        [XREADS-1:0]                 fb_inv_wait_r;
+  logic        [XREADS-1:0]                 fb_inv_wait_nxt;
+  xread_t      [XREADS-1:0]                 fb_read_r;
+  logic        [XREADS-1:0][LINE_BEATS-1:0] fb_bvalid_r;
+  logic        [XREADS-1:0][LINE_BEATS-1:0] fb_bvalid_nxt;
+  fault_e      [XREADS-1:0][LINE_BEATS-1:0] fb_bfault_r;
+  beat_t       [XREADS-1:0][LINE_BEATS-1:0] fb_data_r;
+  logic        [XREADS-1:0]                 fb_clean;
+  logic        [XREADS-1:0]                 fb_full;
+  logic        [XREADS-1:0]                 fb_live;
+  logic        [XREADS-1:0]                 fb_free;
+  logic        [XREADS-1:0]                 fb_cover_now;
+  logic        [XREADS-1:0]                 fb_kill_now;
+  logic        [XREADS-1:0]                 fb_alloc;
+  xread_t      [XREADS-1:0]                 fb_alloc_read;
+
+  // lookup in A
+  line_addr_t [1:0]              lane_line;
+  line_addr_t [1:0]              bank_line;
+  logic       [1:0][IC_WAYS-1:0] bank_hit;
+  logic       [1:0]              lane_hit;
+  logic       [1:0]              lane_way;
+  logic       [1:0]              lane_fault;
+  fault_e     [1:0]              lane_fault_code;
+  logic       [1:0]              lane_join;
+  xid_t       [1:0]              lane_join_id;
+  logic       [1:0]              lane_miss;
+  logic                          same_line;
+  logic       [1:0]              lane_new;
+  logic       [1:0]              lane_alloc;
+  xid_t       [1:0]              lane_alloc_id;
+  logic       [1:0]              lane_defer;
+  logic       [1:0]              lane_deferred;
+  xid_t       [1:0]              lane_id;
+  xread_t     [1:0]              lane_read;
+
+  // deferred misses, entry n for lane n
+  logic   [1:0] defer_valid_r;
+  logic   [1:0] defer_valid_nxt;
+  xread_t [1:0] defer_read_r;
+  logic   [1:0] defer_covered_r;
+  logic   [1:0] defer_covered_nxt;
+  logic   [1:0] defer_killed_r;
+  logic   [1:0] defer_killed_nxt;
+  logic   [1:0] defer_alloc;
+  xid_t   [1:0] defer_alloc_id;
+
+  // lane results held for L
+  lane_kind_e [1:0] l_kind_r;
+  logic       [1:0] l_defer_r;
+  logic       [1:0] l_way_r;
+  logic       [1:0] l_half_r;
+  fault_e     [1:0] l_fault_r;
+  xid_t       [1:0] l_id_r;
+
+  // prefetch request
+  logic [IC_WAYS-1:0] pf_hit;
+  logic               pf_present;
+  logic               pf_drop;
+  logic               pf_alloc;
+  xid_t               pf_id;
+
+  // data macros, way by packet parity
+  logic    [IC_WAYS-1:0][1:0] ram_en;
+  logic    [IC_WAYS-1:0][1:0] ram_we;
+  logic    [IC_WAYS-1:0][1:0][IC_SET_W-1:0] ram_addr;
+  packet_t [IC_WAYS-1:0][1:0] ram_wdata;
+  packet_t [IC_WAYS-1:0][1:0] ram_rdata;
+  logic    [1:0]              read_half;
+  logic    [1:0][IC_SET_W-1:0] read_set;
+
+  // line writer
+  logic                  wr_active_r;
+  logic                  wr_active_nxt;
+  xid_t                  wr_id_r;
+  xid_t                  wr_id_nxt;
+  logic                  wr_way_r;
+  logic                  wr_way_nxt;
+  logic [1:0]            wr_done_r;
+  logic [1:0]            wr_done_nxt;
+  logic                  wr_start;
+  xid_t                  wr_start_id;
+  logic [1:0]            wr_half;
+  logic                  wr_abort;
+  logic                  wr_install;
+  logic                  victim_ok;
+  logic                  victim_way;
+  logic [IC_SET_W-1:0]   start_set;
+  line_addr_t            wr_line;
+
+  // invalidate
+  line_addr_t         inv_line;
+  logic [IC_WAYS-1:0] inv_hit;
+
+  // lookup lines: lane 1 is always the packet after lane 0
+  assign lane_line[0] = i_lookup_pkt[PKT_W-1:1];
+  assign lane_line[1] = line_addr_t'((i_lookup_pkt + 1'b1) >> 1);
+  assign same_line    = !i_lookup_pkt[0];
+
+  // Each bank sees exactly one of the two lines, the one whose set has its parity.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_lookup
+    assign bank_line[bank] = (lane_line[0][0] == 1'(bank)) ? lane_line[0] : lane_line[0] + 1'b1;
+    for (genvar way = 0; way < IC_WAYS; way++) begin : g_way
+      assign bank_hit[bank][way] = valid_r[bank][bank_line[bank][IC_SET_W-1:1]][way] &&
+          (tag_r[bank][bank_line[bank][IC_SET_W-1:1]][way] == bank_line[bank][LINE_ADDR_W-1:IC_SET_W]);
+    end
+  end
+
+  // lane outcome: fault, hit, join a read of the line, or miss
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_hit[lane] = |bank_hit[lane_line[lane][0]];
+      lane_way[lane] = bank_hit[lane_line[lane][0]][1];
+      lane_fault[lane] = 1'b1;
+      lane_fault_code[lane] = FAULT_REGION;
+      if (i_lookup_attr[lane].hit) begin
+        lane_fault_code[lane] = FAULT_KEY;
+        lane_fault[lane] = i_lookup_attr[lane].encrypted &&
+                           !i_key_loaded[i_lookup_attr[lane].key_slot];
+      end
+      lane_join[lane]    = 1'b0;
+      lane_join_id[lane] = '0;
+      for (int id = XREADS - 1; id >= 0; id--) begin
+        if (fb_live[id] && (fb_read_r[id].line == lane_line[lane])) begin
+          lane_join[lane]    = 1'b1;
+          lane_join_id[lane] = xid_t'(id);
+        end
+      end
+      lane_miss[lane] = i_lookup[lane] && !lane_fault[lane] && !lane_hit[lane] && !lane_join[lane];
+    end
+  end
+
+  // Demand allocation, one buffer per missing line. A line with no free buffer is deferred, unless
+  // its packet is dropped anyway.
+  assign lane_new[0] = lane_miss[0];
+  assign lane_new[1] = lane_miss[1] && !(lane_miss[0] && same_line);
+
+  always_comb begin
+    lane_alloc    = 2'b00;
+    lane_defer    = 2'b00;
+    lane_alloc_id = '0;
+    if (lane_new[0]) begin
+      lane_alloc[0]    = fb_free[0] || fb_free[1];
+      lane_alloc_id[0] = fb_free[0] ? xid_t'(0) : xid_t'(1);
+      lane_defer[0]    = !lane_alloc[0] && !i_lookup_drop[0];
+    end
+    if (lane_new[1]) begin
+      lane_alloc[1]    = lane_new[0] ? (fb_free[0] && fb_free[1]) : (fb_free[0] || fb_free[1]);
+      lane_alloc_id[1] = (lane_new[0] || !fb_free[0]) ? xid_t'(1) : xid_t'(0);
+      lane_defer[1]    = !lane_alloc[1] && !i_lookup_drop[1];
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_id[lane] = lane_join[lane] ? lane_join_id[lane] :
+                      lane_defer[lane] ? xid_t'(lane) : lane_alloc_id[lane];
+      lane_read[lane].id = lane_alloc_id[lane];
+      lane_read[lane].line = lane_line[lane];
+      lane_read[lane].beat = (lane == 0) ? {i_lookup_pkt[0], i_lookup_entry[0][2]} :
+                                           {!i_lookup_pkt[0], i_lookup_entry[1][2]};
+      lane_read[lane].encrypted = i_lookup_attr[lane].encrypted;
+      lane_read[lane].key_slot = i_lookup_attr[lane].key_slot;
+      lane_read[lane].nonce = i_region_cfg[i_lookup_attr[lane].region].nonce;
+    end
+    lane_deferred = lane_defer;
+    if (lane_miss[1] && lane_miss[0] && same_line) begin
+      lane_id[1]       = lane_id[0];
+      lane_deferred[1] = lane_defer[0];
+    end
+  end
+
+  // Deferred entries take the first demand buffers that free. A redirect or a correction drops
+  // them together with their packets.
+  always_comb begin
+    defer_alloc       = 2'b00;
+    defer_alloc_id[0] = fb_free[0] ? xid_t'(0) : xid_t'(1);
+    defer_alloc_id[1] = (defer_valid_r[0] || !fb_free[0]) ? xid_t'(1) : xid_t'(0);
+    if (!i_restart) begin
+      defer_alloc[0] = defer_valid_r[0] && (fb_free[0] || fb_free[1]);
+      defer_alloc[1] = defer_valid_r[1] &&
+                       (defer_valid_r[0] ? (fb_free[0] && fb_free[1]) : (fb_free[0] || fb_free[1]));
+    end
+  end
+
+  always_comb begin
+    defer_valid_nxt   = (defer_valid_r & ~defer_alloc) & {2{!i_restart}};
+    defer_covered_nxt = defer_covered_r;
+    defer_killed_nxt  = defer_killed_r;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (inv_valid_r && (inv_r.inv_all ||
+                          (inv_r.inv_line && (defer_read_r[entry].line == inv_r.line)))) begin
+        defer_covered_nxt[entry] = 1'b1;
+      end
+      if (defer_read_r[entry].encrypted && zeroize_r[defer_read_r[entry].key_slot]) begin
+        defer_killed_nxt[entry] = 1'b1;
+      end
+      if (lane_defer[entry]) begin
+        defer_valid_nxt[entry]   = 1'b1;
+        defer_covered_nxt[entry] = 1'b0;
+        defer_killed_nxt[entry]  = lane_read[entry].encrypted && zeroize_r[lane_read[entry].key_slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      defer_valid_r   <= '0;
+      defer_covered_r <= '0;
+      defer_killed_r  <= '0;
+    end else begin
+      defer_valid_r   <= defer_valid_nxt;
+      defer_covered_r <= defer_covered_nxt;
+      defer_killed_r  <= defer_killed_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < 2; entry++) begin
+      if (lane_defer[entry]) defer_read_r[entry] <= lane_read[entry];
+    end
+  end
+
+  assign o_lookup_ok  = defer_valid_r == 2'b00;
+  assign o_defer_done = defer_alloc;
+  assign o_defer_id   = defer_alloc_id;
+
+  // prefetch: present, dropped for a same-cycle miss, or allocated
+  assign pf_hit[0] = valid_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][0] &&
+                     (tag_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][0] == i_pf.line[LINE_ADDR_W-1:IC_SET_W]);
+  assign pf_hit[1] = valid_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][1] &&
+                     (tag_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][1] == i_pf.line[LINE_ADDR_W-1:IC_SET_W]);
+
+  always_comb begin
+    pf_present = |pf_hit;
+    for (int id = 0; id < XREADS; id++) begin
+      if (fb_live[id] && (fb_read_r[id].line == i_pf.line)) pf_present = 1'b1;
+    end
+    for (int entry = 0; entry < 2; entry++) begin
+      if (defer_valid_r[entry] && (defer_read_r[entry].line == i_pf.line)) pf_present = 1'b1;
+    end
+  end
+
+  assign pf_drop = (lane_miss[0] && (lane_line[0] == i_pf.line)) ||
+                   (lane_miss[1] && (lane_line[1] == i_pf.line));
+  assign pf_id = fb_free[2] ? xid_t'(2) : xid_t'(3);
+  assign pf_alloc = i_pf_valid && !pf_present && !pf_drop && (fb_free[2] || fb_free[3]);
+  assign o_pf_done = i_pf_valid && (pf_present || pf_alloc);
+
+  // line buffer state
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      fb_full[id]  = &fb_bvalid_r[id];
+      fb_clean[id] = !fb_covered_r[id] && !fb_killed_r[id];
+      for (int beat = 0; beat < LINE_BEATS; beat++) begin
+        if (fb_bfault_r[id][beat] != FAULT_NONE) fb_clean[id] = 1'b0;
+      end
+      fb_live[id] = fb_busy_r[id] && !fb_covered_r[id] && !fb_killed_r[id];
+      fb_free[id] = !fb_busy_r[id] && !fb_id_busy_r[id];
+      fb_cover_now[id] = fb_busy_r[id] && inv_valid_r &&
+                         (inv_r.inv_all || (inv_r.inv_line && (fb_read_r[id].line == inv_r.line)));
+      fb_kill_now[id] = fb_busy_r[id] && fb_read_r[id].encrypted &&
+                        zeroize_r[fb_read_r[id].key_slot];
+      fb_alloc[id] = 1'b0;
+      fb_alloc_read[id] = lane_read[0];
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_alloc[lane]) begin
+        fb_alloc[lane_alloc_id[lane]] = 1'b1;
+        fb_alloc_read[lane_alloc_id[lane]] = lane_read[lane];
+      end
+    end
+    for (int entry = 0; entry < 2; entry++) begin
+      if (defer_alloc[entry]) begin
+        fb_alloc[defer_alloc_id[entry]] = 1'b1;
+        fb_alloc_read[defer_alloc_id[entry]] = defer_read_r[entry];
+        fb_alloc_read[defer_alloc_id[entry]].id = defer_alloc_id[entry];
+      end
+    end
+    if (pf_alloc) begin
+      fb_alloc[pf_id] = 1'b1;
+      fb_alloc_read[pf_id] = i_pf;
+      fb_alloc_read[pf_id].id = pf_id;
+      fb_alloc_read[pf_id].beat = '0;
+    end
+  end
+
+
+  // line writer: one line at a time, halves in cycles the fetch leaves the macro free
+  always_comb begin
+    wr_start    = 1'b0;
+    wr_start_id = '0;
+    for (int id = XREADS - 1; id >= 0; id--) begin
+      if (fb_busy_r[id] && fb_full[id] && fb_clean[id]) begin
+        wr_start    = !wr_active_r;
+        wr_start_id = xid_t'(id);
+      end
+    end
+  end
+
+  assign read_half[0] = (i_lookup[0] && !i_lookup_pkt[0]) || (i_lookup[1] && i_lookup_pkt[0]);
+  assign read_half[1] = (i_lookup[0] && i_lookup_pkt[0]) || (i_lookup[1] && !i_lookup_pkt[0]);
+  assign read_set[0]  = i_lookup_pkt[0] ? lane_line[1][IC_SET_W-1:0] : lane_line[0][IC_SET_W-1:0];
+  assign read_set[1]  = lane_line[0][IC_SET_W-1:0];
+
+  assign start_set  = fb_read_r[wr_start_id].line[IC_SET_W-1:0];
+  assign wr_line    = fb_read_r[wr_id_r].line;
+
+  // The victim is an invalid unlocked way, else the LRU way, else the other one. It is chosen and
+  // stops hitting when the writer starts, a cycle before its first data write, and the new line
+  // becomes valid in the cycle after its last one. Both keep the fetch read of this cycle off the
+  // tag store enables.
+  always_comb begin
+    victim_ok  = 1'b1;
+    victim_way = lru_r[start_set[0]][start_set[IC_SET_W-1:1]];
+    if (!valid_r[start_set[0]][start_set[IC_SET_W-1:1]][0] && !i_lock[0]) begin
+      victim_way = 1'b0;
+    end else if (!valid_r[start_set[0]][start_set[IC_SET_W-1:1]][1] && !i_lock[1]) begin
+      victim_way = 1'b1;
+    end else if (i_lock[victim_way]) begin
+      victim_way = !victim_way;
+      victim_ok  = !i_lock[victim_way];
+    end
+  end
+
+  assign wr_half    = {2{wr_active_r}} & ~wr_done_r & ~read_half;
+  assign wr_abort   = wr_active_r && (!fb_clean[wr_id_r] || fb_cover_now[wr_id_r] ||
+                                      fb_kill_now[wr_id_r]);
+  assign wr_install = wr_active_r && !wr_abort && (wr_done_r == 2'b11);
+
+  always_comb begin
+    wr_active_nxt = wr_active_r;
+    wr_id_nxt     = wr_id_r;
+    wr_way_nxt    = wr_way_r;
+    wr_done_nxt   = wr_done_r | wr_half;
+    if (wr_abort || wr_install) begin
+      wr_active_nxt = 1'b0;
+    end
+    if (wr_start && victim_ok) begin
+      wr_active_nxt = 1'b1;
+      wr_id_nxt     = wr_start_id;
+      wr_way_nxt    = victim_way;
+      wr_done_nxt   = 2'b00;
+    end
+  end
+
+  // data macros
+  always_comb begin
+    for (int way = 0; way < IC_WAYS; way++) begin
+      for (int half = 0; half < 2; half++) begin
+        ram_we[way][half]    = wr_half[half] && !wr_abort && (wr_way_r == 1'(way));
+        ram_en[way][half]    = read_half[half] || ram_we[way][half];
+        ram_addr[way][half]  = read_half[half] ? read_set[half] : wr_line[IC_SET_W-1:0];
+        ram_wdata[way][half] = {fb_data_r[wr_id_r][2*half+1], fb_data_r[wr_id_r][2*half]};
+      end
+    end
+  end
+
+  for (genvar way = 0; way < IC_WAYS; way++) begin : g_way_ram
+    for (genvar half = 0; half < 2; half++) begin : g_half_ram
+      gsi_ram_sp #(
+          .DEPTH(IC_SETS),
+          .WIDTH(PACKET_BITS)
+      ) u_data (
+          .i_clk  (i_clk),
+          .i_en   (ram_en[way][half]),
+          .i_we   (ram_we[way][half]),
+          .i_addr (ram_addr[way][half]),
+          .i_wdata(ram_wdata[way][half]),
+          .o_rdata(ram_rdata[way][half])
+      );
+    end
+  end
+
+  // invalidate by line
+  assign inv_line = inv_r.line;
+  for (genvar way = 0; way < IC_WAYS; way++) begin : g_inv
+    assign inv_hit[way] = tag_r[inv_line[0]][inv_line[IC_SET_W-1:1]][way] == inv_line[LINE_ADDR_W-1:IC_SET_W];
+  end
+
+  // tag store update
+  always_comb begin
+    valid_nxt = valid_r;
+    lru_nxt   = lru_r;
+
+    for (int bank = 0; bank < 2; bank++) begin
+      if (|bank_hit[bank] && ((i_lookup[0] && (lane_line[0][0] == 1'(bank))) ||
+                              (i_lookup[1] && (lane_line[1][0] == 1'(bank))))) begin
+        lru_nxt[bank][bank_line[bank][IC_SET_W-1:1]] = !bank_hit[bank][1];
+      end
+    end
+
+    // The victim stops hitting before its first data write, so no lookup sees half a new line.
+    if (wr_start && victim_ok) begin
+      valid_nxt[start_set[0]][start_set[IC_SET_W-1:1]][victim_way] = 1'b0;
+    end
+    if (wr_install) begin
+      valid_nxt[wr_line[0]][wr_line[IC_SET_W-1:1]][wr_way_r] = 1'b1;
+      lru_nxt[wr_line[0]][wr_line[IC_SET_W-1:1]] = !wr_way_r;
+    end
+
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        for (int way = 0; way < IC_WAYS; way++) begin
+          if (enc_r[bank][row][way] && zeroize_r[key_r[bank][row][way]]) begin
+            valid_nxt[bank][row][way] = 1'b0;
+          end
+        end
+      end
+    end
+
+    if (inv_valid_r && inv_r.inv_all) begin
+      valid_nxt = '0;
+    end else if (inv_valid_r && inv_r.inv_line) begin
+      for (int way = 0; way < IC_WAYS; way++) begin
+        if (inv_hit[way]) valid_nxt[inv_line[0]][inv_line[IC_SET_W-1:1]][way] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      lru_r   <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+      lru_r   <= lru_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_install) begin
+      tag_r[wr_line[0]][wr_line[IC_SET_W-1:1]][wr_way_r] <= wr_line[LINE_ADDR_W-1:IC_SET_W];
+      enc_r[wr_line[0]][wr_line[IC_SET_W-1:1]][wr_way_r] <= fb_read_r[wr_id_r].encrypted;
+      key_r[wr_line[0]][wr_line[IC_SET_W-1:1]][wr_way_r] <= fb_read_r[wr_id_r].key_slot;
+    end
+  end
+
+  // line buffer control
+  always_comb begin
+    fb_busy_nxt    = fb_busy_r;
+    fb_id_busy_nxt = fb_id_busy_r;
+    fb_req_nxt     = fb_req_r & ~i_req_issued;
+    fb_covered_nxt = fb_covered_r | fb_cover_now;
+    fb_killed_nxt  = fb_killed_r | fb_kill_now;
+    fb_bvalid_nxt  = fb_bvalid_r;
+
+    for (int id = 0; id < XREADS; id++) begin
+      if (i_read_free[id]) fb_id_busy_nxt[id] = 1'b0;
+      if (i_beat_valid && (i_beat.id == xid_t'(id))) fb_bvalid_nxt[id][i_beat.beat] = 1'b1;
+
+      // A line that may not be installed is released once all its beats are in.
+      if (fb_busy_r[id] && fb_full[id] && !fb_clean[id]) fb_busy_nxt[id] = 1'b0;
+      if (wr_active_r && (wr_id_r == xid_t'(id)) && (wr_abort || wr_install)) begin
+        fb_busy_nxt[id] = 1'b0;
+      end
+
+      // With both ways locked the line is forwarded but never installed.
+      if (wr_start && !victim_ok && (wr_start_id == xid_t'(id))) fb_busy_nxt[id] = 1'b0;
+
+      // INV_BUSY waits only for covered reads already issued, because one still waiting for the
+      // Q-Channel may not issue for a long time.
+      fb_inv_wait_nxt[id] = (fb_inv_wait_r[id] || (fb_cover_now[id] && !fb_req_nxt[id])) &&
+                            !(&fb_bvalid_nxt[id]);
+
+      if (fb_alloc[id]) begin
+        fb_busy_nxt[id]    = 1'b1;
+        fb_id_busy_nxt[id] = 1'b1;
+        fb_req_nxt[id]     = 1'b1;
+        fb_covered_nxt[id] = 1'b0;
+        fb_killed_nxt[id]  = fb_alloc_read[id].encrypted && zeroize_r[fb_alloc_read[id].key_slot];
+        fb_inv_wait_nxt[id] = 1'b0;
+        fb_bvalid_nxt[id]  = '0;
+      end
+    end
+
+    // A deferred miss counts as allocated at its lookup, so what covered it carries over.
+    for (int entry = 0; entry < 2; entry++) begin
+      if (defer_alloc[entry]) begin
+        fb_covered_nxt[defer_alloc_id[entry]] = defer_covered_nxt[entry];
+        fb_killed_nxt[defer_alloc_id[entry]]  = defer_killed_nxt[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fb_busy_r    <= '0;
+      fb_id_busy_r <= '0;
+      fb_req_r     <= '0;
+      fb_covered_r <= '0;
+      fb_killed_r  <= '0;
+      fb_inv_wait_r <= '0;
+      fb_bvalid_r  <= '0;
+      wr_active_r  <= 1'b0;
+      wr_id_r      <= '0;
+      wr_way_r     <= 1'b0;
+      wr_done_r    <= '0;
+    end else begin
+      fb_busy_r    <= fb_busy_nxt;
+      fb_id_busy_r <= fb_id_busy_nxt;
+      fb_req_r     <= fb_req_nxt;
+      fb_covered_r <= fb_covered_nxt;
+      fb_killed_r  <= fb_killed_nxt;
+      fb_inv_wait_r <= fb_inv_wait_nxt;
+      fb_bvalid_r  <= fb_bvalid_nxt;
+      wr_active_r  <= wr_active_nxt;
+      wr_id_r      <= wr_id_nxt;
+      wr_way_r     <= wr_way_nxt;
+      wr_done_r    <= wr_done_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < XREADS; id++) begin
+      if (fb_alloc[id]) fb_read_r[id] <= fb_alloc_read[id];
+      if (i_beat_valid && (i_beat.id == xid_t'(id))) begin
+        fb_data_r[id][i_beat.beat]   <= i_beat.data;
+        fb_bfault_r[id][i_beat.beat] <= i_beat.fault;
+      end
+    end
+  end
+
+  // forwarding: the registered buffers merged with this cycle's beat
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      for (int beat = 0; beat < LINE_BEATS; beat++) begin
+        o_fwd_valid[id][beat] = fb_bvalid_r[id][beat];
+        o_fwd_fault[id][beat] = fb_bfault_r[id][beat];
+        o_fwd_data[id][beat]  = fb_data_r[id][beat];
+        if (i_beat_valid && (i_beat.id == xid_t'(id)) && (i_beat.beat == beat_idx_t'(beat))) begin
+          o_fwd_valid[id][beat] = 1'b1;
+          o_fwd_fault[id][beat] = i_beat.fault;
+          o_fwd_data[id][beat]  = i_beat.data;
+        end
+      end
+    end
+  end
+
+  // lane results for L
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      l_kind_r[lane]  <= lane_fault[lane] ? LANE_FAULT : lane_hit[lane] ? LANE_HIT : LANE_WAIT;
+      l_way_r[lane]   <= lane_way[lane];
+      l_half_r[lane]  <= i_lookup_pkt[0] ^ 1'(lane);
+      l_fault_r[lane] <= lane_fault_code[lane];
+      l_id_r[lane]    <= lane_id[lane];
+      l_defer_r[lane] <= lane_deferred[lane];
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      o_l_id[lane] = l_id_r[lane];
+      o_l_defer[lane] = (l_kind_r[lane] == LANE_WAIT) && l_defer_r[lane];
+      o_l_data[lane] = ram_rdata[l_way_r[lane]][l_half_r[lane]];
+      o_l_beat_valid[lane] = 2'b11;
+      o_l_beat_fault[lane] = {FAULT_NONE, FAULT_NONE};
+      if (l_kind_r[lane] == LANE_FAULT) begin
+        o_l_data[lane]       = '0;
+        o_l_beat_fault[lane] = {l_fault_r[lane], l_fault_r[lane]};
+      end else if (l_defer_r[lane]) begin
+        o_l_beat_valid[lane] = 2'b00;
+      end else if (l_kind_r[lane] == LANE_WAIT) begin
+        for (int beat = 0; beat < 2; beat++) begin
+          o_l_data[lane][AXI_DATA_W*beat+:AXI_DATA_W] = o_fwd_data[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
+          o_l_beat_valid[lane][beat] = o_fwd_valid[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
+          o_l_beat_fault[lane][beat] = o_fwd_fault[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
+        end
+      end
+    end
+  end
+
+  // requests to the external port
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      o_req_valid[id] = fb_req_r[id];
+      o_req[id]       = fb_read_r[id];
+    end
+  end
+
+  assign o_demand_waiting = |fb_req_r[DEMAND-1:0] && !i_run;
+
+  assign o_inv_busy = |fb_inv_wait_r || |(fb_cover_now & ~fb_req_nxt);
+
+  // assertions
+`ifndef SYNTHESIS
+  for (genvar id = 0; id < XREADS; id++) begin : g_read_checks
+    a_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_req_valid[id] && !i_req_issued[id]) |=> (o_req_valid[id] && $stable(o_req[id])));
+    a_issue_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_issued[id] |-> o_req_valid[id]);
+    a_alloc_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fb_alloc[id] |-> fb_free[id]);
+    a_beat_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_beat_valid && (i_beat.id == xid_t'(id))) |->
+      (fb_busy_r[id] && !fb_req_r[id] && !fb_bvalid_r[id][i_beat.beat]));
+  end
+  a_no_lookup_while_deferred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_lookup != 2'b00) |-> o_lookup_ok);
+  a_defer_only_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lane_defer[0] |-> !(fb_free[0] || fb_free[1]));
+  a_one_way_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&bank_hit[0]) && !(&bank_hit[1]));
+  a_last_beat_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_beat_valid |-> (i_beat.last == ((fb_bvalid_r[i_beat.id] | (4'b1 << i_beat.beat)) == 4'hf)));
+  a_writer_holds_full_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_active_r |-> (fb_busy_r[wr_id_r] && fb_full[wr_id_r]));
+  a_write_never_meets_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(wr_half & read_half)));
+`endif
+
+endmodule
