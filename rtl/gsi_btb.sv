@@ -14,6 +14,7 @@ module gsi_btb
     output parcel_idx_t [1:0][BTB_WAYS-1:0] o_exit,
     output ctrl_kind_e  [1:0][BTB_WAYS-1:0] o_kind,
     output pc_t         [1:0][BTB_WAYS-1:0] o_target,
+    output logic        [1:0][BTB_WAYS-1:0] o_two_packets,
     input  logic                            i_train_valid,
     input  train_t                          i_train,
     input  logic                            i_inval_valid,
@@ -34,6 +35,7 @@ module gsi_btb
   parcel_idx_t [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] exit_r;
   ctrl_kind_e  [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] kind_r;
   pc_t         [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] target_r;
+  logic        [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] two_packets_r;
 
   // lookup of both packets
   logic        [      1:0]                             look_bank;
@@ -55,6 +57,7 @@ module gsi_btb
         o_exit[p][w] = exit_r[look_bank[p]][look_set[p]][w];
         o_kind[p][w] = kind_r[look_bank[p]][look_set[p]][w];
         o_target[p][w] = target_r[look_bank[p]][look_set[p]][w];
+        o_two_packets[p][w] = two_packets_r[look_bank[p]][look_set[p]][w];
       end
     end
   end
@@ -135,6 +138,7 @@ module gsi_btb
       exit_r[train_bank][train_set][train_way]   <= i_train.exit_pc[2:0];
       kind_r[train_bank][train_set][train_way]   <= i_train.kind;
       target_r[train_bank][train_set][train_way] <= i_train.target;
+      two_packets_r[train_bank][train_set][train_way] <= i_train.two_packets;
     end
   end
 

@@ -1,12 +1,13 @@
 // Fetch target generator
 // The T register holds the next 32-byte fetch block, chosen from an execute restart, a front-end
-// restart, the predicted target or the block after the previous one. The BTB and gshare are read
-// with the block in T and its taken candidates are registered as it leaves T. In the next cycle the
-// first taken exit is resolved, the sequential block that entered T meanwhile is killed and the
-// target is loaded instead. Every block carries the predictor state before it, and a restart
-// restores that state and applies the restarting bundle's own effect.
+// restart, the predicted target or the block after the previous one. The BTB, gshare and loop
+// predictor are read with the block in T and their taken candidates are registered as it leaves T.
+// In the next cycle the first taken exit is resolved, the sequential block that entered T meanwhile
+// is killed and the target is loaded instead. Every block carries the predictor state before it,
+// and a restart restores that state and applies the restarting bundle's own effect.
 module gsi_ftg
   import gsi_pkg::*;
+  import gsi_lpred_pkg::*;
 #(
     parameter bit                 XIP_EN         = 1'b1,
     parameter int unsigned        TCM_BANK_BYTES = 65536,
@@ -18,6 +19,9 @@ module gsi_ftg
     input  logic                      i_static_all,
     input  logic                      i_exe_restart_valid,
     input  restart_t                  i_exe_restart,
+    input  logic                      i_exe_redirect,
+    input  logic                      i_resolve_valid,
+    input  restart_t                  i_resolve,
     input  logic                      i_fix_restart_valid,
     input  restart_t                  i_fix_restart,
     input  logic                      i_train_valid,
@@ -25,8 +29,21 @@ module gsi_ftg
     input  logic                      i_btb_inval_valid,
     input  pkt_addr_t                 i_btb_inval_pkt,
     input  logic                      i_btb_inval_way,
+    input  logic                      i_oldest_valid,
+    input  pred_ckpt_t                i_oldest_ckpt,
+    input  logic                      i_hold,
+    input  logic                      i_lbuf_en,
+    input  logic                      i_x_move,
+    input  raw_bundle_t               i_x_bundle,
+    output loop_stack_t               o_x_lpred,
     input  logic                      i_wake,
+    input  logic                      i_wake_clear,
+    output logic                      o_wake_pending,
     input  logic                      i_wait_resolved,
+    input  logic                      i_wait_dropped,
+    input  logic                      i_loop_park,
+    input  logic                      i_loop_park_used,
+    output logic                      o_lookup,
     output logic                      o_held,
     output logic                      o_parked,
     output logic                      o_t_valid,
@@ -69,6 +86,11 @@ module gsi_ftg
     return pkt[PKT_W-1:PAGE_LSB] + PAGE_W'(second && (pkt[PAGE_LSB-1:0] == '1));
   endfunction
 
+  // page of the packet before a block
+  function automatic page_t page_before(pkt_addr_t pkt);
+    return pkt[PKT_W-1:PAGE_LSB] - PAGE_W'(pkt[PAGE_LSB-1:0] == '0);
+  endfunction
+
   // effect of one transfer on the predictor state
   function automatic pred_ckpt_t apply_effect(pred_ckpt_t state, ctrl_kind_e kind, logic taken,
                                               logic [3:0] exit_low, pc_t seq_next, pc_t below_top);
@@ -95,6 +117,7 @@ module gsi_ftg
   logic        t_valid_r;
   pkt_addr_t   t_pkt_r;
   pkt_addr_t   t_second_r;
+  pkt_addr_t   t_third_r;
   parcel_idx_t t_entry_r;
   pred_ckpt_t  t_ckpt_r;
   logic        started_r;
@@ -106,6 +129,7 @@ module gsi_ftg
   logic        t_valid_nxt;
   pkt_addr_t   t_pkt_nxt;
   pkt_addr_t   t_second_nxt;
+  pkt_addr_t   t_third_nxt;
   parcel_idx_t t_entry_nxt;
   pred_ckpt_t  t_ckpt_nxt;
   logic        parked_nxt;
@@ -124,15 +148,20 @@ module gsi_ftg
   logic [WAIT_QUEUE-1:0] wait_valid_nxt;
   logic [WAIT_QUEUE-1:0] wait_used_r;
   logic [WAIT_QUEUE-1:0] wait_used_nxt;
+  logic [WAIT_QUEUE-1:0] wait_youngest;
+  logic                  wait_drop;
 
-  assign wake_now     = i_wake || wake_pending_r;
-  assign release_park = parked_r && wake_now;
+  assign wake_now       = i_wake || wake_pending_r;
+  assign release_park   = parked_r && wake_now;
 
-  assign o_t_valid    = t_valid_r && (!parked_r || wake_now);
-  assign o_t_loaded   = t_valid_r;
-  assign o_pred_valid = pred_valid_r;
-  assign o_held       = !started_r || parked_r;
-  assign o_parked     = parked_r;
+  // The loop buffer replays with the fetch side stopped, so no block is looked up or offered.
+  assign o_t_valid      = t_valid_r && (!parked_r || wake_now) && !i_hold;
+  assign o_t_loaded     = t_valid_r && !i_hold;
+  assign o_lookup       = o_t_valid;
+  assign o_pred_valid   = pred_valid_r;
+  assign o_held         = !started_r || parked_r;
+  assign o_parked       = parked_r;
+  assign o_wake_pending = wake_pending_r;
 
   // restart select
   logic     restart_valid;
@@ -152,6 +181,10 @@ module gsi_ftg
   parcel_idx_t [1:0][      BTB_WAYS-1:0]      btb_exit;
   ctrl_kind_e  [1:0][      BTB_WAYS-1:0]      btb_kind;
   pc_t         [1:0][      BTB_WAYS-1:0]      btb_target;
+  logic        [1:0][      BTB_WAYS-1:0]      btb_two;
+  pkt_attr_t                                  before_attr;
+  logic        [1:0]                          static_first;
+  logic        [1:0]                          static_before;
   logic        [1:0][         GHR_W-4:0]      gshare_row;
   logic        [1:0][PACKET_PARCELS-1:0][1:0] gshare_ctr;
 
@@ -167,6 +200,7 @@ module gsi_ftg
       .o_exit       (btb_exit),
       .o_kind       (btb_kind),
       .o_target     (btb_target),
+      .o_two_packets(btb_two),
       .i_train_valid(i_train_valid),
       .i_train      (i_train),
       .i_inval_valid(i_btb_inval_valid),
@@ -210,7 +244,8 @@ module gsi_ftg
     for (int p = 0; p < 2; p++) begin
       for (int w = 0; w < BTB_WAYS; w++) begin
         cand_taken[p][w] = btb_hit[p][w] && is_transfer(btb_kind[p][w]) &&
-            ((p == 1) || entry_mask[btb_exit[p][w]]) && !t_attr[p].static_mode &&
+            ((p == 1) || entry_mask[btb_exit[p][w]]) &&
+            !(btb_two[p][w] ? static_before[p] : static_first[p]) &&
             ((btb_kind[p][w] != CTRL_BRANCH) || ctr_taken[p][btb_exit[p][w]]);
         cand_target[p][w] = (btb_kind[p][w] == CTRL_RETURN) ? t_ckpt_r.ras_top : btb_target[p][w];
       end
@@ -252,15 +287,71 @@ module gsi_ftg
     cand_target_r <= cand_target;
     look_pkt_r[0] <= t_pkt_r;
     look_pkt_r[1] <= t_second_r;
-    look_pkt_r[2] <= t_second_r + 1'b1;
+    look_pkt_r[2] <= t_third_r;
   end
+
+  // first taken BTB exit
+  logic              btb_taken_valid;
+  logic              btb_taken_second;
+  parcel_idx_t       btb_taken_exit;
+  logic        [2:0] btb_taken_kind;
+  pc_t               btb_taken_target;
+
+  always_comb begin
+    btb_taken_exit   = '0;
+    btb_taken_kind   = '0;
+    btb_taken_target = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        btb_taken_exit   = btb_taken_exit | ({3{cand_first_r[p][w]}} & cand_exit_r[p][w]);
+        btb_taken_kind   = btb_taken_kind | ({3{cand_first_r[p][w]}} & cand_kind_r[p][w]);
+        btb_taken_target = btb_taken_target | ({PC_W{cand_first_r[p][w]}} & cand_target_r[p][w]);
+      end
+    end
+  end
+
+  assign btb_taken_valid  = |cand_first_r;
+  assign btb_taken_second = |cand_first_r[1];
+
+  // loop-end prediction
+  logic        loop_exit_valid;
+  logic        loop_wins;
+  logic        loop_second;
+  parcel_idx_t loop_exit;
+  pc_t         loop_target;
+  loop_stack_t loop_after;
+  loop_stack_t loop_seq_after;
+
+  gsi_lpred u_lpred (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_lpred            (t_ckpt_r.lpred),
+      .i_first_pkt        (t_pkt_r),
+      .i_second_pkt       (t_second_r),
+      .i_third_pkt        (t_third_r),
+      .i_entry            (t_entry_r),
+      .o_seq_after        (loop_seq_after),
+      .i_btb_valid        (btb_taken_valid),
+      .i_btb_pos          ({btb_taken_second, btb_taken_exit}),
+      .o_exit_valid       (loop_exit_valid),
+      .o_loop_wins        (loop_wins),
+      .o_exit_second      (loop_second),
+      .o_exit_parcel      (loop_exit),
+      .o_target           (loop_target),
+      .o_after            (loop_after),
+      .i_exe_restart_valid(i_exe_restart_valid),
+      .i_exe_lpred        (i_exe_restart.ckpt.lpred),
+      .i_x_move           (i_x_move),
+      .i_x_bundle         (i_x_bundle),
+      .i_lbuf_en          (i_lbuf_en),
+      .o_x_lpred          (o_x_lpred)
+  );
 
   // first taken exit
   logic              look_exit_valid;
   logic              look_second;
   logic              look_way;
   parcel_idx_t       look_exit;
-  logic        [2:0] look_kind_bits;
   ctrl_kind_e        look_kind;
   pc_t               look_target;
   pkt_addr_t         look_pkt;
@@ -269,24 +360,15 @@ module gsi_ftg
   pc_t               look_below_top;
   pred_ckpt_t        look_state;
 
-  always_comb begin
-    look_exit      = '0;
-    look_kind_bits = '0;
-    look_target    = '0;
-    for (int p = 0; p < 2; p++) begin
-      for (int w = 0; w < BTB_WAYS; w++) begin
-        look_exit      = look_exit | ({3{cand_first_r[p][w]}} & cand_exit_r[p][w]);
-        look_kind_bits = look_kind_bits | ({3{cand_first_r[p][w]}} & cand_kind_r[p][w]);
-        look_target    = look_target | ({PC_W{cand_first_r[p][w]}} & cand_target_r[p][w]);
-      end
-    end
-  end
-
-  assign look_exit_valid = |cand_first_r;
+  // The kill only needs to know that some exit is taken, so the choice between the loop and the
+  // BTB stays on the target and state paths.
+  assign look_exit_valid = btb_taken_valid || loop_exit_valid;
   assign o_t_kill = pred_valid_r && look_exit_valid;
-  assign look_second = |cand_first_r[1];
-  assign look_way = cand_first_r[0][1] || cand_first_r[1][1];
-  assign look_kind = ctrl_kind_e'(look_kind_bits);
+  assign look_second = loop_wins ? loop_second : btb_taken_second;
+  assign look_exit = loop_wins ? loop_exit : btb_taken_exit;
+  assign look_kind = loop_wins ? CTRL_NONE : ctrl_kind_e'(btb_taken_kind);
+  assign look_target = loop_wins ? loop_target : btb_taken_target;
+  assign look_way = !loop_wins && (cand_first_r[0][1] || cand_first_r[1][1]);
   assign look_pkt = look_second ? look_pkt_r[1] : look_pkt_r[0];
   assign look_exit_low = {look_pkt[0], look_exit};
 
@@ -296,12 +378,15 @@ module gsi_ftg
       {(look_second ? look_pkt_r[2] : look_pkt_r[1]), 3'd0} : {look_pkt, look_exit + 1'b1};
 
   // The state after the block is only used with o_t_kill. The block then left T in the previous
-  // cycle without a restart or a kill, so t_ckpt_r still holds its checkpoint and the return stack
-  // was not written.
+  // cycle without a restart or a kill, so t_ckpt_r still holds its history and return stack, and
+  // the return stack was not written. Its loop levels come from the lookup registers.
   assign look_below_top = ras_r[t_ckpt_r.ras_ptr-1'b1];
-  assign look_state = apply_effect(
-      t_ckpt_r, look_kind, 1'b1, look_exit_low, look_seq_next, look_below_top
-  );
+
+  always_comb begin
+    look_state =
+        apply_effect(t_ckpt_r, look_kind, 1'b1, look_exit_low, look_seq_next, look_below_top);
+    look_state.lpred = loop_after;
+  end
 
   // A block without a taken exit reports zeros, so nothing from an empty BTB way leaves the unit.
   always_comb begin
@@ -310,7 +395,7 @@ module gsi_ftg
     o_pred.exit_second = look_second;
     o_pred.exit_parcel = look_exit;
     o_pred.exit_kind   = look_kind;
-    o_pred.exit_loop   = 1'b0;
+    o_pred.exit_loop   = loop_wins;
     o_pred.btb_way     = look_way;
     o_pred.target      = look_target;
   end
@@ -325,16 +410,58 @@ module gsi_ftg
     end
   end
 
+  // return stack as resolved
+  // Resolved calls and returns keep an exact copy of the return stack, which every execute redirect
+  // copies back whole. While the FTG runs ahead, a pop, pop, push reuses an entry below the
+  // checkpointed top, which the top-entry checkpoint alone would lose.
+  pc_t      commit_ras_r   [RAS_DEPTH];
+  ras_ptr_t commit_ptr_r;
+  pc_t      commit_ras_nxt [RAS_DEPTH];
+  ras_ptr_t commit_ptr_nxt;
+  logic     commit_step;
+  logic     restore_commit;
+
+  assign commit_step    = i_resolve_valid && i_resolve.apply;
+  assign restore_commit = i_exe_restart_valid && i_exe_redirect;
+
+  always_comb begin
+    commit_ras_nxt = commit_ras_r;
+    commit_ptr_nxt = commit_ptr_r;
+    if (commit_step && (i_resolve.kind == CTRL_CALL)) begin
+      commit_ptr_nxt                 = commit_ptr_r + 1'b1;
+      commit_ras_nxt[commit_ptr_nxt] = i_resolve.seq_next;
+    end else if (commit_step && (i_resolve.kind == CTRL_RETURN)) begin
+      commit_ptr_nxt = commit_ptr_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < RAS_DEPTH; i++) commit_ras_r[i] <= '0;
+      commit_ptr_r <= '0;
+    end else begin
+      commit_ras_r <= commit_ras_nxt;
+      commit_ptr_r <= commit_ptr_nxt;
+    end
+  end
+
   // restart state
+  // A redirect with nothing unresolved restores the oldest bundle that is not delivered yet, and
+  // keeps the live history and return stack only when the front end holds nothing. Every restart
+  // brings its final loop levels.
   pred_ckpt_t live_state;
+  pred_ckpt_t restore_ckpt;
+  logic       restore_live;
   pred_ckpt_t restart_state;
   pc_t        restart_below_top;
 
   assign live_state        = o_t_kill ? look_state : t_ckpt_r;
+  assign restore_live      = restart.keep_live && !i_oldest_valid;
+  assign restore_ckpt      = restart.keep_live ? i_oldest_ckpt : restart.ckpt;
   assign restart_below_top = ras_r[restart.ckpt.ras_ptr-1'b1];
 
   always_comb begin
-    if (restart.keep_live) begin
+    if (restore_live) begin
       restart_state = live_state;
     end else if (restart.apply) begin
       restart_state = apply_effect(
@@ -346,40 +473,59 @@ module gsi_ftg
         restart_below_top
       );
     end else begin
-      restart_state = restart.ckpt;
+      restart_state = restore_ckpt;
+    end
+    restart_state.lpred = restart.ckpt.lpred;
+    if (restore_commit) begin
+      restart_state.ras_ptr = commit_ptr_nxt;
+      restart_state.ras_top = commit_ras_nxt[commit_ptr_nxt];
     end
   end
 
-  // The second packet is registered beside the first to keep the increment off the lookup. Every
-  // source is incremented before the select, so the adder stays off the restart and accept paths.
+  // The second and third packets are registered beside the first to keep the increments off the
+  // lookup. Every source is incremented before the select, so the adders stay off the restart and
+  // accept paths.
   pkt_addr_t exe_second;
   pkt_addr_t fix_second;
   pkt_addr_t restart_second;
   pkt_addr_t look_target_second;
+  pkt_addr_t exe_third;
+  pkt_addr_t fix_third;
+  pkt_addr_t restart_third;
+  pkt_addr_t look_target_third;
 
   assign exe_second         = i_exe_restart.target[PC_W-1:3] + 1'b1;
   assign fix_second         = i_fix_restart.target[PC_W-1:3] + 1'b1;
   assign restart_second     = i_exe_restart_valid ? exe_second : fix_second;
   assign look_target_second = look_target[PC_W-1:3] + 1'b1;
+  assign exe_third          = i_exe_restart.target[PC_W-1:3] + PKT_W'(2);
+  assign fix_third          = i_fix_restart.target[PC_W-1:3] + PKT_W'(2);
+  assign restart_third      = i_exe_restart_valid ? exe_third : fix_third;
+  assign look_target_third  = look_target[PC_W-1:3] + PKT_W'(2);
 
   // next block
   always_comb begin
     t_valid_nxt  = t_valid_r || o_t_kill;
     t_pkt_nxt    = o_t_kill ? look_target[PC_W-1:3] : t_pkt_r;
     t_second_nxt = o_t_kill ? look_target_second : t_second_r;
+    t_third_nxt  = o_t_kill ? look_target_third : t_third_r;
     t_entry_nxt  = o_t_kill ? look_target[2:0] : t_entry_r;
     t_ckpt_nxt   = o_t_kill ? look_state : t_ckpt_r;
     if (restart_valid) begin
       t_valid_nxt  = 1'b1;
       t_pkt_nxt    = restart.target[PC_W-1:3];
       t_second_nxt = restart_second;
+      t_third_nxt  = restart_third;
       t_entry_nxt  = restart.target[2:0];
       t_ckpt_nxt   = restart_state;
     end else if (accept) begin
-      // a sequential block keeps the state of the block before it
-      t_pkt_nxt    = t_pkt_r + PKT_W'(BLOCK_PACKETS);
-      t_second_nxt = t_second_r + PKT_W'(BLOCK_PACKETS);
-      t_entry_nxt  = '0;
+      // A sequential block keeps the history and return stack of the block before it, and loses
+      // the loop levels that ended there.
+      t_pkt_nxt        = t_pkt_r + PKT_W'(BLOCK_PACKETS);
+      t_second_nxt     = t_second_r + PKT_W'(BLOCK_PACKETS);
+      t_third_nxt      = t_third_r + PKT_W'(BLOCK_PACKETS);
+      t_entry_nxt      = '0;
+      t_ckpt_nxt.lpred = loop_seq_after;
     end
   end
 
@@ -390,10 +536,12 @@ module gsi_ftg
       t_entry_r  <= '0;
       t_ckpt_r   <= '0;
       t_second_r <= PKT_W'(1);
+      t_third_r  <= PKT_W'(2);
     end else begin
       t_valid_r  <= t_valid_nxt;
       t_pkt_r    <= t_pkt_nxt;
       t_second_r <= t_second_nxt;
+      t_third_r  <= t_third_nxt;
       t_entry_r  <= t_entry_nxt;
       t_ckpt_r   <= t_ckpt_nxt;
     end
@@ -405,12 +553,20 @@ module gsi_ftg
     for (int p = 0; p < 2; p++) begin
       t_attr[p] = region_attr(page_of(t_pkt_r, p[0]), i_region_cfg, i_static_all);
     end
+    before_attr = region_attr(page_before(t_pkt_r), i_region_cfg, i_static_all);
   end
 
-  assign o_t_block.pkt   = t_pkt_r;
+  // A bundle takes the mode of its first parcel, so an entry whose bundle starts in the packet
+  // before its exit parcel's packet takes the mode of that packet.
+  assign static_first[0] = t_attr[0].static_mode;
+  assign static_first[1] = t_attr[1].static_mode;
+  assign static_before[0] = before_attr.static_mode;
+  assign static_before[1] = t_attr[0].static_mode;
+
+  assign o_t_block.pkt = t_pkt_r;
   assign o_t_block.entry = t_entry_r;
-  assign o_t_block.attr  = t_attr;
-  assign o_t_block.ckpt  = t_ckpt_r;
+  assign o_t_block.attr = t_attr;
+  assign o_t_block.ckpt = t_ckpt_r;
 
   // park, wake and start
   always_comb begin
@@ -425,6 +581,8 @@ module gsi_ftg
       wake_pending_nxt = 1'b0;
     end else if (i_wake) begin
       wake_pending_nxt = 1'b1;
+    end else if (i_wake_clear) begin
+      wake_pending_nxt = 1'b0;
     end
     if (wake_return) begin
       wake_pending_nxt = 1'b1;
@@ -441,15 +599,32 @@ module gsi_ftg
       wait_valid_nxt = wait_valid_r >> 1;
       wait_used_nxt  = wait_used_r >> 1;
     end
-    wake_return = i_exe_restart_valid && (wait_used_nxt != '0);
-    if (i_exe_restart_valid) begin
+    // A loop restart keeps the delivered bundles and drops at most the parked wait bundle in X,
+    // which is the youngest entry.
+    wait_youngest = wait_valid_nxt & ~(wait_valid_nxt >> 1);
+    wait_drop = i_exe_restart_valid && !i_exe_redirect && i_wait_dropped;
+    wake_return   = (restore_commit && (wait_used_nxt != '0)) ||
+        (wait_drop && ((wait_used_nxt & wait_youngest) != '0));
+    if (restore_commit) begin
       wait_valid_nxt = '0;
       wait_used_nxt  = '0;
-    end else if (park_push) begin
-      if (wake_now) begin
-        wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
+    end else if (wait_drop) begin
+      wait_valid_nxt = wait_valid_nxt & ~wait_youngest;
+      wait_used_nxt  = wait_used_nxt & ~wait_youngest;
+    end else begin
+      if (park_push) begin
+        if (wake_now) begin
+          wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
+        end
+        wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
       end
-      wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
+      // a replayed wait bundle parks the replay, and its wake may have come from this latch
+      if (i_loop_park) begin
+        if (i_loop_park_used) begin
+          wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
+        end
+        wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
+      end
     end
   end
 
@@ -479,8 +654,8 @@ module gsi_ftg
   ras_ptr_t ras_push_ptr;
   pc_t      ras_push_data;
 
-  assign ras_restore     = restart_valid && !restart.keep_live;
-  assign ras_restore_ptr = restart.ckpt.ras_ptr;
+  assign ras_restore     = restart_valid && !restore_live;
+  assign ras_restore_ptr = restore_ckpt.ras_ptr;
 
   always_comb begin
     ras_push      = o_t_kill && (look_kind == CTRL_CALL);
@@ -497,13 +672,21 @@ module gsi_ftg
     if (!i_rst_n) begin
       for (int i = 0; i < RAS_DEPTH; i++) ras_r[i] <= '0;
     end else begin
-      if (ras_restore) ras_r[ras_restore_ptr] <= restart.ckpt.ras_top;
-      if (ras_push) ras_r[ras_push_ptr] <= ras_push_data;
+      if (restore_commit) begin
+        ras_r <= commit_ras_nxt;
+      end else begin
+        if (ras_restore) ras_r[ras_restore_ptr] <= restore_ckpt.ras_top;
+        if (ras_push) ras_r[ras_push_ptr] <= ras_push_data;
+      end
     end
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{XIP_EN, restart.pc, restart.lstack, restart.exit_pc[PC_W-1:4]};
+  assign unused_inputs = ^{
+      XIP_EN, restart.pc, restart.lstack, restart.exit_pc[PC_W-1:4], before_attr, i_resolve.target,
+      i_resolve.park, i_resolve.keep_live, i_resolve.ckpt, i_resolve.taken, i_resolve.pc,
+      i_resolve.exit_pc, i_resolve.lstack
+  };
 
 `ifndef SYNTHESIS
   logic [PKT_W+$bits(parcel_idx_t)+$bits(pred_ckpt_t)-1:0] t_held_block;
@@ -511,7 +694,8 @@ module gsi_ftg
 
   a_t_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_t_valid && !i_t_ready && !o_t_kill && !restart_valid) |=> o_t_valid && $stable(
+    (i_rst_n && o_t_valid && !i_t_ready && !o_t_kill && !restart_valid) |=>
+    (o_t_valid || i_hold) && $stable(
       t_held_block
   ));
   a_quiet_before_start :
@@ -520,20 +704,33 @@ module gsi_ftg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wait_resolved |-> wait_valid_r[0]);
 
   a_wait_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_push |-> !wait_valid_r[WAIT_QUEUE-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (park_push || i_loop_park) |-> !wait_valid_r[WAIT_QUEUE-1]);
 
   a_parked_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r && !wake_now) |-> !o_t_valid);
   a_pred_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred_valid |-> $past(accept));
   a_pred_follows_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> o_pred_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && accept) |=> o_pred_valid);
   a_single_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cand_first_r));
   a_no_ras_write_on_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !ras_restore && !ras_push);
   a_ckpt_kept_after_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> $stable(t_ckpt_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && accept) |=> $stable(
+      t_ckpt_r.ghr
+  ) && $stable(
+      t_ckpt_r.ras_ptr
+  ) && $stable(
+      t_ckpt_r.ras_top
+  ));
+  a_no_lookup_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_lookup && !accept);
+  a_restart_levels_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_valid |-> !$isunknown(
+      restart.ckpt.lpred
+  ));
   a_kill_needs_pred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_t_kill |-> o_pred_valid);
   a_outputs_known :

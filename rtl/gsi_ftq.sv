@@ -39,7 +39,9 @@ module gsi_ftq
     output logic        [      1:0]            o_read_pred_valid,
     output block_pred_t [      1:0]            o_read_pred,
     output logic                               o_fill_valid,
-    output logic        [PTR_W-1:0]            o_fill_ptr
+    output logic        [PTR_W-1:0]            o_fill_ptr,
+    output logic                               o_front_valid,
+    output pred_ckpt_t                         o_front_ckpt
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -320,7 +322,11 @@ module gsi_ftq
     end
   end
   assign o_fill_valid = fill && !i_flush && !i_fix_valid;
-  assign o_fill_ptr   = fresh_ptr_r;
+  assign o_fill_ptr = fresh_ptr_r;
+
+  // oldest block not yet cut, for a redirect with nothing unresolved
+  assign o_front_valid = i_oldest_valid || waiting;
+  assign o_front_ckpt = blocks_r[i_oldest_valid?i_oldest_ptr[FTQ_IDX_W-1:0] : first_idx].ckpt;
 
   // assertions
 `ifndef SYNTHESIS

@@ -58,7 +58,7 @@ module gsi_gshare
 
   logic unused_train;
   assign unused_train = ^{i_train.exit_pc[PC_W-1:GHR_W], i_train.target, i_train.btb_hit,
-                          i_train.btb_way};
+                          i_train.btb_way, i_train.two_packets};
 
 `ifndef SYNTHESIS
   a_train_known :

@@ -1,11 +1,13 @@
 // Predecode of the bundle in X
 //
 // The header of the raw bundle register is decoded for illegal encodings, control kind and wait
-// kind, and the block prediction captured at the cut is checked against the bundle's own parcels.
-// From these the predicted next address is made final, and a bundle in its first X cycle can raise
-// a front-end correction, park the front end, invalidate a false BTB hit or stop delivery.
+// kind, and the block prediction captured at the cut is checked against the bundle's own parcels
+// and against the loop stack in fetch order. From these the predicted next address is made final,
+// and a bundle in its first X cycle can raise a front-end correction, park the front end,
+// invalidate a false BTB hit or stop delivery.
 module gsi_predecode
   import gsi_pkg::*;
+  import gsi_lpred_pkg::*;
 #(
     parameter bit DECOMP_EN = 1'b1
 ) (
@@ -30,6 +32,8 @@ module gsi_predecode
     input  logic                          i_exit_loop,
     input  pc_t                           i_exit_target,
     input  pkt_addr_t                     i_exit_pkt,
+    input  loop_stack_t                   i_lpred,
+    input  logic                          i_lbuf_en,
     output fault_e                        o_fault,
     output pc_t                           o_next,
     output logic                          o_taken,
@@ -41,39 +45,42 @@ module gsi_predecode
     output logic                          o_relocate,
     output logic                          o_kill_cut,
     output logic                          o_stop,
-    output logic                          o_drop
+    output logic                          o_drop,
+    output logic                          o_wait_parked
 );
 
-  header_t       header;
-  slot_t         last_slot;
-  logic          illegal;
-  logic          faulted;
-  pc_t           seq_next;
-  pc_t           exit_pc;
-  pc_t           direct_target;
-  logic          hinted;
-  logic          is_wait;
+  header_t           header;
+  slot_t             last_slot;
+  logic              illegal;
+  logic              faulted;
+  pc_t               seq_next;
+  pc_t               exit_pc;
+  pc_t               direct_target;
+  logic              hinted;
+  logic              is_wait;
 
-  logic    [4:0] late_pos;
-  logic    [4:0] exit_pos;
-  logic          exit_found;
-  logic          exit_inside;
-  logic          exit_match;
-  logic          false_hit;
-  logic          refetch;
-  logic          fix_needed;
+  logic        [4:0] late_pos;
+  logic        [4:0] exit_pos;
+  logic              exit_found;
+  logic              exit_inside;
+  logic              exit_match;
+  logic              false_hit;
+  logic              refetch;
+  logic              fix_needed;
+
+  // loops run from fetch
+  loop_step_t        loop_step;
+  loop_level_t       setup_level;
+  logic              loop_back;
+  logic              loop_match;
+  logic              loop_wrong;
+  logic              setup_fix;
+  logic              pop_fix;
 
   assign header = header_t'(i_parcels[0]);
 
   // last slot, which holds a transfer or loop setup
-  always_comb begin
-    last_slot = '0;
-    for (int len = MIN_PARCELS; len <= MAX_PARCELS; len++) begin
-      if (i_len == bundle_len_t'(len)) begin
-        last_slot = {i_parcels[len-1], i_parcels[len-2]};
-      end
-    end
-  end
+  assign last_slot = bundle_last_slot(i_parcels, i_len);
 
   // faults
   assign illegal = header_illegal(
@@ -104,6 +111,23 @@ module gsi_predecode
                       (i_exit_loop || (i_exit_kind == header.ctrl));
   assign false_hit = exit_inside && !exit_match;
 
+  // loop-end check against the loop stack in fetch order
+  // The FTG learns a loop from fetch only through a restart, so a setup with more than one run
+  // restarts it at the loop start. A BTB exit cannot tell the FTG how many levels a transfer
+  // leaves, so one that leaves any is corrected as well.
+  assign loop_step = loop_end_step(i_lpred, seq_next);
+  assign setup_level = loop_setup_level(last_slot, i_pc, i_len, i_lbuf_en);
+  assign loop_back = loop_step.back && (header.ctrl == CTRL_NONE);
+  assign loop_match = exit_match && i_exit_loop && loop_back && (i_exit_target == loop_step.target);
+  assign loop_wrong = (loop_back && !loop_match) || (exit_match && i_exit_loop && !loop_back);
+  assign setup_fix = (header.ctrl == CTRL_LOOP) && setup_level.valid && !loop_last_run(
+      setup_level.buffered, setup_level.count
+  );
+  assign pop_fix = exit_match && !i_exit_loop && (header.loop_pop != 2'd0);
+
+  logic unused_loop_after;
+  assign unused_loop_after = ^{loop_step.after, setup_level};
+
   // A false hit whose bundle runs into a packet that does not follow its first one was cut from
   // the wrong bytes, so it is fetched again instead of delivered. Its fault and illegal checks saw
   // the wrong bytes too and are ignored.
@@ -113,17 +137,21 @@ module gsi_predecode
     o_next    = seq_next;
     o_taken   = 1'b0;
     o_btb_hit = 1'b0;
-    if (exit_match) begin
+    if (loop_back) begin
+      o_next  = loop_step.target;
+      o_taken = 1'b1;
+    end else if (exit_match && !i_exit_loop) begin
       o_next    = i_exit_target;
       o_taken   = 1'b1;
-      o_btb_hit = !i_exit_loop;
+      o_btb_hit = 1'b1;
     end else if (hinted) begin
       o_next  = direct_target;
       o_taken = 1'b1;
     end
   end
 
-  assign fix_needed = false_hit || (!exit_match && hinted) || is_wait;
+  assign fix_needed = false_hit || (!exit_match && hinted) || is_wait || loop_wrong || setup_fix ||
+      pop_fix;
 
   // actions of the first X cycle
   assign o_fix_valid = i_first && !faulted && (fix_needed || refetch);
@@ -132,22 +160,27 @@ module gsi_predecode
   assign o_stop = i_first && faulted;
   assign o_drop = i_first && refetch;
 
+  // a wait bundle that parked the front end in its first X cycle
+  assign o_wait_parked = !i_first && is_wait && !faulted;
+
   assign o_btb_inval_valid = i_first && !faulted && false_hit && !i_exit_loop;
   assign o_btb_inval_pkt = i_exit_pkt + pkt_addr_t'(!i_known && i_exit_second);
 
   always_comb begin
-    o_fix           = '0;
-    o_fix.target    = refetch ? i_pc : o_next;
-    o_fix.park      = is_wait && !refetch;
+    o_fix = '0;
+    o_fix.target = refetch ? i_pc : o_next;
+    o_fix.park = is_wait && !refetch;
     o_fix.keep_live = 1'b0;
-    o_fix.ckpt      = i_ckpt;
-    o_fix.apply     = !refetch && !i_static_mode;
-    o_fix.kind      = refetch ? CTRL_NONE : header.ctrl;
-    o_fix.taken     = !refetch && o_taken;
-    o_fix.pc        = i_pc;
-    o_fix.seq_next  = seq_next;
-    o_fix.exit_pc   = exit_pc;
-    o_fix.lstack    = '0;
+    o_fix.ckpt = i_ckpt;
+    o_fix.ckpt.lpred = refetch ? i_lpred :
+        loop_bundle_effect(i_lpred, header.ctrl, header.loop_pop, setup_level, seq_next, o_taken);
+    o_fix.apply = !refetch && !i_static_mode;
+    o_fix.kind = refetch ? CTRL_NONE : header.ctrl;
+    o_fix.taken = !refetch && o_taken;
+    o_fix.pc = i_pc;
+    o_fix.seq_next = seq_next;
+    o_fix.exit_pc = exit_pc;
+    o_fix.lstack = '0;
   end
 
 endmodule

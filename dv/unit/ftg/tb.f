@@ -1,6 +1,8 @@
 ../../../rtl/gsi_pkg.sv
+../../../rtl/gsi_lpred_pkg.sv
 ../../../rtl/gsi_btb.sv
 ../../../rtl/gsi_gshare.sv
+../../../rtl/gsi_lpred.sv
 ../../../rtl/gsi_ftg.sv
 ../../../rtl/gsi_inflight.sv
 tb_ftg.sv

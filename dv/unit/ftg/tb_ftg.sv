@@ -41,6 +41,9 @@ module tb_ftg;
   logic                      static_all;
   logic                      exe_valid;
   restart_t                  exe;
+  logic                      exe_redirect;
+  logic                      resolve_valid;
+  restart_t                  resolve;
   logic                      fix_valid;
   restart_t                  fix;
   logic                      train_valid;
@@ -49,6 +52,16 @@ module tb_ftg;
   pkt_addr_t                 inval_pkt;
   logic                      inval_way;
   logic                      wake;
+  logic                      wake_clear;
+  logic                      wake_pending;
+  logic                      oldest_valid;
+  pred_ckpt_t                oldest_ckpt;
+  logic                      hold;
+  logic                      lbuf_en;
+  logic                      x_move;
+  raw_bundle_t               x_bundle;
+  loop_stack_t               x_lpred;
+  logic                      lookup;
   logic                      held;
   logic                      parked;
   logic                      t_loaded;
@@ -70,6 +83,9 @@ module tb_ftg;
       .i_static_all       (static_all),
       .i_exe_restart_valid(exe_valid),
       .i_exe_restart      (exe),
+      .i_exe_redirect     (exe_redirect),
+      .i_resolve_valid    (resolve_valid),
+      .i_resolve          (resolve),
       .i_fix_restart_valid(fix_valid),
       .i_fix_restart      (fix),
       .i_train_valid      (train_valid),
@@ -77,8 +93,21 @@ module tb_ftg;
       .i_btb_inval_valid  (inval_valid),
       .i_btb_inval_pkt    (inval_pkt),
       .i_btb_inval_way    (inval_way),
+      .i_oldest_valid     (oldest_valid),
+      .i_oldest_ckpt      (oldest_ckpt),
+      .i_hold             (hold),
+      .i_lbuf_en          (lbuf_en),
+      .i_x_move           (x_move),
+      .i_x_bundle         (x_bundle),
+      .o_x_lpred          (x_lpred),
       .i_wake             (wake),
+      .i_wake_clear       (wake_clear),
+      .o_wake_pending     (wake_pending),
       .i_wait_resolved    (wait_resolved),
+      .i_wait_dropped     (wait_dropped),
+      .i_loop_park        (loop_park),
+      .i_loop_park_used   (loop_park_used),
+      .o_lookup           (lookup),
       .o_held             (held),
       .o_parked           (parked),
       .o_t_valid          (t_valid),
@@ -99,18 +128,24 @@ module tb_ftg;
     bit [2:0]   exit_parcel;
     ctrl_kind_e kind;
     pc_t        target;
+    bit         two_packets;
   } model_entry_t;
 
   model_entry_t m_btb[2][64][2];
   bit m_next[2][64];
   bit [1:0] m_ctr[1024];
   pc_t m_ras[8];
+  pc_t m_commit[8];  // return stack as resolved
+  bit [2:0] m_commit_ptr;
 
   bit m_started;
   bit m_parked;
   bit m_pending;
   bit m_wait_used[$];
   logic wait_resolved;
+  logic wait_dropped;
+  logic loop_park;
+  logic loop_park_used;
   bit m_t_valid;
   pkt_addr_t m_t_pkt;
   parcel_idx_t m_t_entry;
@@ -119,12 +154,16 @@ module tb_ftg;
   bit m_pred_valid;
   block_pred_t m_pred;
   pred_ckpt_t m_pred_state;
+  loop_stack_t m_seq_lpred;  // loop levels after the T block when nothing ends it
+  loop_stack_t m_x_lpred;
 
   // coverage counters
   int n_accept, n_kill, n_kill_second, n_return, n_call, n_branch_taken, n_static_skip;
   int n_given_back;
   int n_release_now, n_release_pending, n_keep_live, n_apply, n_exe, n_fix, n_park, n_resets;
   int n_inval, n_train, n_attr_hit, n_attr_tcm, n_entry_skip;
+  int n_loop_back, n_loop_pops, n_loop_shared, n_loop_after_btb, n_hold, n_oldest;
+  int n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_wait_dropped, n_loop_park;
 
   function automatic pkt_attr_t model_attr(pkt_addr_t pkt);
     pkt_attr_t a;
@@ -176,33 +215,132 @@ module tb_ftg;
     return n;
   endfunction
 
+  // Loop rule at one bundle end, from the spec: working outward from the innermost level, a level
+  // that ends here pops on its last run (a buffered one always), and the first one that ends here
+  // with runs left loops back and counts down.
+  function automatic void model_loop_end(loop_stack_t s, pc_t end_pc, output bit back,
+                                         output pc_t target, output loop_stack_t after,
+                                         output int pops);
+    back   = 0;
+    target = '0;
+    pops   = 0;
+    for (int i = 0; i < LOOP_LEVELS; i++) begin
+      if (!s[i].valid || s[i].loop_end != end_pc) break;
+      if (s[i].buffered || s[i].count == 1) begin
+        pops++;
+      end else begin
+        back   = 1;
+        target = s[i].start;
+        break;
+      end
+    end
+    after = '0;
+    for (int i = 0; i + pops < LOOP_LEVELS; i++) after[i] = s[i+pops];
+    if (back) after[0].count = after[0].count - 1;
+  endfunction
+
+  // loop levels after a bundle leaves X
+  function automatic loop_stack_t model_bundle_loops(loop_stack_t s, raw_bundle_t b, bit lbuf);
+    header_t            h;
+    bit          [31:0] last;
+    pc_t                seq;
+    bit                 back;
+    pc_t                target;
+    loop_stack_t        after;
+    int                 pops;
+    h = b.parcels[0];
+    last = {b.parcels[b.len-1], b.parcels[b.len-2]};
+    seq = b.pc + b.len;
+    if (h.ctrl == CTRL_LOOP) begin
+      loop_level_t lv;
+      if (last[15:0] == 0 || last[25:16] == 0) return s;
+      lv.valid = 1;
+      lv.buffered = last[26] && lbuf;
+      lv.start = seq;
+      lv.loop_end = seq + last[25:16];
+      lv.count = last[15:0];
+      n_x_setup++;
+      return {s[1:0], lv};
+    end
+    if (is_transfer(h.ctrl) && b.pred_taken) begin
+      after = '0;
+      for (int i = 0; i + h.loop_pop < LOOP_LEVELS; i++) after[i] = s[i+h.loop_pop];
+      if (h.loop_pop != 0) n_x_pop++;
+      return after;
+    end
+    model_loop_end(s, seq, back, target, after, pops);
+    if (back) n_x_back++;
+    if (pops > 0) n_x_end_pop++;
+    return after;
+  endfunction
+
   // prediction of the block in T
   function automatic void model_predict(output block_pred_t p, output pred_ckpt_t state);
+    loop_stack_t lp;
+    bit          found;
+    bit          btb_found;
+    int          shared;
     p = '0;
     state = m_t_ckpt;
+    lp = m_t_ckpt.lpred;
+    found = 0;
+    btb_found = 0;
     for (int q = 0; q < 16; q++) begin
-      pkt_addr_t pkt;
-      int        bank;
-      int        set;
-      pc_t       exit_pc;
+      pkt_addr_t   pkt;
+      int          bank;
+      int          set;
+      pc_t         exit_pc;
+      bit          back;
+      pc_t         target;
+      loop_stack_t after;
+      int          pops;
       if (q < m_t_entry) continue;
       pkt = m_t_pkt + q / 8;
       bank = pkt[0];
       set = pkt[6:1];
       exit_pc = {pkt, 3'(q % 8)};
-      if (m_t_attr[q/8].static_mode) begin
-        for (int w = 0; w < 2; w++) begin
-          if (m_btb[bank][set][w].valid && m_btb[bank][set][w].tag == pkt[18:7] &&
-              m_btb[bank][set][w].exit_parcel == q % 8)
-            n_static_skip++;
+
+      // a loop end here is checked before a BTB entry on the same parcel
+      model_loop_end(lp, exit_pc + 1, back, target, after, pops);
+      if (back) begin
+        loop_stack_t popped;
+        popped = '0;
+        for (int i = 0; i + pops < LOOP_LEVELS; i++) popped[i] = lp[i+pops];
+        lp = popped;
+        if (!found) begin
+          p.exit_valid = 1;
+          p.exit_second = (q >= 8);
+          p.exit_parcel = q % 8;
+          p.exit_kind = CTRL_NONE;
+          p.exit_loop = 1;
+          p.target = target;
+          state = m_t_ckpt;
+          state.lpred = after;
+          found = 1;
+          n_loop_back++;
+          if (pops > 0) n_loop_shared++;
+        end else begin
+          n_loop_after_btb++;
         end
-        continue;
+        break;
       end
+      if (pops > 0) n_loop_pops++;
+      lp = after;
+      if (found) continue;
+
       for (int w = 0; w < 2; w++) begin
         model_entry_t e;
         bit           taken;
+        bit           static_bundle;
         e = m_btb[bank][set][w];
         if (!e.valid || e.tag != pkt[18:7] || e.exit_parcel != q % 8) continue;
+        // the bundle takes the mode of the packet its first parcel lies in
+        static_bundle = e.two_packets ? model_attr(pkt - 1).static_mode :
+            model_attr(pkt).static_mode;
+        if (static_bundle) begin
+          n_static_skip++;
+          continue;
+        end
         if (!is_transfer(e.kind)) continue;
         taken = (e.kind != CTRL_BRANCH) || (m_ctr[gshare_index(exit_pc, m_t_ckpt.ghr)] >= 2);
         if (!taken) continue;
@@ -214,9 +352,12 @@ module tb_ftg;
         p.btb_way = w;
         p.target = (e.kind == CTRL_RETURN) ? m_t_ckpt.ras_top : e.target;
         state = model_effect(m_t_ckpt, e.kind, 1, exit_pc, exit_pc + 1);
-        return;
+        state.lpred = lp;
+        found = 1;
+        break;
       end
     end
+    m_seq_lpred = lp;
   endfunction
 
   // BTB and gshare training, applied after the fetch-side invalidate
@@ -259,6 +400,7 @@ module tb_ftg;
       m_btb[bank][set][way].exit_parcel = train.exit_pc[2:0];
       m_btb[bank][set][way].kind = train.kind;
       m_btb[bank][set][way].target = train.target;
+      m_btb[bank][set][way].two_packets = train.two_packets;
       m_next[bank][set] = !way;
     end else if (!train.taken && train.btb_hit && train.kind != CTRL_BRANCH && match >= 0) begin
       m_btb[bank][set][match].valid = 0;
@@ -270,6 +412,8 @@ module tb_ftg;
     foreach (m_next[b, s]) m_next[b][s] = 0;
     foreach (m_ctr[i]) m_ctr[i] = 2;
     foreach (m_ras[i]) m_ras[i] = '0;
+    foreach (m_commit[i]) m_commit[i] = '0;
+    m_commit_ptr = '0;
     m_started = 0;
     m_parked = 0;
     m_pending = 0;
@@ -281,6 +425,8 @@ module tb_ftg;
     m_pred_valid = 0;
     m_pred = '0;
     m_pred_state = '0;
+    m_seq_lpred = '0;
+    m_x_lpred = '0;
   endfunction
 
   // expected outputs of this cycle
@@ -290,8 +436,22 @@ module tb_ftg;
   task automatic check_outputs();
     m_t_attr[0] = model_attr(m_t_pkt);
     m_t_attr[1] = model_attr(m_t_pkt + 1);
-    e_t_valid = m_t_valid && (!m_parked || wake || m_pending);
+    e_t_valid = m_t_valid && (!m_parked || wake || m_pending) && !hold;
     e_kill = m_pred_valid && m_pred.exit_valid;
+    if (lookup !== e_t_valid || wake_pending !== m_pending || x_lpred !== m_x_lpred) begin
+      errors++;
+      if (errors < 20)
+        $error(
+            "cycle %0d: lookup/wake pending %b%b, expected %b%b, x levels %h, expected %h",
+            cycle,
+            lookup,
+            wake_pending,
+            e_t_valid,
+            m_pending,
+            x_lpred,
+            m_x_lpred
+        );
+    end
     if (t_valid !== e_t_valid || t_kill !== e_kill || pred_valid !== m_pred_valid ||
         held !== (!m_started || m_parked) || parked !== m_parked) begin
       errors++;
@@ -344,19 +504,42 @@ module tb_ftg;
     pred_ckpt_t  p_state;
     pred_ckpt_t  live;
     pred_ckpt_t  restored;
+    pred_ckpt_t  base;
+    bit          use_live;
+    loop_stack_t seq_lpred;
 
     restart_valid = exe_valid || (fix_valid && m_started);
     r = exe_valid ? exe : fix;
+
+    // resolved calls and returns, which an execute redirect copies back whole
+    if (resolve_valid && resolve.apply && resolve.kind == CTRL_CALL) begin
+      m_commit_ptr++;
+      m_commit[m_commit_ptr] = resolve.seq_next;
+    end else if (resolve_valid && resolve.apply && resolve.kind == CTRL_RETURN) begin
+      m_commit_ptr--;
+    end
     accept = e_t_valid && t_ready && !e_kill && !restart_valid;
     live = e_kill ? m_pred_state : m_t_ckpt;
 
-    if (r.keep_live) restored = live;
+    // Nothing unresolved: the oldest bundle not delivered gives the history and return stack, and
+    // the live state stays only when the front end holds nothing. Loop levels come with the restart.
+    use_live = r.keep_live && !oldest_valid;
+    base = r.keep_live ? oldest_ckpt : r.ckpt;
+    if (use_live) restored = live;
     else if (r.apply) restored = model_effect(r.ckpt, r.kind, r.taken, r.exit_pc, r.seq_next);
-    else restored = r.ckpt;
+    else restored = base;
+    restored.lpred = r.ckpt.lpred;
+    if (exe_valid && exe_redirect) begin
+      restored.ras_ptr = m_commit_ptr;
+      restored.ras_top = m_commit[m_commit_ptr];
+    end
+    if (restart_valid && r.keep_live && oldest_valid) n_oldest++;
 
+    if (hold) n_hold++;
     if (accept) begin
       n_accept++;
       model_predict(p, p_state);
+      seq_lpred = m_seq_lpred;
       if (p.exit_valid) begin
         n_kill++;
         if (p.exit_second) n_kill_second++;
@@ -368,8 +551,10 @@ module tb_ftg;
     end
 
     // return stack writes: a predicted call is written in the cycle its target is loaded
-    if (restart_valid && !r.keep_live) begin
-      m_ras[r.ckpt.ras_ptr] = r.ckpt.ras_top;
+    if (exe_valid && exe_redirect) begin
+      m_ras = m_commit;
+    end else if (restart_valid && !use_live) begin
+      m_ras[base.ras_ptr] = base.ras_top;
       if (r.apply && r.kind == CTRL_CALL) m_ras[3'(r.ckpt.ras_ptr+1)] = r.seq_next;
     end else if (e_kill && m_pred.exit_kind == CTRL_CALL) begin
       m_ras[m_pred_state.ras_ptr] = m_pred_state.ras_top;
@@ -382,9 +567,20 @@ module tb_ftg;
       used = m_pending || wake;
       if (wait_resolved) void'(m_wait_used.pop_front());
       given_back = 0;
-      foreach (m_wait_used[i]) given_back |= m_wait_used[i];
-      if (exe_valid) m_wait_used.delete();
-      else if (fix_valid && fix.park && m_started) m_wait_used.push_back(used);
+      if (exe_valid && exe_redirect) begin
+        foreach (m_wait_used[i]) given_back |= m_wait_used[i];
+        m_wait_used.delete();
+      end else if (exe_valid && wait_dropped) begin
+        // a loop restart drops only the parked wait bundle in X, the youngest one
+        if (m_wait_used.size() > 0) given_back = m_wait_used.pop_back();
+        n_wait_dropped++;
+      end else begin
+        if (fix_valid && fix.park && m_started && !exe_valid) m_wait_used.push_back(used);
+        if (loop_park) begin
+          m_wait_used.push_back(loop_park_used);
+          n_loop_park++;
+        end
+      end
       if (exe_valid && given_back) n_given_back++;
       if (m_parked && (wake || m_pending)) begin
         if (wake) n_release_now++;
@@ -393,6 +589,8 @@ module tb_ftg;
         if (!restart_valid) m_parked = 0;
       end else if (wake) begin
         m_pending = 1;
+      end else if (wake_clear) begin
+        m_pending = 0;
       end
       if (exe_valid && given_back) m_pending = 1;
     end
@@ -416,8 +614,9 @@ module tb_ftg;
       m_t_entry = m_pred.target[2:0];
       m_t_ckpt  = m_pred_state;
     end else if (accept) begin
-      m_t_pkt   = m_t_pkt + 2;
+      m_t_pkt = m_t_pkt + 2;
       m_t_entry = 0;
+      m_t_ckpt.lpred = seq_lpred;
     end
     if (m_t_attr[0].hit) n_attr_hit++;
     if (m_t_attr[0].in_tcm != m_t_attr[1].in_tcm) n_attr_tcm++;
@@ -429,13 +628,18 @@ module tb_ftg;
       m_pred_state = p_state;
     end
 
+    // loop levels in fetch order, before the bundle in X
+    if (exe_valid) m_x_lpred = exe.ckpt.lpred;
+    else if (x_move && x_bundle.fault == FAULT_NONE)
+      m_x_lpred = model_bundle_loops(m_x_lpred, x_bundle, lbuf_en);
+
     model_train();
   endtask
 
   // stimulus
 
   // weights in percent, changed per phase
-  int w_exe, w_fix, w_train, w_inval, w_wake, w_ready, w_park, w_far;
+  int w_exe, w_fix, w_train, w_inval, w_wake, w_ready, w_park, w_far, w_hold, w_loops;
 
   function automatic pc_t window_pc();
     pkt_addr_t pkt;
@@ -446,13 +650,71 @@ module tb_ftg;
     return {pkt, 3'($urandom)};
   endfunction
 
+  // Nested levels, innermost first, with ends inside the window. A few outer levels end before an
+  // inner one, which the rule must skip.
+  function automatic loop_stack_t random_lpred();
+    loop_stack_t l;
+    int          depth;
+    pc_t         start;
+    pc_t         loop_end;
+    l = '0;
+    if ($urandom_range(99) >= w_loops) return l;
+    depth = $urandom_range(1, LOOP_LEVELS);
+    start = window_pc();
+    loop_end = start + $urandom_range(20, 120);
+    for (int i = depth - 1; i >= 0; i--) begin
+      l[i].valid = 1;
+      l[i].buffered = ($urandom_range(99) < 15);
+      l[i].start = start;
+      l[i].loop_end = loop_end;
+      l[i].count = ($urandom_range(99) < 40) ? 1 : $urandom_range(2, 4);
+      // the next inner level: same end, or a body inside this one
+      if ($urandom_range(99) < 30) begin
+        start = start + $urandom_range(0, 3);
+      end else begin
+        start = start + $urandom_range(1, 10);
+        loop_end = ($urandom_range(99) < 5) ? loop_end + 4 :
+            start + $urandom_range(4, loop_end - start);
+      end
+    end
+    return l;
+  endfunction
+
   function automatic pred_ckpt_t random_ckpt();
     pred_ckpt_t c;
     c.ghr = $urandom;
     c.ras_ptr = $urandom;
     c.ras_top = window_pc();
-    c.lpred = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    c.lpred = random_lpred();
     return c;
+  endfunction
+
+  // A bundle leaving X. Its end often meets a level end, so that loop-backs and pops occur.
+  function automatic raw_bundle_t random_x_bundle();
+    raw_bundle_t b;
+    header_t     h;
+    int          k;
+    b = '0;
+    b.len = $urandom_range(2, 9);
+    b.pc = window_pc();
+    if ((m_x_lpred[0].valid || m_x_lpred[1].valid) && $urandom_range(99) < 50) begin
+      b.pc = (m_x_lpred[0].valid ? m_x_lpred[0].loop_end : m_x_lpred[1].loop_end) - b.len;
+    end
+    h = $urandom;
+    h.wait_kind = WAIT_NONE;
+    k = $urandom_range(99);
+    if (k < 40) h.ctrl = CTRL_NONE;
+    else if (k < 60) h.ctrl = CTRL_LOOP;
+    else h.ctrl = ctrl_kind_e'($urandom_range(1, 5));
+    for (int i = 0; i < MAX_PARCELS; i++) b.parcels[i] = $urandom;
+    b.parcels[0] = h;
+    if (h.ctrl == CTRL_LOOP) begin
+      b.parcels[b.len-2] = $urandom_range(0, 4);
+      b.parcels[b.len-1] = {5'd0, 1'($urandom), 10'($urandom_range(0, 60))};
+    end
+    b.pred_taken = $urandom_range(1);
+    b.fault = ($urandom_range(99) < 5) ? FAULT_LOOP : FAULT_NONE;
+    return b;
   endfunction
 
   function automatic restart_t random_restart(bit allow_park);
@@ -463,6 +725,10 @@ module tb_ftg;
     r.park = allow_park && ($urandom_range(99) < w_park);
     r.keep_live = ($urandom_range(99) < 15);
     r.ckpt = random_ckpt();
+    // enter a loop body, so the FTG goes round it
+    if (r.ckpt.lpred[0].valid && $urandom_range(99) < 60) begin
+      r.target = r.ckpt.lpred[0].start + $urandom_range(0, 6);
+    end
     r.apply = $urandom_range(1);
     r.kind = ctrl_kind_e'($urandom_range(7));
     r.taken = $urandom_range(1);
@@ -491,6 +757,7 @@ module tb_ftg;
     t.target = window_pc();
     t.btb_hit = $urandom_range(1);
     t.btb_way = $urandom_range(1);
+    t.two_packets = ($urandom_range(99) < 20);
     return t;
   endfunction
 
@@ -511,6 +778,9 @@ module tb_ftg;
   task automatic idle_inputs();
     exe_valid = 0;
     exe = '0;
+    exe_redirect = 0;
+    resolve_valid = 0;
+    resolve = '0;
     fix_valid = 0;
     fix = '0;
     train_valid = 0;
@@ -519,14 +789,30 @@ module tb_ftg;
     inval_pkt = '0;
     inval_way = 0;
     wake = 0;
+    wake_clear = 0;
     wait_resolved = 0;
+    wait_dropped = 0;
+    loop_park = 0;
+    loop_park_used = 0;
     t_ready = 1;
+    oldest_valid = 0;
+    oldest_ckpt = '0;
+    hold = 0;
+    x_move = 0;
+    x_bundle = '0;
   endtask
 
   task automatic random_inputs();
+    bit held_before;
+    held_before = hold;
     idle_inputs();
     exe_valid = ($urandom_range(999) < w_exe * 10);
     exe = random_restart(0);
+    // most execute restarts come from the core, the rest are loop restarts
+    exe_redirect = exe_valid && ($urandom_range(99) < 70);
+    resolve_valid = ($urandom_range(99) < 40);
+    resolve = random_restart(0);
+    resolve.apply = ($urandom_range(99) < 80);
     fix_valid = ($urandom_range(999) < w_fix * 10);
     fix = random_restart(1);
     train_valid = ($urandom_range(99) < w_train);
@@ -536,8 +822,19 @@ module tb_ftg;
     inval_way = $urandom_range(1);
     wake = ($urandom_range(99) < w_wake);
     wait_resolved = (m_wait_used.size() > 0) && ($urandom_range(3) == 0);
+    wait_dropped = (m_wait_used.size() > 0) && ($urandom_range(1) == 0);
+    loop_park = (m_wait_used.size() < 12) && ($urandom_range(99) < 2);
+    loop_park_used = $urandom_range(1);
     if (m_wait_used.size() >= 16) exe_valid = 1;
     t_ready = ($urandom_range(99) < w_ready);
+    wake_clear = ($urandom_range(99) < 2);
+    oldest_valid = $urandom_range(1);
+    oldest_ckpt = random_ckpt();
+    // replay holds come in runs
+    hold = held_before ? ($urandom_range(99) < 85) : ($urandom_range(999) < w_hold * 10);
+    x_move = ($urandom_range(99) < 50);
+    x_bundle = random_x_bundle();
+    if ($urandom_range(199) == 0) lbuf_en = !lbuf_en;
     if ($urandom_range(499) == 0) static_all = !static_all;
     if ($urandom_range(299) == 0) random_regions();
   endtask
@@ -620,7 +917,8 @@ module tb_ftg;
         target: base_pc + 100,
         ghr: '0,
         btb_hit: 0,
-        btb_way: 0
+        btb_way: 0,
+        two_packets: 0
     };
     step(0);
     next_edge();
@@ -711,6 +1009,288 @@ module tb_ftg;
     expect_true(!held, "not held after the pending wake");
   endtask
 
+  function automatic loop_level_t level(pc_t start, pc_t loop_end, int count, bit buffered);
+    loop_level_t l;
+    l.valid = 1;
+    l.buffered = buffered;
+    l.start = start;
+    l.loop_end = loop_end;
+    l.count = count;
+    return l;
+  endfunction
+
+  task automatic restart_in_loop(pc_t target, loop_stack_t levels);
+    next_edge();
+    exe_valid = 1;
+    exe = jump_to(target);
+    exe.ckpt.lpred = levels;
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    step(0);
+  endtask
+
+  // Loop predictor cases. Addresses are parcels from base, a block covers two packets
+  // (16 parcels) from its entry packet, and a level's exit parcel is the one before its end.
+  task automatic directed_loops();
+    pc_t         base;
+    loop_stack_t levels;
+    base  = {WINDOW_PKT + 28'd8, 3'd0};
+    w_far = 0;
+    $display("cycle %0d: directed loop cases", cycle);
+
+    // one level, three runs, end at base+14: exit in the second packet, parcel 5
+    levels = '0;
+    levels[0] = level(base + 2, base + 14, 3, 0);
+    restart_in_loop(base + 2, levels);
+    expect_true(t_valid && t_block.entry == 2 && t_block.ckpt.lpred == levels, "loop entry in T");
+    step(0);
+    expect_true(
+        t_kill && pred.exit_valid && pred.exit_loop && pred.exit_second && pred.exit_parcel == 5 &&
+        pred.exit_kind == CTRL_NONE && pred.target == base + 2,
+        "first loop-back predicted");
+    step(0);
+    expect_true(t_block.pkt == base[30:3] && t_block.entry == 2 && t_block.ckpt.lpred[0].count == 2,
+                "loop start in T with count two");
+    step(0);
+    expect_true(t_kill && pred.exit_loop && pred.target == base + 2, "second loop-back predicted");
+    step(0);
+    expect_true(t_block.ckpt.lpred[0].count == 1, "count one after the second loop-back");
+    step(0);
+    expect_true(pred_valid && !pred.exit_valid && !t_kill, "last run falls through");
+    expect_true(!t_block.ckpt.lpred[0].valid && t_block.pkt == base[30:3] + 2,
+                "level popped in the sequential block");
+
+    // three levels sharing end base+28 with counts 1, 1 and 2 (DR-7): both inner levels pop and
+    // the outer one loops back from the second packet, parcel 3
+    levels = '0;
+    levels[0] = level(base + 17, base + 28, 1, 0);
+    levels[1] = level(base + 16, base + 28, 1, 0);
+    levels[2] = level(base + 10, base + 28, 2, 0);
+    restart_in_loop(base + 16, levels);
+    step(0);
+    expect_true(
+        t_kill && pred.exit_loop && pred.exit_second && pred.exit_parcel == 3 &&
+                pred.target == base + 10,
+        "shared end loops back the outer level");
+    step(0);
+    expect_true(t_block.ckpt.lpred[0] == level(base + 10, base + 28, 1, 0
+                ) && !t_block.ckpt.lpred[1].valid && !t_block.ckpt.lpred[2].valid,
+                "inner levels popped, outer counted down");
+
+    // an inner level on its last run ends at base+36 (parcel 3), and the outer level with two runs
+    // loops back from base+43 (second packet, parcel 2) in the same block
+    levels = '0;
+    levels[0] = level(base + 34, base + 36, 1, 0);
+    levels[1] = level(base + 33, base + 44, 2, 0);
+    restart_in_loop(base + 33, levels);
+    step(0);
+    expect_true(
+        t_kill && pred.exit_loop && pred.exit_second && pred.exit_parcel == 3 &&
+                pred.target == base + 33,
+        "outer loop-back after the inner level popped");
+    step(0);
+    expect_true(t_block.ckpt.lpred[0] == level(base + 33, base + 44, 1, 0
+                ) && !t_block.ckpt.lpred[1].valid, "one level left after the block");
+
+    // a buffered level acts as its last run: it pops and the block falls through
+    levels = '0;
+    levels[0] = level(base + 49, base + 52, 5, 1);
+    restart_in_loop(base + 48, levels);
+    step(0);
+    expect_true(pred_valid && !pred.exit_valid, "buffered level falls through");
+    expect_true(!t_block.ckpt.lpred[0].valid, "buffered level popped at its end");
+
+    // a BTB jump at base+69 ends the block before the loop end at base+76; the inner level that
+    // ends at base+67 has popped by then and the outer level keeps its count
+    next_edge();
+    train_valid = 1;
+    train = '{
+        kind: CTRL_JUMP,
+        taken: 1,
+        exit_pc: base + 69,
+        target: base + 200,
+        ghr: '0,
+        btb_hit: 0,
+        btb_way: 0,
+        two_packets: 0
+    };
+    step(0);
+    next_edge();
+    train_valid = 0;
+    step(0);
+    levels = '0;
+    levels[0] = level(base + 65, base + 67, 1, 0);
+    levels[1] = level(base + 64, base + 76, 4, 0);
+    restart_in_loop(base + 64, levels);
+    step(0);
+    expect_true(
+        t_kill && !pred.exit_loop && pred.exit_kind == CTRL_JUMP && !pred.exit_second &&
+                pred.exit_parcel == 5 && pred.target == base + 200,
+        "BTB exit before the loop end");
+    step(0);
+    expect_true(t_block.ckpt.lpred[0] == level(base + 64, base + 76, 4, 0
+                ) && !t_block.ckpt.lpred[1].valid, "count kept past a BTB exit");
+
+    // while the replay holds, nothing is looked up or offered
+    next_edge();
+    hold = 1;
+    step(0);
+    expect_true(!t_valid && !lookup, "no lookup while held");
+    step(0);
+    expect_true(!t_valid && !lookup, "still held");
+    next_edge();
+    hold = 0;
+    step(0);
+    expect_true(t_valid && lookup, "offered again after the hold");
+
+    // nothing unresolved: the oldest bundle not delivered gives the history, the restart the levels
+    next_edge();
+    exe_valid = 1;
+    exe = jump_to(base + 90);
+    exe.keep_live = 1;
+    exe.ckpt.lpred[0] = level(base + 90, base + 100, 2, 0);
+    oldest_valid = 1;
+    oldest_ckpt = '0;
+    oldest_ckpt.ghr = 10'h155;
+    oldest_ckpt.ras_ptr = 3'd5;
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    oldest_valid = 0;
+    step(0);
+    expect_true(
+        t_block.ckpt.ghr == 10'h155 && t_block.ckpt.ras_ptr == 3'd5 &&
+                t_block.ckpt.lpred[0] == level(
+        base + 90, base + 100, 2, 0), "oldest checkpoint restored with the restart's levels");
+    expect_true(x_lpred[0] == level(base + 90, base + 100, 2, 0), "X-order levels restored");
+
+    // a setup leaving X pushes its level: count 7, body of 12 parcels, buffered while LBUF_EN is set
+    next_edge();
+    x_move = 1;
+    x_bundle = '0;
+    x_bundle.pc = base + 120;
+    x_bundle.len = 3;
+    x_bundle.parcels[0] = 16'h0180;
+    x_bundle.parcels[1] = 16'h0007;
+    x_bundle.parcels[2] = 16'h040C;
+    step(0);
+    next_edge();
+    x_move = 0;
+    step(0);
+    expect_true(x_lpred[0] == level(base + 123, base + 135, 7, 1) && x_lpred[1] == level(
+                base + 90, base + 100, 2, 0), "setup pushed in fetch order");
+
+    // the loop-end bundle of that level counts it down
+    next_edge();
+    x_move = 1;
+    x_bundle = '0;
+    x_bundle.pc = base + 131;
+    x_bundle.len = 4;
+    step(0);
+    next_edge();
+    x_move = 0;
+    step(0);
+    expect_true(x_lpred[0] == level(base + 90, base + 100, 2, 0) && !x_lpred[1].valid,
+                "buffered level popped at its end in fetch order");
+  endtask
+
+  // An execute redirect copies back the return stack as resolved, entries below the top included.
+  task automatic directed_restore();
+    pc_t base;
+    base = {WINDOW_PKT + 28'd20, 3'd0};
+    do_reset(2);
+    for (int i = 0; i < 2; i++) begin
+      next_edge();
+      resolve_valid = 1;
+      resolve = '0;
+      resolve.apply = 1;
+      resolve.kind = CTRL_CALL;
+      resolve.seq_next = base + 10 * (i + 1);
+      step(0);
+    end
+    next_edge();
+    resolve_valid = 0;
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base + 100);
+    exe.ckpt.ras_ptr = 3'd6;
+    exe.ckpt.ras_top = base + 77;
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    exe_redirect = 0;
+    step(0);
+    expect_true(t_block.ckpt.ras_ptr == 3'd2 && t_block.ckpt.ras_top == base + 20,
+                "execute redirect takes the resolved return stack");
+
+    // a return corrected in X then pops to the entry below, which the copy brought back
+    next_edge();
+    fix_valid = 1;
+    fix = jump_to(base + 120);
+    fix.ckpt.ras_ptr = 3'd2;
+    fix.ckpt.ras_top = base + 20;
+    fix.apply = 1;
+    fix.kind = CTRL_RETURN;
+    fix.taken = 1;
+    step(0);
+    next_edge();
+    fix_valid = 0;
+    step(0);
+    expect_true(t_block.ckpt.ras_ptr == 3'd1 && t_block.ckpt.ras_top == base + 10,
+                "entry below the top restored by the copy");
+  endtask
+
+  // A bundle takes the mode of the packet its first parcel lies in. The jump below ends in parcel 2
+  // of the first packet of page 0x20 and starts in the last packet of page 0x1f.
+  task automatic directed_static_boundary();
+    pc_t exit_pc;
+    exit_pc = {28'h0002000, 3'd2};
+    do_reset(2);
+    next_edge();
+    train_valid = 1;
+    train = '{
+        kind: CTRL_JUMP,
+        taken: 1,
+        exit_pc: exit_pc,
+        target: exit_pc + 300,
+        ghr: '0,
+        btb_hit: 0,
+        btb_way: 0,
+        two_packets: 1
+    };
+    step(0);
+    next_edge();
+    train_valid = 0;
+    step(0);
+    for (int static_page = 0; static_page < 2; static_page++) begin
+      // first the page where the bundle starts is static, then the page where it ends
+      next_edge();
+      region_cfg = '0;
+      region_cfg[0].enable = 1;
+      region_cfg[0].static_mode = 1;
+      region_cfg[0].base = static_page ? 20'h00020 : 20'h0001f;
+      region_cfg[0].limit = region_cfg[0].base;
+      exe_valid = 1;
+      exe = jump_to({28'h0001fff, 3'd0});
+      step(0);
+      next_edge();
+      exe_valid = 0;
+      step(0);
+      step(0);
+      if (static_page == 0) begin
+        expect_true(pred_valid && !pred.exit_valid,
+                    "bundle starting in a static page not predicted");
+      end else begin
+        expect_true(pred_valid && pred.exit_valid && pred.exit_second && pred.exit_parcel == 2,
+                    "bundle starting in a dynamic page predicted");
+      end
+    end
+    next_edge();
+    region_cfg = '0;
+    step(0);
+  endtask
+
   task automatic next_edge();
     @(posedge clk);
     #1;
@@ -734,22 +1314,23 @@ module tb_ftg;
   train_t             if_train_out;
 
   gsi_inflight u_inflight (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_deliver       (if_deliver),
-      .i_deliver_bundle(if_bundle),
-      .i_deliver_lstack(if_lstack),
-      .o_full          (if_full),
-      .i_exe_valid     (if_exe_valid),
-      .i_exe_redirect  (if_redirect),
-      .i_exe_target    (if_target),
-      .i_exe_taken     (if_taken),
-      .i_exe_train     (if_train),
-      .i_exe_again     (if_again),
-      .o_restart_valid (if_restart_valid),
-      .o_restart       (if_restart),
-      .o_train_valid   (if_train_valid),
-      .o_train         (if_train_out)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_deliver         (if_deliver),
+      .i_deliver_bundle  (if_bundle),
+      .i_deliver_lstack  (if_lstack),
+      .i_deliver_replayed(1'b0),
+      .o_full            (if_full),
+      .i_exe_valid       (if_exe_valid),
+      .i_exe_redirect    (if_redirect),
+      .i_exe_target      (if_target),
+      .i_exe_taken       (if_taken),
+      .i_exe_train       (if_train),
+      .i_exe_again       (if_again),
+      .o_restart_valid   (if_restart_valid),
+      .o_restart         (if_restart),
+      .o_train_valid     (if_train_valid),
+      .o_train           (if_train_out)
   );
 
   typedef struct {
@@ -876,6 +1457,7 @@ module tb_ftg;
         q_train.ghr = head.bundle.ckpt.ghr;
         q_train.btb_hit = head.bundle.btb_hit;
         q_train.btb_way = head.bundle.btb_way;
+        q_train.two_packets = head.bundle.pc[30:3] != q_train.exit_pc[30:3];
         n_if_train++;
       end
     end
@@ -927,11 +1509,17 @@ module tb_ftg;
     w_ready = 75;
     w_park = 20;
     w_far = 5;
+    w_hold = 1;
+    w_loops = 50;
+    lbuf_en = 1;
     rst_n = 0;
     idle_inputs();
     model_reset();
 
     directed();
+    directed_loops();
+    directed_restore();
+    directed_static_boundary();
 
     // random traffic in phases with different weights, a reset in mid-traffic between phases
     do_reset(2);
@@ -974,10 +1562,16 @@ module tb_ftg;
         n_accept, n_kill, n_kill_second, n_branch_taken, n_call, n_return);
     $display("restarts: execute %0d, front end %0d, keep live %0d, apply %0d, park %0d", n_exe,
              n_fix, n_keep_live, n_apply, n_park);
-    $display("wake release now %0d, pending %0d, given back %0d; static hidden %0d; trains %0d, invalidates %0d",
-             n_release_now, n_release_pending, n_given_back, n_static_skip, n_train, n_inval);
+    $display(
+        "wake release now %0d, pending %0d, given back %0d; static hidden %0d; trains %0d, invalidates %0d",
+        n_release_now, n_release_pending, n_given_back, n_static_skip, n_train, n_inval);
     $display("region hits %0d, blocks across the TCM edge %0d, resets %0d", n_attr_hit, n_attr_tcm,
              n_resets);
+    $display("loops: back %0d (after pops %0d), pops without exit %0d, after a BTB exit %0d",
+             n_loop_back, n_loop_shared, n_loop_pops, n_loop_after_btb);
+    $display(
+        "X order: setups %0d, transfer pops %0d, loop-backs %0d, end pops %0d; hold %0d, oldest %0d",
+        n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_hold, n_oldest);
     wait (inflight_done);
     $display("in-flight: full %0d, again %0d, completed %0d, interrupt %0d, empty %0d, trains %0d",
              n_if_full, n_if_again, n_if_complete, n_if_interrupt, n_if_empty_redirect, n_if_train);
@@ -988,8 +1582,16 @@ module tb_ftg;
     expect_true(n_release_now > 5 && n_release_pending > 5 && n_keep_live > 20,
                 "too few wakes or keep-live restarts");
     expect_true(n_given_back > 5, "too few latched wakes given back by a redirect");
+    expect_true(n_loop_park > 20 && n_wait_dropped > 20, "too few replay parks or dropped parks");
     expect_true(n_static_skip > 10 && n_attr_hit > 100 && n_attr_tcm > 5,
                 "too few static or region cases");
+    expect_true(
+        n_loop_back > 100 && n_loop_shared > 10 && n_loop_pops > 50 && n_loop_after_btb > 10,
+        "too few loop predictions");
+    expect_true(
+        n_x_setup > 100 && n_x_pop > 100 && n_x_back > 100 && n_x_end_pop > 100 &&
+                n_hold > 100 && n_oldest > 20,
+        "too few loop, hold or restore cases");
     expect_true(
         n_if_full > 100 && n_if_again > 50 && n_if_complete > 100 &&
                 n_if_interrupt > 20 && n_if_empty_redirect > 5 && n_if_train > 1000,
