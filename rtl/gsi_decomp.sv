@@ -19,6 +19,9 @@ module gsi_decomp
     output logic                         o_valid,
     output bundle_t                      o_bundle,
     input  logic                         i_ready,
+    input  logic                         i_hold,
+    output logic                         o_load,
+    output bundle_t                      o_load_bundle,
     input  logic                         i_dict_we,
     input  logic        [DICT_IDX_W-1:0] i_dict_addr,
     input  logic        [          31:0] i_dict_wdata,
@@ -121,7 +124,8 @@ module gsi_decomp
   end
 
   // D register
-  assign o_raw_ready = !valid_r || i_ready;
+  // The X register holds while the loop buffer delivers, so the decompressor stays idle.
+  assign o_raw_ready = !i_hold && (!valid_r || i_ready);
   assign load        = i_raw_valid && o_raw_ready;
   assign valid_nxt   = !i_flush && (load || (valid_r && !i_ready));
 
@@ -139,8 +143,10 @@ module gsi_decomp
     end
   end
 
-  assign o_valid  = valid_r;
-  assign o_bundle = bundle_r;
+  assign o_valid       = valid_r;
+  assign o_bundle      = bundle_r;
+  assign o_load        = load && !i_flush;
+  assign o_load_bundle = bundle_nxt;
 
   logic unused_raw;
   assign unused_raw = ^i_raw.ftq;
@@ -152,7 +158,11 @@ module gsi_decomp
     !$isunknown(o_valid));
 
   a_hold_until_taken : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !i_ready && !i_flush) |=> (o_valid && (o_bundle === $past(o_bundle))));
+    (i_rst_n && o_valid && !i_ready && !i_flush) |=> (!i_rst_n || (o_valid &&
+      (o_bundle === $past(o_bundle)))));
+
+  a_hold_no_move : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hold |-> !load);
 
   a_flush_empties : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush |=> !o_valid);

@@ -11,6 +11,7 @@ module gsi_inflight
     input  logic               i_deliver,
     input  bundle_t            i_deliver_bundle,
     input  loop_stack_t        i_deliver_lstack,
+    input  logic               i_deliver_replayed,
     output logic               o_full,
     input  logic               i_exe_valid,
     input  logic               i_exe_redirect,
@@ -20,6 +21,10 @@ module gsi_inflight
     input  logic               i_exe_again,
     output logic               o_restart_valid,
     output restart_t           o_restart,
+    output loop_stack_t        o_restart_next_lstack,
+    output logic               o_restart_next_valid,
+    output logic        [ 1:0] o_restart_loop_pop,
+    output logic               o_restart_faulted,
     output logic               o_train_valid,
     output train_t             o_train,
     output logic               o_wait_resolved
@@ -37,6 +42,8 @@ module gsi_inflight
     logic        btb_hit;
     logic        btb_way;
     pred_ckpt_t  ckpt;
+    logic        replayed;
+    logic [1:0]  loop_pop;
     loop_stack_t lstack;
   } entry_t;
 
@@ -62,7 +69,9 @@ module gsi_inflight
   assign resolve         = i_exe_valid && !empty;
 
   // a parked wait bundle completes
-  assign o_wait_resolved = resolve && !(i_exe_redirect && i_exe_again) && head.waits && !head.faulted;
+  // A replayed wait bundle never parked the FTG, so it is not reported.
+  assign o_wait_resolved = resolve && !(i_exe_redirect && i_exe_again) && head.waits &&
+      !head.faulted && !head.replayed;
   assign pop             = resolve && !i_exe_redirect;
   assign deliver_header  = i_deliver_bundle.header;
 
@@ -85,6 +94,15 @@ module gsi_inflight
     o_restart.exit_pc   = head_exit_pc;
     o_restart.lstack    = head.lstack;
   end
+
+  // loop state after the oldest entry, for a redirect tied to it
+  logic [INFLIGHT_IDX_W-1:0] next_idx;
+
+  assign next_idx              = head_r + 1'b1;
+  assign o_restart_next_lstack = entry_r[next_idx].lstack;
+  assign o_restart_next_valid  = (count_r > count_t'(1));
+  assign o_restart_loop_pop    = head.loop_pop;
+  assign o_restart_faulted     = head.faulted;
 
   // queue
   always_ff @(posedge i_clk) begin
@@ -114,6 +132,8 @@ module gsi_inflight
       entry_r[tail_r].btb_hit     <= i_deliver_bundle.btb_hit;
       entry_r[tail_r].btb_way     <= i_deliver_bundle.btb_way;
       entry_r[tail_r].ckpt        <= i_deliver_bundle.ckpt;
+      entry_r[tail_r].replayed    <= i_deliver_replayed;
+      entry_r[tail_r].loop_pop    <= deliver_header.loop_pop;
       entry_r[tail_r].lstack      <= i_deliver_lstack;
     end
   end
@@ -143,6 +163,7 @@ module gsi_inflight
         train_r.ghr     <= head.ckpt.ghr;
         train_r.btb_hit <= head.btb_hit;
         train_r.btb_way <= head.btb_way;
+        train_r.two_packets <= (head.pc[PC_W-1:3] != head_exit_pc[PC_W-1:3]);
       end
     end
   end
@@ -153,7 +174,7 @@ module gsi_inflight
   logic unused_inputs;
   assign unused_inputs = ^{i_exe_target[0], i_deliver_bundle.slot, i_deliver_bundle.slot_valid,
                            i_deliver_bundle.pred_next, i_deliver_bundle.pred_taken,
-                           deliver_header.decode, deliver_header.loop_pop,
+                           deliver_header.decode,
                            deliver_header.hint, deliver_header.cmask,
                            deliver_header.slots_m1};
 
