@@ -1,9 +1,9 @@
 // Register block (APB4 slave)
 //
-// Every transfer completes in its access phase with no wait state: read data and the error
-// response are decoded combinationally from the address, and writes take effect at the end of
-// the access phase. Region and dictionary writes are refused with an error unless the front end
-// is stopped and held. Registers of units that are not part of the build read 0 and ignore writes.
+// Every transfer completes in its access phase with no wait state. The address is decoded in the
+// setup phase and the register it selects, its read data and its access type are registered, so
+// the access phase only checks the strobes and the live write permissions. Region and dictionary
+// writes need the stopped and held state, and key words are refused once their slot is locked.
 module gsi_regs
   import gsi_pkg::*;
 #(
@@ -27,10 +27,22 @@ module gsi_regs
     output logic                         o_pslverr,
     output region_cfg_t [   REGIONS-1:0] o_region_cfg,
     output logic                         o_static_all,
+    output logic                         o_prefetch_en,
+    output logic                         o_lbuf_en,
+    output logic                         o_cfg_write,
     output logic                         o_dict_we,
     output logic        [DICT_IDX_W-1:0] o_dict_addr,
     output logic        [          31:0] o_dict_wdata,
     input  logic        [          31:0] i_dict_rdata,
+    output logic        [   IC_WAYS-1:0] o_cache_lock,
+    output logic                         o_cache_inv_valid,
+    output cache_inv_t                   o_cache_inv,
+    input  logic                         i_inv_busy,
+    output logic                         o_key_write_valid,
+    output key_write_t                   o_key_write,
+    output logic        [ KEY_SLOTS-1:0] o_zeroize,
+    input  logic        [ KEY_SLOTS-1:0] i_key_loaded,
+    input  logic        [ KEY_SLOTS-1:0] i_key_zeroized,
     input  logic                         i_cfg_write_ok,
     input  logic                         i_held,
     input  logic                         i_parked,
@@ -68,6 +80,9 @@ module gsi_regs
   localparam int unsigned TCM_BANK_KIB = TCM_BANK_BYTES / 1024;
   localparam logic [31:0] BUILD_VALUE = {16'(TCM_BANK_KIB), 13'd0, XIP_EN, DECOMP_EN, KEYSTREAM_EN};
   localparam int unsigned FAULT_VALID_BIT = 31;
+  localparam int unsigned KEY_ZEROIZED_LSB = 4;
+  localparam logic [1:0] KEY_LAST_WORD = 2'd2;
+  localparam int unsigned KEY_LAST_WORD_BITS = KEY_BITS - 2 * 32;
 
   typedef struct packed {
     logic lbuf_en;
@@ -84,35 +99,51 @@ module gsi_regs
     REGION_NONCE = 2'd3
   } region_field_e;
 
-  // decode results
+  // register selected by the address, decided in the setup phase
+  typedef enum logic [3:0] {
+    SEL_NONE,
+    SEL_READ_ONLY,
+    SEL_CTRL,
+    SEL_FAULT_INFO,
+    SEL_REGION,
+    SEL_DICT,
+    SEL_CACHE_LOCK,
+    SEL_CACHE_INV,
+    SEL_KEY_ZEROIZE,
+    SEL_KEY_WORD
+  } select_e;
+
+  // decode
   logic                             access;
+  logic                             setup;
   logic                             aligned;
-  logic                             mapped;
-  logic                             writable;
-  logic                             removed;
-  logic                             guarded;
-  logic                             write_error;
-  logic                             error;
-  logic                             write_en;
   logic                             region_sel;
   logic                             dict_sel;
   logic          [REGION_IDX_W-1:0] region_index;
   region_field_e                    region_field;
+  logic                             key_slot;
+  logic          [             1:0] key_word;
+  logic          [   KEY_SLOTS-1:0] key_locked;
+  select_e                          select;
+  logic                             removed;
   logic          [            31:0] read_data;
-  logic                             setup;
-
-  // decode registered in the setup phase
-  logic          [            31:0] read_data_r;
-  logic                             mapped_r;
-  logic                             writable_r;
+  select_e                          select_r;
   logic                             removed_r;
-  logic                             guarded_r;
+  logic                             key_slot_r;
+  logic          [            31:0] read_data_r;
+
+  // response
+  logic                             write_error;
+  logic                             error;
+  logic                             write_en;
 
   // state
   ctrl_t                            ctrl_r;
   ctrl_t                            ctrl_nxt;
   region_cfg_t   [     REGIONS-1:0] region_r;
   region_cfg_t   [     REGIONS-1:0] region_nxt;
+  logic          [     IC_WAYS-1:0] cache_lock_r;
+  logic          [     IC_WAYS-1:0] cache_lock_nxt;
   logic                             fault_valid_r;
   logic                             fault_valid_nxt;
   pc_t                              fault_pc_r;
@@ -131,21 +162,19 @@ module gsi_regs
   assign region_index = i_paddr[5:4] - REGION_FIRST_ROW;
   assign region_field = region_field_e'(i_paddr[3:2]);
   assign dict_sel     = (i_paddr[11:10] == DICT_WINDOW);
+  assign key_slot     = i_paddr[4];
+  assign key_word     = i_paddr[3:2];
+  assign key_locked   = i_key_loaded | i_key_zeroized;
 
   // address decode and read data
   always_comb begin
     read_data = '0;
-    mapped    = 1'b0;
-    writable  = 1'b0;
-    removed   = 1'b0;
-    guarded   = 1'b0;
+    select    = SEL_NONE;
 
     if (!aligned) begin
-      mapped = 1'b0;
+      select = SEL_NONE;
     end else if (region_sel) begin
-      mapped   = 1'b1;
-      writable = 1'b1;
-      guarded  = 1'b1;
+      select = SEL_REGION;
       unique case (region_field)
         REGION_BASE:  read_data = {region_r[region_index].base, 12'd0};
         REGION_LIMIT: read_data = {region_r[region_index].limit, 12'd0};
@@ -161,91 +190,112 @@ module gsi_regs
         REGION_NONCE: read_data = region_r[region_index].nonce;
       endcase
     end else if (dict_sel) begin
-      mapped = 1'b1;
-      if (DECOMP_EN) begin
-        writable  = 1'b1;
-        guarded   = 1'b1;
-        read_data = i_dict_rdata;
-      end else begin
-        removed = 1'b1;
-      end
+      select    = SEL_DICT;
+      read_data = i_dict_rdata;
     end else begin
       case (i_paddr)
         ID_OFFSET: begin
-          mapped    = 1'b1;
+          select    = SEL_READ_ONLY;
           read_data = ID_VALUE;
         end
         BUILD_OFFSET: begin
-          mapped    = 1'b1;
+          select    = SEL_READ_ONLY;
           read_data = BUILD_VALUE;
         end
         CTRL_OFFSET: begin
-          mapped    = 1'b1;
-          writable  = 1'b1;
+          select    = SEL_CTRL;
           read_data = {29'd0, ctrl_r};
         end
         STATUS_OFFSET: begin
-          mapped = 1'b1;
-          // PARKED (bit 2) has no source yet and reads 0
+          select    = SEL_READ_ONLY;
           read_data = {29'd0, i_parked, i_qstopped, i_held};
         end
         FAULT_ADDR_OFFSET: begin
-          mapped    = 1'b1;
+          select    = SEL_READ_ONLY;
           read_data = {fault_pc_r, 1'b0};
         end
         FAULT_INFO_OFFSET: begin
-          mapped    = 1'b1;
-          writable  = 1'b1;
+          select    = SEL_FAULT_INFO;
           read_data = {fault_valid_r, 28'd0, fault_code_r};
         end
 
-        // cache and key slots are not built, so they read 0 and ignore writes
-        CACHE_LOCK_OFFSET, CACHE_INV_OFFSET, CACHE_STATUS_OFFSET, KEY_STATUS_OFFSET,
-            KEY_ZEROIZE_OFFSET, KEY0_W0_OFFSET, KEY0_W1_OFFSET, KEY0_W2_OFFSET, KEY1_W0_OFFSET,
-            KEY1_W1_OFFSET, KEY1_W2_OFFSET: begin
-          mapped  = 1'b1;
-          removed = 1'b1;
+        // cache
+        CACHE_LOCK_OFFSET: begin
+          select    = SEL_CACHE_LOCK;
+          read_data = 32'(cache_lock_r);
+        end
+        CACHE_INV_OFFSET: select = SEL_CACHE_INV;
+        CACHE_STATUS_OFFSET: begin
+          select    = SEL_READ_ONLY;
+          read_data = 32'(i_inv_busy);
         end
 
-        default: mapped = 1'b0;
+        // key slots
+        KEY_STATUS_OFFSET: begin
+          select = SEL_READ_ONLY;
+          read_data[KEY_SLOTS-1:0] = i_key_loaded;
+          read_data[KEY_ZEROIZED_LSB+:KEY_SLOTS] = i_key_zeroized;
+        end
+        KEY_ZEROIZE_OFFSET: select = SEL_KEY_ZEROIZE;
+        KEY0_W0_OFFSET, KEY0_W1_OFFSET, KEY0_W2_OFFSET, KEY1_W0_OFFSET, KEY1_W1_OFFSET,
+            KEY1_W2_OFFSET:
+        select = SEL_KEY_WORD;
+
+        default: select = SEL_NONE;
       endcase
+    end
+
+    // A removed unit's registers keep their access type but read zero and change nothing.
+    removed = (dict_sel && !DECOMP_EN)
+        || (!XIP_EN && (i_paddr >= CACHE_LOCK_OFFSET) && (i_paddr <= CACHE_STATUS_OFFSET))
+        || (!KEYSTREAM_EN && (i_paddr >= KEY_STATUS_OFFSET) && (i_paddr <= KEY1_W2_OFFSET));
+    if (removed) begin
+      read_data = '0;
     end
   end
 
   // The address is stable from the setup phase, so we decode it there and register the result.
-  // This keeps the address decode and the dictionary read mux off the PRDATA output path.
+  // This keeps the address decode and the dictionary read mux off the PRDATA output path, and the
+  // address off the strobes, which reach the cache tags and the dictionary in the same cycle.
   always_ff @(posedge i_clk) begin
     if (setup) begin
-      read_data_r <= read_data;
-      mapped_r    <= mapped;
-      writable_r  <= writable;
+      select_r    <= select;
       removed_r   <= removed;
-      guarded_r   <= guarded;
+      key_slot_r  <= key_slot;
+      read_data_r <= read_data;
     end
   end
 
   // error response
+  // The write permissions are sampled in the access phase, so a slot that locks or a park that
+  // ends between setup and access is already seen. A removed unit has neither permission.
   always_comb begin
-    if (!mapped_r) begin
-      write_error = 1'b1;
-    end else if (removed_r) begin
-      write_error = 1'b0;
-    end else begin
-      write_error = !writable_r || (i_pstrb != 4'hF) || (guarded_r && !i_cfg_write_ok);
-    end
+    write_error = 1'b0;
+    case (select_r)
+      SEL_NONE:      write_error = 1'b1;
+      SEL_READ_ONLY: write_error = 1'b1;
+      SEL_REGION:    write_error = (i_pstrb != 4'hF) || !i_cfg_write_ok;
+      SEL_DICT:      write_error = (i_pstrb != 4'hF) || (!removed_r && !i_cfg_write_ok);
+      SEL_KEY_WORD:  write_error = (i_pstrb != 4'hF) || (!removed_r && key_locked[key_slot_r]);
+      default:       write_error = (i_pstrb != 4'hF);
+    endcase
   end
 
-  assign error    = i_pwrite ? write_error : !mapped_r;
+  assign error    = i_pwrite ? write_error : (select_r == SEL_NONE);
   assign write_en = access && i_pwrite && !write_error && !removed_r;
 
   assign o_prdata  = access ? read_data_r : '0;
   assign o_pslverr = access && error;
 
-  // CTRL
+  // CTRL and cache locks
   always_comb begin
-    ctrl_nxt = ctrl_r;
-    if (write_en && (i_paddr == CTRL_OFFSET)) begin
-      ctrl_nxt = ctrl_t'(i_pwdata[2:0]);
+    ctrl_nxt       = ctrl_r;
+    cache_lock_nxt = cache_lock_r;
+    if (write_en && (select_r == SEL_CTRL)) begin
+      ctrl_nxt = ctrl_t'(i_pwdata[$bits(ctrl_t)-1:0]);
+    end
+    if (write_en && (select_r == SEL_CACHE_LOCK)) begin
+      cache_lock_nxt = i_pwdata[IC_WAYS-1:0];
     end
   end
 
@@ -255,7 +305,7 @@ module gsi_regs
     fault_valid_nxt = fault_valid_r;
     fault_pc_nxt    = fault_pc_r;
     fault_code_nxt  = fault_code_r;
-    if (write_en && (i_paddr == FAULT_INFO_OFFSET) && i_pwdata[FAULT_VALID_BIT]) begin
+    if (write_en && (select_r == SEL_FAULT_INFO) && i_pwdata[FAULT_VALID_BIT]) begin
       fault_valid_nxt = 1'b0;
     end
     if (i_fault_valid) begin
@@ -268,7 +318,7 @@ module gsi_regs
   // regions
   always_comb begin
     region_nxt = region_r;
-    if (write_en && region_sel) begin
+    if (write_en && (select_r == SEL_REGION)) begin
       unique case (region_field)
         REGION_BASE:  region_nxt[region_index].base = i_pwdata[31:12];
         REGION_LIMIT: region_nxt[region_index].limit = i_pwdata[31:12];
@@ -287,12 +337,14 @@ module gsi_regs
     if (!i_rst_n) begin
       ctrl_r        <= CTRL_RESET;
       region_r      <= '0;
+      cache_lock_r  <= '0;
       fault_valid_r <= 1'b0;
       fault_pc_r    <= '0;
       fault_code_r  <= FAULT_NONE;
     end else begin
       ctrl_r        <= ctrl_nxt;
       region_r      <= region_nxt;
+      cache_lock_r  <= cache_lock_nxt;
       fault_valid_r <= fault_valid_nxt;
       fault_pc_r    <= fault_pc_nxt;
       fault_code_r  <= fault_code_nxt;
@@ -300,13 +352,31 @@ module gsi_regs
   end
 
   // dictionary port
-  assign o_dict_we    = write_en && dict_sel;
-  assign o_dict_addr  = i_paddr[DICT_IDX_W+1:2];
+  assign o_dict_we = write_en && (select_r == SEL_DICT);
+  assign o_dict_addr = i_paddr[DICT_IDX_W+1:2];
   assign o_dict_wdata = i_pwdata;
+
+  // cache maintenance
+  assign o_cache_inv_valid = write_en && (select_r == SEL_CACHE_INV) && (i_pwdata[1:0] != 2'b00);
+  assign o_cache_inv = '{inv_line: i_pwdata[0], inv_all: i_pwdata[1], line: i_pwdata[31:5]};
+
+  // key slots
+  // A zeroize of a slot that is already zeroized is not passed on, because it changes nothing.
+  assign o_key_write_valid = write_en && (select_r == SEL_KEY_WORD);
+  assign o_key_write.slot = key_slot;
+  assign o_key_write.word = key_word;
+  assign o_key_write.data = (key_word == KEY_LAST_WORD) ?
+      32'(i_pwdata[KEY_LAST_WORD_BITS-1:0]) : i_pwdata;
+  assign o_zeroize = (write_en && (select_r == SEL_KEY_ZEROIZE)) ?
+      (i_pwdata[KEY_SLOTS-1:0] & ~i_key_zeroized) : '0;
 
   // configuration outputs
   assign o_region_cfg = region_r;
   assign o_static_all = ctrl_r.static_all;
+  assign o_prefetch_en = ctrl_r.prefetch_en;
+  assign o_lbuf_en = ctrl_r.lbuf_en;
+  assign o_cache_lock = cache_lock_r;
+  assign o_cfg_write = write_en && ((select_r == SEL_REGION) || (select_r == SEL_DICT));
 
   logic unused_inputs;
   assign unused_inputs = ^{i_pprot, TCM_BASE};
@@ -315,18 +385,23 @@ module gsi_regs
 `ifndef SYNTHESIS
   logic [APB_ADDR_W+39:0] request;
   logic [1:0] response;
+  logic [4:0] strobes;
   assign request  = {i_paddr, i_pwrite, i_pwdata, i_pstrb, i_pprot};
   assign response = {o_pready, o_pslverr};
+  assign strobes  = {o_dict_we, o_cache_inv_valid, o_key_write_valid, |o_zeroize, o_cfg_write};
 
   // verilog_format: off
   a_no_ready_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_pready);
 
   a_setup_then_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_psel && !i_penable) |=> (i_psel && i_penable && $stable(request)));
+    (i_rst_n && i_psel && !i_penable) |=> (i_psel && i_penable && $stable(request)));
 
-  a_no_dict_write_in_reset : assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_dict_we);
+  a_no_strobe_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |-> (strobes == '0));
+
+  a_strobe_needs_access : assert property (@(posedge i_clk)
+    (strobes != '0) |-> (access && i_pwrite && !o_pslverr));
 
   a_error_in_access : assert property (@(posedge i_clk)
     o_pslverr |-> (i_psel && i_penable && o_pready));
@@ -334,11 +409,35 @@ module gsi_regs
   a_response_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_psel && i_penable) |-> !$isunknown(response));
 
-  a_dict_write_allowed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dict_we |-> i_cfg_write_ok);
+  a_config_write_allowed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cfg_write |-> i_cfg_write_ok);
+
+  a_dict_write_is_config : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dict_we |-> o_cfg_write);
 
   a_region_write_allowed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_cfg_write_ok |=> $stable(region_r));
+    (i_rst_n && !i_cfg_write_ok) |=> $stable(region_r));
+
+  a_key_write_unlocked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_key_write_valid |-> !key_locked[o_key_write.slot]);
+
+  a_key_word_mapped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_key_write_valid |-> (o_key_write.word <= KEY_LAST_WORD));
+
+  if (!KEYSTREAM_EN) begin : g_no_keystream
+    a_no_key_strobe : assert property (@(posedge i_clk)
+      !o_key_write_valid && (o_zeroize == '0));
+  end
+
+  if (!XIP_EN) begin : g_no_cache
+    a_no_cache_strobe : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_cache_inv_valid && (o_cache_lock == '0));
+  end
+
+  if (!DECOMP_EN) begin : g_no_dict
+    a_no_dict_write : assert property (@(posedge i_clk)
+      !o_dict_we);
+  end
   // verilog_format: on
 `endif
 

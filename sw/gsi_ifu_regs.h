@@ -25,6 +25,7 @@
 #define GSI_IFU_CTRL_LBUF_EN              (1u << 2)
 
 #define GSI_IFU_STATUS_OFFSET             0x00Cu
+#define GSI_IFU_STATUS_RESET              0x00000003u
 #define GSI_IFU_STATUS_HELD               (1u << 0)
 #define GSI_IFU_STATUS_QSTOPPED           (1u << 1)
 #define GSI_IFU_STATUS_PARKED             (1u << 2)
@@ -46,7 +47,7 @@
 #define GSI_IFU_FAULT_LOOP                4u
 #define GSI_IFU_FAULT_ILLEGAL             5u
 
-/* code regions, n = 0..3, all reset to 0 */
+/* code regions, n = 0..3, all reset to 0; written only while STATUS shows QSTOPPED and HELD */
 #define GSI_IFU_REGIONS                   4u
 #define GSI_IFU_REGION_BASE_OFFSET(n)     (0x020u + 0x10u * (n))
 #define GSI_IFU_REGION_LIMIT_OFFSET(n)    (0x024u + 0x10u * (n))
@@ -68,23 +69,33 @@
 #define GSI_IFU_CACHE_INV_LINE            (1u << 0)
 #define GSI_IFU_CACHE_INV_ALL             (1u << 1)
 #define GSI_IFU_CACHE_INV_ADDR_MASK       0xFFFFFFE0u
+#define GSI_IFU_CACHE_INV_LINE_SHIFT      5u
 
 #define GSI_IFU_CACHE_STATUS_OFFSET       0x068u
 #define GSI_IFU_CACHE_STATUS_INV_BUSY     (1u << 0)
 
-/* key slots, s = 0..1, w = 0..2 */
+/* key slots, s = 0..1, w = 0..2; a slot refuses its words once loaded or zeroized */
 #define GSI_IFU_KEY_STATUS_OFFSET         0x070u
 #define GSI_IFU_KEY_STATUS_LOADED(s)      (1u << (s))
 #define GSI_IFU_KEY_STATUS_ZEROIZED(s)    (1u << (4u + (s)))
+#define GSI_IFU_KEY_STATUS_LOADED_MASK    0x00000003u
+#define GSI_IFU_KEY_STATUS_ZEROIZED_MASK  0x00000030u
 
 #define GSI_IFU_KEY_ZEROIZE_OFFSET        0x074u
 #define GSI_IFU_KEY_ZEROIZE_SLOT(s)       (1u << (s))
 
 #define GSI_IFU_KEY_SLOTS                 2u
+#define GSI_IFU_KEY_WORDS                 3u
 #define GSI_IFU_KEY_WORD_OFFSET(s, w)     (0x080u + 0x10u * (s) + 4u * (w))
+#define GSI_IFU_KEY0_W0_OFFSET            0x080u
+#define GSI_IFU_KEY0_W1_OFFSET            0x084u
+#define GSI_IFU_KEY0_W2_OFFSET            0x088u
+#define GSI_IFU_KEY1_W0_OFFSET            0x090u
+#define GSI_IFU_KEY1_W1_OFFSET            0x094u
+#define GSI_IFU_KEY1_W2_OFFSET            0x098u
 #define GSI_IFU_KEY_W2_MASK               0x0000FFFFu
 
-/* dictionary, i = 0..255 */
+/* dictionary, i = 0..255; not reset, written only while STATUS shows QSTOPPED and HELD */
 #define GSI_IFU_DICT_ENTRIES              256u
 #define GSI_IFU_DICT_OFFSET(i)            (0x400u + 4u * (i))
 

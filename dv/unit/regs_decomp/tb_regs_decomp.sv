@@ -3,17 +3,47 @@
 module tb_regs_decomp;
   import gsi_pkg::*;
 
-  // Build 0 is the full build. Build 1 has no decompressor, keystream or external path and uses
-  // the small TCM banks.
-  localparam int BUILDS = 2;
+  // The four shipped builds side by side. The TCM-only one takes the small TCM banks.
+  localparam int BUILDS = 4;
+  localparam bit KEYSTREAM[BUILDS] = '{1'b1, 1'b0, 1'b1, 1'b0};
+  localparam bit DECOMP[BUILDS] = '{1'b1, 1'b1, 1'b0, 1'b1};
+  localparam bit XIP[BUILDS] = '{1'b1, 1'b1, 1'b1, 1'b0};
+  localparam int BANK_BYTES[BUILDS] = '{65536, 65536, 65536, 8192};
+  localparam logic [31:0] BUILD_VALUE[BUILDS] = '{
+      32'h0040_0007,
+      32'h0040_0006,
+      32'h0040_0005,
+      32'h0008_0002
+  };
+
   localparam int HALF_PERIOD = 5;
-  localparam int WATCHDOG_CYCLES = 200000;
-  localparam int RANDOM_ACCESSES = 3000;
+  localparam int WATCHDOG_CYCLES = 300000;
+  localparam int RANDOM_ACCESSES = 4000;
   localparam int STREAM_CYCLES = 6000;
 
   localparam logic [31:0] ID_VALUE = 32'h4753_4901;
-  localparam logic [31:0] BUILD_VALUE[BUILDS] = '{32'h0040_0007, 32'h0008_0000};
   localparam logic [2:0] CTRL_RESET = 3'b110;
+
+  // offsets
+  localparam logic [APB_ADDR_W-1:0] ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] FAULT_ADDR = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] FAULT_INFO = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] CACHE_LOCK = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] CACHE_INV = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] CACHE_STATUS = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] KEY_STATUS = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] KEY_ZEROIZE = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] KEY0_W0 = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] KEY1_W0 = 12'h090;
+
+  // what happens in the access phase of a transfer besides the transfer itself
+  localparam int EVENT_NONE = 0;
+  localparam int EVENT_FAULT = 1;
+  localparam int EVENT_LOCK = 2;
+  localparam int EVENT_CFG_OFF = 3;
 
   // clock, reset and watchdog
   logic clk;
@@ -47,143 +77,147 @@ module tb_regs_decomp;
   logic                         held;
   logic                         parked;
   logic                         qstopped;
+  logic                         inv_busy;
+  logic        [ KEY_SLOTS-1:0] key_loaded;
+  logic        [ KEY_SLOTS-1:0] key_zeroized;
   logic                         fault_valid;
   pc_t                          fault_pc;
   fault_e                       fault_code;
 
   // per build outputs
-  logic        [          31:0] prdata       [BUILDS];
-  logic                         pready       [BUILDS];
-  logic                         pslverr      [BUILDS];
-  region_cfg_t [   REGIONS-1:0] region_cfg   [BUILDS];
-  logic                         static_all   [BUILDS];
-  logic                         dict_we      [BUILDS];
-  logic        [DICT_IDX_W-1:0] dict_addr    [BUILDS];
-  logic        [          31:0] dict_wdata   [BUILDS];
-  logic        [          31:0] dict_rdata   [BUILDS];
+  logic        [          31:0] prdata         [BUILDS];
+  logic                         pready         [BUILDS];
+  logic                         pslverr        [BUILDS];
+  region_cfg_t [   REGIONS-1:0] region_cfg     [BUILDS];
+  logic                         static_all     [BUILDS];
+  logic                         prefetch_en    [BUILDS];
+  logic                         lbuf_en        [BUILDS];
+  logic                         cfg_write      [BUILDS];
+  logic                         dict_we        [BUILDS];
+  logic        [DICT_IDX_W-1:0] dict_addr      [BUILDS];
+  logic        [          31:0] dict_wdata     [BUILDS];
+  logic        [          31:0] dict_rdata     [BUILDS];
+  logic        [   IC_WAYS-1:0] cache_lock     [BUILDS];
+  logic                         cache_inv_valid[BUILDS];
+  cache_inv_t                   cache_inv      [BUILDS];
+  logic                         key_write_valid[BUILDS];
+  key_write_t                   key_write      [BUILDS];
+  logic        [ KEY_SLOTS-1:0] zeroize        [BUILDS];
 
   // bundle stream
   logic                         flush;
   logic                         raw_valid;
-  raw_bundle_t                  raw          [BUILDS];
-  logic                         raw_ready    [BUILDS];
-  logic                         out_valid    [BUILDS];
-  bundle_t                      out_bundle   [BUILDS];
+  raw_bundle_t                  raw            [BUILDS];
+  logic                         raw_ready      [BUILDS];
+  logic                         out_valid      [BUILDS];
+  bundle_t                      out_bundle     [BUILDS];
   logic                         ready;
+  logic                         hold;
+  logic                         load           [BUILDS];
+  bundle_t                      load_bundle    [BUILDS];
 
-  // full build
-  gsi_regs #(
-      .KEYSTREAM_EN  (1'b1),
-      .DECOMP_EN     (1'b1),
-      .XIP_EN        (1'b1),
-      .TCM_BANK_BYTES(65536)
-  ) u_regs (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_psel        (psel),
-      .i_penable     (penable),
-      .i_pwrite      (pwrite),
-      .i_paddr       (paddr),
-      .i_pwdata      (pwdata),
-      .i_pstrb       (pstrb),
-      .i_pprot       (pprot),
-      .o_prdata      (prdata[0]),
-      .o_pready      (pready[0]),
-      .o_pslverr     (pslverr[0]),
-      .o_region_cfg  (region_cfg[0]),
-      .o_static_all  (static_all[0]),
-      .o_dict_we     (dict_we[0]),
-      .o_dict_addr   (dict_addr[0]),
-      .o_dict_wdata  (dict_wdata[0]),
-      .i_dict_rdata  (dict_rdata[0]),
-      .i_cfg_write_ok(cfg_write_ok),
-      .i_held        (held),
-      .i_parked      (parked),
-      .i_qstopped    (qstopped),
-      .i_fault_valid (fault_valid),
-      .i_fault_pc    (fault_pc),
-      .i_fault_code  (fault_code)
-  );
+  for (genvar b = 0; b < BUILDS; b++) begin : g_build
+    gsi_regs #(
+        .KEYSTREAM_EN  (KEYSTREAM[b]),
+        .DECOMP_EN     (DECOMP[b]),
+        .XIP_EN        (XIP[b]),
+        .TCM_BANK_BYTES(BANK_BYTES[b])
+    ) u_regs (
+        .i_clk            (clk),
+        .i_rst_n          (rst_n),
+        .i_psel           (psel),
+        .i_penable        (penable),
+        .i_pwrite         (pwrite),
+        .i_paddr          (paddr),
+        .i_pwdata         (pwdata),
+        .i_pstrb          (pstrb),
+        .i_pprot          (pprot),
+        .o_prdata         (prdata[b]),
+        .o_pready         (pready[b]),
+        .o_pslverr        (pslverr[b]),
+        .o_region_cfg     (region_cfg[b]),
+        .o_static_all     (static_all[b]),
+        .o_prefetch_en    (prefetch_en[b]),
+        .o_lbuf_en        (lbuf_en[b]),
+        .o_cfg_write      (cfg_write[b]),
+        .o_dict_we        (dict_we[b]),
+        .o_dict_addr      (dict_addr[b]),
+        .o_dict_wdata     (dict_wdata[b]),
+        .i_dict_rdata     (dict_rdata[b]),
+        .o_cache_lock     (cache_lock[b]),
+        .o_cache_inv_valid(cache_inv_valid[b]),
+        .o_cache_inv      (cache_inv[b]),
+        .i_inv_busy       (inv_busy),
+        .o_key_write_valid(key_write_valid[b]),
+        .o_key_write      (key_write[b]),
+        .o_zeroize        (zeroize[b]),
+        .i_key_loaded     (key_loaded),
+        .i_key_zeroized   (key_zeroized),
+        .i_cfg_write_ok   (cfg_write_ok),
+        .i_held           (held),
+        .i_parked         (parked),
+        .i_qstopped       (qstopped),
+        .i_fault_valid    (fault_valid),
+        .i_fault_pc       (fault_pc),
+        .i_fault_code     (fault_code)
+    );
 
-  gsi_decomp #(
-      .DECOMP_EN(1'b1)
-  ) u_decomp (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_flush     (flush),
-      .i_raw_valid (raw_valid),
-      .i_raw       (raw[0]),
-      .o_raw_ready (raw_ready[0]),
-      .o_valid     (out_valid[0]),
-      .o_bundle    (out_bundle[0]),
-      .i_ready     (ready),
-      .i_dict_we   (dict_we[0]),
-      .i_dict_addr (dict_addr[0]),
-      .i_dict_wdata(dict_wdata[0]),
-      .o_dict_rdata(dict_rdata[0])
-  );
-
-  // reduced build
-  gsi_regs #(
-      .KEYSTREAM_EN  (1'b0),
-      .DECOMP_EN     (1'b0),
-      .XIP_EN        (1'b0),
-      .TCM_BANK_BYTES(8192)
-  ) u_regs_reduced (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_psel        (psel),
-      .i_penable     (penable),
-      .i_pwrite      (pwrite),
-      .i_paddr       (paddr),
-      .i_pwdata      (pwdata),
-      .i_pstrb       (pstrb),
-      .i_pprot       (pprot),
-      .o_prdata      (prdata[1]),
-      .o_pready      (pready[1]),
-      .o_pslverr     (pslverr[1]),
-      .o_region_cfg  (region_cfg[1]),
-      .o_static_all  (static_all[1]),
-      .o_dict_we     (dict_we[1]),
-      .o_dict_addr   (dict_addr[1]),
-      .o_dict_wdata  (dict_wdata[1]),
-      .i_dict_rdata  (dict_rdata[1]),
-      .i_cfg_write_ok(cfg_write_ok),
-      .i_held        (held),
-      .i_parked      (parked),
-      .i_qstopped    (qstopped),
-      .i_fault_valid (fault_valid),
-      .i_fault_pc    (fault_pc),
-      .i_fault_code  (fault_code)
-  );
-
-  gsi_decomp #(
-      .DECOMP_EN(1'b0)
-  ) u_decomp_reduced (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_flush     (flush),
-      .i_raw_valid (raw_valid),
-      .i_raw       (raw[1]),
-      .o_raw_ready (raw_ready[1]),
-      .o_valid     (out_valid[1]),
-      .o_bundle    (out_bundle[1]),
-      .i_ready     (ready),
-      .i_dict_we   (dict_we[1]),
-      .i_dict_addr (dict_addr[1]),
-      .i_dict_wdata(dict_wdata[1]),
-      .o_dict_rdata(dict_rdata[1])
-  );
+    gsi_decomp #(
+        .DECOMP_EN(DECOMP[b])
+    ) u_decomp (
+        .i_clk        (clk),
+        .i_rst_n      (rst_n),
+        .i_flush      (flush),
+        .i_raw_valid  (raw_valid),
+        .i_raw        (raw[b]),
+        .o_raw_ready  (raw_ready[b]),
+        .o_valid      (out_valid[b]),
+        .o_bundle     (out_bundle[b]),
+        .i_ready      (ready),
+        .i_hold       (hold),
+        .o_load       (load[b]),
+        .o_load_bundle(load_bundle[b]),
+        .i_dict_we    (dict_we[b]),
+        .i_dict_addr  (dict_addr[b]),
+        .i_dict_wdata (dict_wdata[b]),
+        .o_dict_rdata (dict_rdata[b])
+    );
+  end
 
   // register model, written from the register map
 
+  typedef enum {
+    KIND_NONE,
+    KIND_READ_ONLY,
+    KIND_READ_WRITE,
+    KIND_WRITE_ONLY,
+    KIND_REGION,
+    KIND_DICT,
+    KIND_KEY_WORD
+  } kind_e;
+
+  // strobes that one accepted write gives
+  typedef struct packed {
+    bit                   cfg_write;
+    bit                   dict_we;
+    bit                   cache_inv_valid;
+    cache_inv_t           cache_inv;
+    bit                   key_write_valid;
+    key_write_t           key_write;
+    logic [KEY_SLOTS-1:0] zeroize;
+  } strobes_t;
+
   logic        [        2:0] m_ctrl;
   region_cfg_t [REGIONS-1:0] m_region;
+  logic        [IC_WAYS-1:0] m_cache_lock  [      BUILDS];
   logic                      m_fault_valid;
   pc_t                       m_fault_pc;
   fault_e                    m_fault_code;
   logic        [       31:0] m_dict        [DICT_ENTRIES];
   bit                        m_dict_known  [DICT_ENTRIES];
+
+  // side effects seen, for the end-of-test check
+  int                        strobe_count  [string];
 
   function automatic void model_reset();
     m_ctrl        = CTRL_RESET;
@@ -191,17 +225,9 @@ module tb_regs_decomp;
     m_fault_valid = 1'b0;
     m_fault_pc    = '0;
     m_fault_code  = FAULT_NONE;
+    for (int b = 0; b < BUILDS; b++) m_cache_lock[b] = '0;
     // The dictionary keeps no defined value across a reset.
     for (int i = 0; i < DICT_ENTRIES; i++) m_dict_known[i] = 1'b0;
-  endfunction
-
-  function automatic bit is_removed(logic [APB_ADDR_W-1:0] addr);
-    case (addr)
-      12'h060, 12'h064, 12'h068, 12'h070, 12'h074, 12'h080, 12'h084, 12'h088, 12'h090, 12'h094,
-          12'h098:
-      return 1'b1;
-      default: return 1'b0;
-    endcase
   endfunction
 
   function automatic bit is_region(logic [APB_ADDR_W-1:0] addr);
@@ -212,22 +238,46 @@ module tb_regs_decomp;
     return (addr >= 12'h400) && (addr <= 12'h7FF);
   endfunction
 
+  function automatic kind_e offset_kind(logic [APB_ADDR_W-1:0] addr);
+    if (addr[1:0] != 2'b00) return KIND_NONE;
+    if (is_dict(addr)) return KIND_DICT;
+    if (is_region(addr)) return KIND_REGION;
+    case (addr)
+      12'h000, 12'h004, 12'h00C, 12'h010, 12'h068, 12'h070: return KIND_READ_ONLY;
+      12'h008, 12'h014, 12'h060: return KIND_READ_WRITE;
+      12'h064, 12'h074: return KIND_WRITE_ONLY;
+      12'h080, 12'h084, 12'h088, 12'h090, 12'h094, 12'h098: return KIND_KEY_WORD;
+      default: return KIND_NONE;
+    endcase
+  endfunction
+
+  // a mapped register of a unit that the build removes
+  function automatic bit is_removed(int build, logic [APB_ADDR_W-1:0] addr);
+    if (offset_kind(addr) == KIND_NONE) return 1'b0;
+    if (is_dict(addr)) return !DECOMP[build];
+    if (addr >= 12'h060 && addr <= 12'h068) return !XIP[build];
+    if (addr >= 12'h070 && addr <= 12'h098) return !KEYSTREAM[build];
+    return 1'b0;
+  endfunction
+
   // expected read: data, error, and whether the data is defined
   function automatic void model_read(input int build, input logic [APB_ADDR_W-1:0] addr,
                                      output logic [31:0] data, output bit error,
                                      output bit defined);
     int n;
+    kind_e kind;
     data    = '0;
     error   = 1'b0;
     defined = 1'b1;
-    if (addr[1:0] != 2'b00) begin
+    kind    = offset_kind(addr);
+    if (kind == KIND_NONE) begin
       error = 1'b1;
-    end else if (is_dict(addr)) begin
-      if (build == 0) begin
-        data    = m_dict[addr[9:2]];
-        defined = m_dict_known[addr[9:2]];
-      end
-    end else if (is_region(addr)) begin
+    end else if (is_removed(build, addr) || kind == KIND_WRITE_ONLY || kind == KIND_KEY_WORD) begin
+      data = '0;
+    end else if (kind == KIND_DICT) begin
+      data    = m_dict[addr[9:2]];
+      defined = m_dict_known[addr[9:2]];
+    end else if (kind == KIND_REGION) begin
       n = (int'(addr) - 'h20) / 'h10;
       case (addr[3:2])
         2'd0: data = {m_region[n].base, 12'h000};
@@ -242,81 +292,103 @@ module tb_regs_decomp;
         };
         default: data = m_region[n].nonce;
       endcase
-    end else if (is_removed(addr)) begin
-      data = '0;
     end else begin
       case (addr)
         12'h000: data = ID_VALUE;
         12'h004: data = BUILD_VALUE[build];
         12'h008: data = {29'h0, m_ctrl};
-        // PARKED has no input at this level and reads 0
         12'h00C: data = {29'h0, parked, qstopped, held};
         12'h010: data = {m_fault_pc, 1'b0};
         12'h014: data = {m_fault_valid, 28'h0, m_fault_code};
+        12'h060: data = {30'h0, m_cache_lock[build]};
+        12'h068: data = {31'h0, inv_busy};
+        12'h070: data = {26'h0, key_zeroized, 2'b00, key_loaded};
         default: error = 1'b1;
       endcase
     end
   endfunction
 
-  // expected write error; with apply set the write is applied to the model
-  function automatic bit model_write(input int build, input logic [APB_ADDR_W-1:0] addr,
-                                     input logic [31:0] data, input logic [3:0] strb,
-                                     input bit apply);
-    int n;
-    bit mapped;
+  // The access rules hold for a removed unit's registers too, but the write permissions do not,
+  // because a removed unit has no state that could refuse a write.
+  function automatic bit model_write_error(input int build, input logic [APB_ADDR_W-1:0] addr,
+                                           input logic [3:0] strb);
     bit removed;
-    bit writable;
-    bit guarded;
-    mapped   = 1'b1;
-    removed  = 1'b0;
-    writable = 1'b0;
-    guarded  = 1'b0;
-    if (addr[1:0] != 2'b00) begin
-      mapped = 1'b0;
-    end else if (is_dict(addr)) begin
-      removed  = (build != 0);
-      writable = 1'b1;
-      guarded  = 1'b1;
-    end else if (is_region(addr)) begin
-      writable = 1'b1;
-      guarded  = 1'b1;
-    end else if (is_removed(addr)) begin
-      removed = 1'b1;
-    end else begin
-      case (addr)
-        12'h000, 12'h004, 12'h00C, 12'h010: writable = 1'b0;
-        12'h008, 12'h014: writable = 1'b1;
-        default: mapped = 1'b0;
-      endcase
-    end
+    removed = is_removed(build, addr);
+    case (offset_kind(
+        addr
+    ))
+      KIND_NONE, KIND_READ_ONLY: return 1'b1;
+      KIND_REGION: return (strb != 4'hF) || !cfg_write_ok;
+      KIND_DICT: return (strb != 4'hF) || (!removed && !cfg_write_ok);
+      KIND_KEY_WORD:
+      return (strb != 4'hF) || (!removed && (key_loaded[addr[4]] || key_zeroized[addr[4]]));
+      default: return strb != 4'hF;
+    endcase
+  endfunction
 
-    if (!mapped) return 1'b1;
-    if (removed) return 1'b0;
-    if (!writable || (strb != 4'hF) || (guarded && !cfg_write_ok)) return 1'b1;
-    if (!apply) return 1'b0;
-
-    if (is_dict(addr)) begin
-      m_dict[addr[9:2]]       = data;
-      m_dict_known[addr[9:2]] = 1'b1;
-    end else if (is_region(addr)) begin
-      n = (int'(addr) - 'h20) / 'h10;
-      case (addr[3:2])
-        2'd0:    m_region[n].base = data[31:12];
-        2'd1:    m_region[n].limit = data[31:12];
-        2'd2: begin
-          m_region[n].enable      = data[0];
-          m_region[n].static_mode = data[1];
-          m_region[n].encrypted   = data[2];
-          m_region[n].key_slot    = data[3];
+  function automatic strobes_t model_strobes(input int build, input bit write,
+                                             input logic [APB_ADDR_W-1:0] addr,
+                                             input logic [31:0] data, input logic [3:0] strb);
+    strobes_t s;
+    kind_e kind;
+    s = '{default: '0};
+    kind = offset_kind(addr);
+    if (!write || is_removed(build, addr) || model_write_error(build, addr, strb)) return s;
+    case (kind)
+      KIND_REGION: s.cfg_write = 1'b1;
+      KIND_DICT: begin
+        s.cfg_write = 1'b1;
+        s.dict_we   = 1'b1;
+      end
+      KIND_KEY_WORD: begin
+        s.key_write_valid = 1'b1;
+        s.key_write.slot  = addr[4];
+        s.key_write.word  = addr[3:2];
+        s.key_write.data  = (addr[3:2] == 2'd2) ? {16'h0, data[15:0]} : data;
+      end
+      default: begin
+        if (addr == CACHE_INV && data[1:0] != 2'b00) begin
+          s.cache_inv_valid = 1'b1;
+          s.cache_inv = '{inv_line: data[0], inv_all: data[1], line: data[31:5]};
         end
-        default: m_region[n].nonce = data;
-      endcase
-    end else if (addr == 12'h008) begin
-      m_ctrl = data[2:0];
-    end else if ((addr == 12'h014) && data[31]) begin
-      m_fault_valid = 1'b0;
+        if (addr == KEY_ZEROIZE) s.zeroize = data[1:0] & ~key_zeroized;
+      end
+    endcase
+    return s;
+  endfunction
+
+  // applies an accepted write to the model, build by build
+  function automatic void model_apply(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                                      input logic [3:0] strb);
+    int n;
+    for (int b = 0; b < BUILDS; b++) begin
+      kind_e kind;
+      kind = offset_kind(addr);
+      if (is_removed(b, addr) || model_write_error(b, addr, strb)) continue;
+      if (kind == KIND_DICT) begin
+        m_dict[addr[9:2]]       = data;
+        m_dict_known[addr[9:2]] = 1'b1;
+      end else if (kind == KIND_REGION) begin
+        n = (int'(addr) - 'h20) / 'h10;
+        case (addr[3:2])
+          2'd0:    m_region[n].base = data[31:12];
+          2'd1:    m_region[n].limit = data[31:12];
+          2'd2: begin
+            m_region[n].enable      = data[0];
+            m_region[n].static_mode = data[1];
+            m_region[n].encrypted   = data[2];
+            m_region[n].key_slot    = data[3];
+          end
+          default: m_region[n].nonce = data;
+        endcase
+      end else if (addr == CTRL) begin
+        m_ctrl = data[2:0];
+      end else if (addr == FAULT_INFO && data[31]) begin
+        m_fault_valid = 1'b0;
+      end else if (addr == CACHE_LOCK) begin
+        m_cache_lock[b] = data[1:0];
+      end
     end
-    return 1'b0;
   endfunction
 
   function automatic void model_capture();
@@ -332,13 +404,56 @@ module tb_regs_decomp;
         $error("%s: build %0d region outputs differ from the programmed regions", where, b);
         errors++;
       end
-      if (static_all[b] !== m_ctrl[0]) begin
-        $error("%s: build %0d STATIC_ALL output %b, expected %b", where, b, static_all[b],
-               m_ctrl[0]);
+      if ({lbuf_en[b], prefetch_en[b], static_all[b]} !== m_ctrl) begin
+        $error("%s: build %0d CTRL outputs %b%b%b, expected %b", where, b, lbuf_en[b],
+               prefetch_en[b], static_all[b], m_ctrl);
+        errors++;
+      end
+      if (cache_lock[b] !== m_cache_lock[b]) begin
+        $error("%s: build %0d cache lock output %b, expected %b", where, b, cache_lock[b],
+               m_cache_lock[b]);
         errors++;
       end
     end
   endtask
+
+  task automatic check_strobes(string where, int build, strobes_t expected);
+    strobes_t seen;
+    seen.cfg_write       = cfg_write[build];
+    seen.dict_we         = dict_we[build];
+    seen.cache_inv_valid = cache_inv_valid[build];
+    seen.cache_inv       = cache_inv_valid[build] ? cache_inv[build] : '0;
+    seen.key_write_valid = key_write_valid[build];
+    seen.key_write       = key_write_valid[build] ? key_write[build] : '0;
+    seen.zeroize         = zeroize[build];
+    if (seen != expected) begin
+      $error("%s: build %0d strobes %p, expected %p", where, build, seen, expected);
+      errors++;
+    end
+    if (expected.dict_we && (dict_addr[build] !== paddr[9:2] || dict_wdata[build] !== pwdata)) begin
+      $error("%s: build %0d dictionary write to %0d of %h", where, build, dict_addr[build],
+             dict_wdata[build]);
+      errors++;
+    end
+    if (seen.cfg_write) strobe_count["cfg_write"]++;
+    if (seen.dict_we) strobe_count["dict_we"]++;
+    if (seen.cache_inv_valid) strobe_count["cache_inv"]++;
+    if (seen.key_write_valid) strobe_count["key_write"]++;
+    if (seen.zeroize != '0) strobe_count["zeroize"]++;
+  endtask
+
+  // Outside an access phase, and in every reset cycle, no build gives a strobe.
+  initial begin
+    strobes_t none;
+    none = '{default: '0};
+    forever begin
+      @(negedge clk);
+      #2;
+      if (!(psel && penable && rst_n)) begin
+        for (int b = 0; b < BUILDS; b++) check_strobes("outside an access phase", b, none);
+      end
+    end
+  end
 
   // APB master
 
@@ -353,11 +468,10 @@ module tb_regs_decomp;
   endtask
 
   // One transfer, started at a falling edge and left at the falling edge after its access phase,
-  // so that transfers can follow back to back. With fault_in_access a fault is delivered in the
-  // cycle of the access phase.
+  // so that transfers can follow back to back. The event is applied in the access phase.
   task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
-                            input logic [31:0] data, input logic [3:0] strb,
-                            input bit fault_in_access, output logic [31:0] rdata[BUILDS]);
+                            input logic [31:0] data, input logic [3:0] strb, input int access_event,
+                            output logic [31:0] rdata[BUILDS]);
     logic [31:0] expected_data;
     bit          expected_error;
     bit          defined;
@@ -371,11 +485,16 @@ module tb_regs_decomp;
     pprot   = 3'($urandom);
     @(negedge clk);
     penable = 1'b1;
-    if (fault_in_access) begin
-      fault_valid = 1'b1;
-      fault_pc    = pc_t'({$urandom, $urandom});
-      fault_code  = fault_e'($urandom_range(1, 5));
-    end
+    case (access_event)
+      EVENT_FAULT: begin
+        fault_valid = 1'b1;
+        fault_pc    = pc_t'({$urandom, $urandom});
+        fault_code  = fault_e'($urandom_range(1, 5));
+      end
+      EVENT_LOCK: key_loaded = '1;
+      EVENT_CFG_OFF: cfg_write_ok = 1'b0;
+      default: ;
+    endcase
     #1;
 
     for (int b = 0; b < BUILDS; b++) begin
@@ -385,7 +504,7 @@ module tb_regs_decomp;
         errors++;
       end
       if (write) begin
-        expected_error = model_write(b, addr, data, strb, 1'b0);
+        expected_error = model_write_error(b, addr, strb);
         if (pslverr[b] !== expected_error) begin
           $error("build %0d: write 0x%03h strb %h ok %b: PSLVERR %b, expected %b", b, addr, strb,
                  cfg_write_ok, pslverr[b], expected_error);
@@ -404,10 +523,11 @@ module tb_regs_decomp;
           errors++;
         end
       end
+      check_strobes($sformatf("%s 0x%03h", write ? "write" : "read", addr), b, model_strobes(
+                    b, write, addr, data, strb));
     end
 
-    // both builds agree on everything but the dictionary
-    if (write) void'(model_write(0, addr, data, strb, 1'b1));
+    if (write) model_apply(addr, data, strb);
     if (fault_valid) model_capture();
 
     @(negedge clk);
@@ -418,12 +538,23 @@ module tb_regs_decomp;
 
   task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
     logic [31:0] rdata[BUILDS];
-    apb_access(1'b1, addr, data, 4'hF, 1'b0, rdata);
+    apb_access(1'b1, addr, data, 4'hF, EVENT_NONE, rdata);
   endtask
 
   task automatic apb_read(input logic [APB_ADDR_W-1:0] addr);
     logic [31:0] rdata[BUILDS];
-    apb_access(1'b0, addr, '0, 4'h0, 1'b0, rdata);
+    apb_access(1'b0, addr, '0, 4'h0, EVENT_NONE, rdata);
+  endtask
+
+  task automatic expect_read(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] value[BUILDS]);
+    logic [31:0] rdata[BUILDS];
+    apb_access(1'b0, addr, '0, 4'h0, EVENT_NONE, rdata);
+    for (int b = 0; b < BUILDS; b++) begin
+      if (rdata[b] !== value[b]) begin
+        $error("build %0d: 0x%03h reads %h, expected %h", b, addr, rdata[b], value[b]);
+        errors++;
+      end
+    end
   endtask
 
   // a fault delivered with no transfer in the same cycle
@@ -441,8 +572,8 @@ module tb_regs_decomp;
     repeat (cycles) begin
       #1;
       for (int b = 0; b < BUILDS; b++) begin
-        if (pready[b] !== 1'b0) begin
-          $error("build %0d: PREADY %b during reset", b, pready[b]);
+        if (pready[b] !== 1'b0 || pslverr[b] !== 1'b0) begin
+          $error("build %0d: PREADY %b PSLVERR %b during reset", b, pready[b], pslverr[b]);
           errors++;
         end
       end
@@ -450,6 +581,17 @@ module tb_regs_decomp;
     end
     rst_n = 1'b1;
     model_reset();
+  endtask
+
+  // state inputs as they are after reset: stopped and held, no key, no invalidate
+  task automatic inputs_after_reset();
+    cfg_write_ok = 1'b1;
+    held         = 1'b1;
+    qstopped     = 1'b1;
+    parked       = 1'b0;
+    inv_busy     = 1'b0;
+    key_loaded   = '0;
+    key_zeroized = '0;
   endtask
 
   // Register tests
@@ -480,34 +622,34 @@ module tb_regs_decomp;
     for (int a = 'h20; a < 'h60; a += 4) mapped_offsets.push_back(APB_ADDR_W'(a));
   endtask
 
-  // every word offset read after reset, both builds
+  // every word offset read after reset, every build
   task automatic test_reset_values();
-    logic [31:0] rdata[BUILDS];
+    logic [31:0] zero [BUILDS];
+    logic [31:0] value[BUILDS];
+    inputs_after_reset();
     for (int a = 0; a < 'h1000; a += 4) begin
       if (is_dict(APB_ADDR_W'(a))) continue;
-      apb_access(1'b0, APB_ADDR_W'(a), '0, 4'h0, 1'b0, rdata);
+      apb_read(APB_ADDR_W'(a));
     end
-    // the reset values once more, spelled out
-    apb_access(1'b0, 12'h000, '0, 4'h0, 1'b0, rdata);
-    if (rdata[0] !== 32'h4753_4901 || rdata[1] !== 32'h4753_4901) begin
-      $error("ID reads %h / %h", rdata[0], rdata[1]);
-      errors++;
-    end
-    apb_access(1'b0, 12'h004, '0, 4'h0, 1'b0, rdata);
-    if (rdata[0] !== 32'h0040_0007 || rdata[1] !== 32'h0008_0000) begin
-      $error("BUILD reads %h / %h", rdata[0], rdata[1]);
-      errors++;
-    end
-    apb_access(1'b0, 12'h008, '0, 4'h0, 1'b0, rdata);
-    if (rdata[0] !== 32'h0000_0006 || rdata[1] !== 32'h0000_0006) begin
-      $error("CTRL reads %h / %h after reset", rdata[0], rdata[1]);
-      errors++;
+    check_config_outputs("after reset");
+
+    // the reset values of the register map, spelled out
+    zero  = '{default: '0};
+    value = '{default: 32'h4753_4901};
+    expect_read(ID, value);
+    expect_read(BUILD, BUILD_VALUE);
+    value = '{default: 32'h0000_0006};
+    expect_read(CTRL, value);
+    value = '{default: 32'h0000_0003};
+    expect_read(STATUS, value);
+    foreach (mapped_offsets[i]) begin
+      if (mapped_offsets[i] > STATUS) expect_read(mapped_offsets[i], zero);
     end
   endtask
 
   // every offset type: write all ones, read back, write zero, read back
   task automatic test_access_types();
-    cfg_write_ok = 1'b1;
+    inputs_after_reset();
     foreach (mapped_offsets[i]) begin
       apb_write(mapped_offsets[i], 32'hFFFF_FFFF);
       apb_read(mapped_offsets[i]);
@@ -523,43 +665,54 @@ module tb_regs_decomp;
   // error responses, one case each
   task automatic test_errors();
     logic [31:0] rdata[BUILDS];
+    inputs_after_reset();
 
     // unaligned, unmapped and outside the map
     foreach (mapped_offsets[i]) begin
-      apb_access(1'b0, mapped_offsets[i] | 12'h001, '0, 4'h0, 1'b0, rdata);
-      apb_access(1'b1, mapped_offsets[i] | 12'h002, 32'h1, 4'hF, 1'b0, rdata);
+      apb_access(1'b0, mapped_offsets[i] | 12'h001, '0, 4'h0, EVENT_NONE, rdata);
+      apb_access(1'b1, mapped_offsets[i] | 12'h002, 32'h1, 4'hF, EVENT_NONE, rdata);
     end
-    apb_access(1'b0, 12'h7FE, '0, 4'h0, 1'b0, rdata);
-    apb_access(1'b1, 12'h018, 32'h1, 4'hF, 1'b0, rdata);
-    apb_access(1'b0, 12'h01C, '0, 4'h0, 1'b0, rdata);
-    apb_access(1'b1, 12'h08C, 32'h1, 4'hF, 1'b0, rdata);
-    apb_access(1'b1, 12'h3FC, 32'h1, 4'hF, 1'b0, rdata);
-    apb_access(1'b1, 12'h800, 32'h1, 4'hF, 1'b0, rdata);
-    apb_access(1'b0, 12'hFFC, '0, 4'h0, 1'b0, rdata);
+    apb_access(1'b0, 12'h7FE, '0, 4'h0, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h018, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b0, 12'h01C, '0, 4'h0, EVENT_NONE, rdata);
+    apb_access(1'b0, 12'h06C, '0, 4'h0, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h078, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h08C, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h09C, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b0, 12'h0A0, '0, 4'h0, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h3FC, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h800, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b0, 12'hFFC, '0, 4'h0, EVENT_NONE, rdata);
 
-    // writes to read-only registers
-    apb_write(12'h000, 32'h0);
-    apb_write(12'h004, 32'h0);
-    apb_write(12'h00C, 32'h7);
-    apb_write(12'h010, 32'hFFFF_FFFF);
-    apb_read(12'h000);
+    // writes to read-only registers, also in a removed unit
+    apb_write(ID, 32'h0);
+    apb_write(BUILD, 32'h0);
+    apb_write(STATUS, 32'h7);
+    apb_write(FAULT_ADDR, 32'hFFFF_FFFF);
+    apb_write(CACHE_STATUS, 32'h1);
+    apb_write(KEY_STATUS, 32'h33);
+    apb_read(ID);
 
-    // partial strobes, including removed registers, which never answer with an error
-    cfg_write_ok = 1'b1;
-    apb_access(1'b1, 12'h008, 32'h1, 4'h1, 1'b0, rdata);
-    apb_access(1'b1, 12'h008, 32'h1, 4'h0, 1'b0, rdata);
-    apb_access(1'b1, 12'h014, 32'h8000_0000, 4'h8, 1'b0, rdata);
-    apb_access(1'b1, 12'h020, 32'hFFFF_F000, 4'hE, 1'b0, rdata);
-    apb_access(1'b1, 12'h404, 32'h1234_5678, 4'h7, 1'b0, rdata);
-    apb_access(1'b1, 12'h060, 32'h3, 4'h1, 1'b0, rdata);
-    apb_access(1'b1, 12'h080, 32'h3, 4'h3, 1'b0, rdata);
-    apb_read(12'h008);
+    // partial strobes, also on a removed unit's registers
+    apb_access(1'b1, CTRL, 32'h1, 4'h1, EVENT_NONE, rdata);
+    apb_access(1'b1, CTRL, 32'h1, 4'h0, EVENT_NONE, rdata);
+    apb_access(1'b1, FAULT_INFO, 32'h8000_0000, 4'h8, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h020, 32'hFFFF_F000, 4'hE, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h404, 32'h1234_5678, 4'h7, EVENT_NONE, rdata);
+    apb_access(1'b1, CACHE_LOCK, 32'h3, 4'h1, EVENT_NONE, rdata);
+    apb_access(1'b1, CACHE_INV, 32'h2, 4'hE, EVENT_NONE, rdata);
+    apb_access(1'b1, KEY_ZEROIZE, 32'h3, 4'h1, EVENT_NONE, rdata);
+    apb_access(1'b1, KEY0_W0, 32'h3, 4'h3, EVENT_NONE, rdata);
+    apb_access(1'b1, KEY1_W0 + 12'h8, 32'hFFFF, 4'h3, EVENT_NONE, rdata);
+    apb_read(CTRL);
     apb_read(12'h020);
     apb_read(12'h404);
+    apb_read(CACHE_LOCK);
   endtask
 
   // region and dictionary writes with and without the allowed state
   task automatic test_write_permission();
+    logic [31:0] rdata[BUILDS];
     cfg_write_ok = 1'b1;
     apb_write(12'h030, 32'h0001_2000);
     apb_write(12'h408, 32'hCAFE_F00D);
@@ -574,44 +727,140 @@ module tb_regs_decomp;
     apb_read(12'h038);
     apb_read(12'h03C);
     apb_read(12'h408);
-    // CTRL and FAULT_INFO do not depend on the state
-    apb_write(12'h008, 32'h1);
-    apb_read(12'h008);
+
+    // CTRL, FAULT_INFO and the cache and key registers do not depend on the state
+    apb_write(CTRL, 32'h1);
+    apb_read(CTRL);
+    apb_write(CACHE_LOCK, 32'h2);
+    apb_read(CACHE_LOCK);
+    apb_write(KEY0_W0, 32'h0102_0304);
     cfg_write_ok = 1'b1;
     apb_write(12'h038, 32'h0000_0005);
     apb_read(12'h038);
+
+    // The permission is taken in the access phase, so a state that ends after the setup phase
+    // refuses the write.
+    apb_access(1'b1, 12'h050, 32'h0123_4000, 4'hF, EVENT_CFG_OFF, rdata);
+    apb_access(1'b1, 12'h40C, 32'h7777_7777, 4'hF, EVENT_CFG_OFF, rdata);
+    apb_read(12'h050);
+    cfg_write_ok = 1'b1;
+    apb_write(12'h050, 32'h0123_4000);
+    apb_read(12'h050);
+    apb_write(CTRL, {29'h0, CTRL_RESET});
+  endtask
+
+  // cache lock, invalidate and status
+  task automatic test_cache_registers();
+    inputs_after_reset();
+    apb_write(CACHE_LOCK, 32'hFFFF_FFFD);
+    apb_read(CACHE_LOCK);
+    apb_write(CACHE_LOCK, 32'h0000_0002);
+    apb_read(CACHE_LOCK);
+
+    // line only, all only, both, and neither bit, which invalidates nothing
+    apb_write(CACHE_INV, 32'h8000_1234 | 32'h1);
+    apb_write(CACHE_INV, 32'h0000_0002);
+    apb_write(CACHE_INV, 32'hFFFF_FFE3);
+    apb_write(CACHE_INV, 32'hFFFF_FFE0);
+    apb_read(CACHE_INV);
+
+    inv_busy = 1'b1;
+    apb_read(CACHE_STATUS);
+    apb_write(CACHE_INV, 32'h0000_4021);
+    apb_write(CACHE_STATUS, 32'h0);
+    inv_busy = 1'b0;
+    apb_read(CACHE_STATUS);
+    apb_write(CACHE_LOCK, 32'h0);
+  endtask
+
+  // key words, lock, zeroize and status
+  task automatic test_key_registers();
+    logic [31:0] rdata[BUILDS];
+    inputs_after_reset();
+
+    // words of both slots, W2 keeps bits 15:0 only
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      for (int word = 0; word < 3; word++) begin
+        apb_write(APB_ADDR_W'('h080 + 'h10 * slot + 4 * word), $urandom);
+        apb_read(APB_ADDR_W'('h080 + 'h10 * slot + 4 * word));
+      end
+    end
+    apb_write(KEY0_W0 + 12'h8, 32'hABCD_1234);
+
+    // a loaded slot refuses its words, the other slot takes them
+    key_loaded = 2'b01;
+    apb_read(KEY_STATUS);
+    apb_write(KEY0_W0, 32'h1111_1111);
+    apb_write(KEY0_W0 + 12'h4, 32'h1111_1111);
+    apb_write(KEY1_W0 + 12'h4, 32'h2222_2222);
+    key_loaded = 2'b11;
+    apb_write(KEY1_W0, 32'h2222_2222);
+    apb_read(KEY_STATUS);
+
+    // zeroize: both slots at once, and a slot already zeroized gets no strobe
+    apb_write(KEY_ZEROIZE, 32'hFFFF_FFFF);
+    key_loaded   = 2'b10;
+    key_zeroized = 2'b01;
+    apb_read(KEY_STATUS);
+    apb_write(KEY_ZEROIZE, 32'h0000_0001);
+    apb_write(KEY_ZEROIZE, 32'h0000_0003);
+    apb_write(KEY_ZEROIZE, 32'h0000_0000);
+    apb_write(KEY0_W0 + 12'h8, 32'h0000_5555);
+    key_loaded   = 2'b00;
+    key_zeroized = 2'b11;
+    apb_read(KEY_STATUS);
+    apb_write(KEY1_W0, 32'h3333_3333);
+    apb_read(KEY_ZEROIZE);
+
+    // a slot that locks between the setup and the access phase refuses the word
+    inputs_after_reset();
+    apb_access(1'b1, KEY1_W0 + 12'h4, 32'h4444_4444, 4'hF, EVENT_LOCK, rdata);
+    apb_read(KEY_STATUS);
+    inputs_after_reset();
   endtask
 
   // fault capture and write-one-to-clear
   task automatic test_fault_capture();
     logic [31:0] rdata[BUILDS];
     fault_pulse();
-    apb_read(12'h010);
-    apb_read(12'h014);
-    apb_write(12'h014, 32'h7FFF_FFFF);
-    apb_read(12'h014);
-    apb_write(12'h014, 32'h8000_0000);
-    apb_read(12'h014);
-    apb_read(12'h010);
+    apb_read(FAULT_ADDR);
+    apb_read(FAULT_INFO);
+    apb_write(FAULT_INFO, 32'h7FFF_FFFF);
+    apb_read(FAULT_INFO);
+    apb_write(FAULT_INFO, 32'h8000_0000);
+    apb_read(FAULT_INFO);
+    apb_read(FAULT_ADDR);
     fault_pulse();
     fault_pulse();
-    apb_read(12'h010);
+    apb_read(FAULT_ADDR);
     // a fault in the cycle of the clearing write stays
-    apb_access(1'b1, 12'h014, 32'h8000_0000, 4'hF, 1'b1, rdata);
-    apb_read(12'h014);
-    apb_read(12'h010);
+    apb_access(1'b1, FAULT_INFO, 32'h8000_0000, 4'hF, EVENT_FAULT, rdata);
+    apb_read(FAULT_INFO);
+    apb_read(FAULT_ADDR);
     // a fault in the cycle of a read is seen on the next read
-    apb_access(1'b0, 12'h010, '0, 4'h0, 1'b1, rdata);
-    apb_read(12'h010);
-    apb_read(12'h014);
+    apb_access(1'b0, FAULT_ADDR, '0, 4'h0, EVENT_FAULT, rdata);
+    apb_read(FAULT_ADDR);
+    apb_read(FAULT_INFO);
   endtask
 
-  // A reset in the access phase of a write: PREADY stays low, nothing is written, no error is
-  // answered, and the master gives up the transfer.
-  task automatic reset_during_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+  // STATUS follows its inputs
+  task automatic test_status();
+    for (int value = 0; value < 8; value++) begin
+      held     = value[0];
+      qstopped = value[1];
+      parked   = value[2];
+      apb_read(STATUS);
+    end
+    inputs_after_reset();
+  endtask
+
+  // A reset in the access phase of a write: PREADY stays low, nothing is written, no strobe is
+  // given, no error is answered, and the master gives up the transfer.
+  task automatic reset_during_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                                       input logic [31:0] data);
     psel    = 1'b1;
     penable = 1'b0;
-    pwrite  = 1'b1;
+    pwrite  = write;
     paddr   = addr;
     pwdata  = data;
     pstrb   = 4'hF;
@@ -620,9 +869,9 @@ module tb_regs_decomp;
     rst_n   = 1'b0;
     #1;
     for (int b = 0; b < BUILDS; b++) begin
-      if (pready[b] !== 1'b0 || pslverr[b] !== 1'b0 || dict_we[b] !== 1'b0) begin
-        $error("build %0d: reset in the access phase at 0x%03h: PREADY %b PSLVERR %b dict write %b",
-               b, addr, pready[b], pslverr[b], dict_we[b]);
+      if (pready[b] !== 1'b0 || pslverr[b] !== 1'b0 || prdata[b] !== '0) begin
+        $error("build %0d: reset in the access phase at 0x%03h: PREADY %b PSLVERR %b PRDATA %h", b,
+               addr, pready[b], pslverr[b], prdata[b]);
         errors++;
       end
     end
@@ -632,53 +881,78 @@ module tb_regs_decomp;
   endtask
 
   task automatic test_reset_in_transfer();
-    cfg_write_ok = 1'b1;
+    inputs_after_reset();
     apb_write(12'h040, 32'h0005_5000);
-    apb_write(12'h008, 32'h0000_0001);
-    reset_during_write(12'h044, 32'h0007_7000);
+    apb_write(CTRL, 32'h0000_0001);
+    apb_write(CACHE_LOCK, 32'h3);
+    reset_during_transfer(1'b1, 12'h044, 32'h0007_7000);
+    inputs_after_reset();
     apb_read(12'h040);
     apb_read(12'h044);
-    apb_read(12'h008);
-    cfg_write_ok = 1'b1;
-    reset_during_write(12'h000, 32'h0);
-    reset_during_write(12'h018, 32'h0);
-    reset_during_write(12'h410, 32'h5555_AAAA);
-    apb_read(12'h000);
+    apb_read(CTRL);
+    apb_read(CACHE_LOCK);
+    reset_during_transfer(1'b1, ID, 32'h0);
+    reset_during_transfer(1'b1, 12'h018, 32'h0);
+    reset_during_transfer(1'b1, 12'h410, 32'h5555_AAAA);
+    reset_during_transfer(1'b1, CACHE_INV, 32'h0000_0002);
+    reset_during_transfer(1'b1, KEY_ZEROIZE, 32'h0000_0003);
+    reset_during_transfer(1'b1, KEY0_W0, 32'h1234_5678);
+    reset_during_transfer(1'b1, FAULT_INFO, 32'h8000_0000);
+    reset_during_transfer(1'b0, ID, 32'h0);
+    apb_read(ID);
   endtask
 
   // A transfer whose access phase waits through the end of reset completes in the first cycle
   // after it, and a transfer started in that cycle completes in the next.
-  task automatic test_first_cycle_after_reset();
-    logic [31:0] rdata[BUILDS];
+  task automatic first_cycle_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
     rst_n   = 1'b0;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = 1'b1;
-    paddr   = 12'h008;
-    pwdata  = 32'h0000_0005;
+    paddr   = addr;
+    pwdata  = data;
     pstrb   = 4'hF;
     @(negedge clk);
     penable = 1'b1;
     reset_for(2);
+    inputs_after_reset();
     #1;
     for (int b = 0; b < BUILDS; b++) begin
-      if (pready[b] !== 1'b1 || pslverr[b] !== 1'b0) begin
-        $error("build %0d: first cycle after reset: PREADY %b PSLVERR %b", b, pready[b],
-               pslverr[b]);
+      if (pready[b] !== 1'b1 || pslverr[b] !== model_write_error(b, addr, 4'hF)) begin
+        $error("build %0d: first cycle after reset at 0x%03h: PREADY %b PSLVERR %b", b, addr,
+               pready[b], pslverr[b]);
         errors++;
       end
+      check_strobes("first cycle after reset", b, model_strobes(b, 1'b1, addr, data, 4'hF));
     end
-    void'(model_write(0, 12'h008, 32'h5, 4'hF, 1'b1));
+    model_apply(addr, data, 4'hF);
     @(negedge clk);
     apb_idle();
-    apb_read(12'h008);
+  endtask
 
+  task automatic test_first_cycle_after_reset();
+    first_cycle_write(CTRL, 32'h0000_0005);
+    apb_read(CTRL);
+    first_cycle_write(KEY1_W0, 32'h0BAD_CAFE);
+    apb_read(KEY_STATUS);
+    first_cycle_write(CACHE_INV, 32'h0000_0002);
+    first_cycle_write(12'h024, 32'h0000_3000);
+    apb_read(12'h024);
+
+    // a transfer whose setup phase is the first cycle after reset
     reset_for(3);
-    apb_access(1'b0, 12'h004, '0, 4'h0, 1'b0, rdata);
+    apb_read(BUILD);
     reset_for(1);
-    cfg_write_ok = 1'b1;
+    inputs_after_reset();
     apb_write(12'h020, 32'h0000_1000);
     apb_read(12'h020);
+    reset_for(1);
+    inputs_after_reset();
+    apb_write(KEY_ZEROIZE, 32'h0000_0002);
+    reset_for(1);
+    inputs_after_reset();
+    apb_write(CACHE_LOCK, 32'h0000_0001);
+    apb_read(CACHE_LOCK);
   endtask
 
   // random transfers against the model
@@ -702,8 +976,23 @@ module tb_regs_decomp;
       held = 1'($urandom);
       parked = 1'($urandom);
       qstopped = 1'($urandom);
+      inv_busy = 1'($urandom);
+      key_loaded = 2'($urandom);
+      key_zeroized = 2'($urandom);
       if ($urandom_range(0, 19) == 0) fault_pulse();
-      apb_access(1'($urandom), addr, data, strb, $urandom_range(0, 15) == 0, rdata);
+      apb_access(1'($urandom), addr, data, strb, ($urandom_range(0, 15
+                 ) == 0) ? EVENT_FAULT : EVENT_NONE, rdata);
+    end
+    inputs_after_reset();
+  endtask
+
+  task automatic check_register_coverage();
+    string names[] = '{"cfg_write", "dict_we", "cache_inv", "key_write", "zeroize"};
+    foreach (names[i]) begin
+      if (!strobe_count.exists(names[i])) begin
+        $error("no %s strobe was seen", names[i]);
+        errors++;
+      end
     end
   endtask
 
@@ -746,7 +1035,8 @@ module tb_regs_decomp;
     return r;
   endfunction
 
-  // the reduced build sees the same bundle, faulted by the aligner when a slot is compressed
+  // a build without the decompressor sees the same bundle, faulted by the aligner when a slot is
+  // compressed
   function automatic raw_bundle_t reduced_raw(raw_bundle_t r);
     header_t h;
     h = header_t'(r.parcels[0]);
@@ -804,7 +1094,7 @@ module tb_regs_decomp;
       apb_write(APB_ADDR_W'('h400 + 4 * i), $urandom);
     end
     for (int i = 0; i < DICT_ENTRIES; i += 37) begin
-      apb_access(1'b0, APB_ADDR_W'('h400 + 4 * i), '0, 4'h0, 1'b0, rdata);
+      apb_access(1'b0, APB_ADDR_W'('h400 + 4 * i), '0, 4'h0, EVENT_NONE, rdata);
     end
     cfg_write_ok = 1'b0;
   endtask
@@ -819,10 +1109,12 @@ module tb_regs_decomp;
     bit accepted;
     int ready_percent;
     int flush_percent;
+    int hold_percent;
 
     offering = 1'b0;
     ready_percent = 100;
     flush_percent = 2;
+    hold_percent = 0;
     for (int c = 0; c < cycles; c++) begin
       if (c % 200 == 0) begin
         case ($urandom_range(
@@ -835,16 +1127,17 @@ module tb_regs_decomp;
           default: ready_percent = 0;
         endcase
         flush_percent = ($urandom_range(0, 2) == 0) ? 0 : 3;
+        hold_percent  = ($urandom_range(0, 2) == 0) ? 30 : 0;
       end
       ready = ($urandom_range(0, 99) < ready_percent);
+      hold  = ($urandom_range(0, 99) < hold_percent);
       flush = ($urandom_range(0, 99) < flush_percent);
       if (!offering && ($urandom_range(0, 99) < 80)) begin
         offer = random_raw();
         offering = 1'b1;
       end
       raw_valid = offering;
-      raw[0] = offer;
-      raw[1] = reduced_raw(offer);
+      for (int b = 0; b < BUILDS; b++) raw[b] = DECOMP[b] ? offer : reduced_raw(offer);
       #1;
 
       for (int b = 0; b < BUILDS; b++) begin
@@ -853,9 +1146,19 @@ module tb_regs_decomp;
                  expected[b].size());
           errors++;
         end
-        if (raw_ready[b] !== (!out_valid[b] || ready)) begin
-          $error("build %0d: raw ready %b with D valid %b and ready %b", b, raw_ready[b],
-                 out_valid[b], ready);
+        if (raw_ready[b] !== (!hold && (!out_valid[b] || ready))) begin
+          $error("build %0d: raw ready %b with D valid %b, ready %b and hold %b", b, raw_ready[b],
+                 out_valid[b], ready, hold);
+          errors++;
+        end
+        if (load[b] !== (raw_valid && raw_ready[b] && !flush)) begin
+          $error("build %0d: load %b with X valid %b, X ready %b and flush %b", b, load[b],
+                 raw_valid, raw_ready[b], flush);
+          errors++;
+        end
+        if (load[b] && !bundle_matches(load_bundle[b], expand(raw[b]))) begin
+          $error("build %0d: loaded bundle at 0x%08h differs from its expansion", b, {raw[b].pc,
+                                                                                      1'b0});
           errors++;
         end
         if (out_valid[b] && ready && !flush && (expected[b].size() != 0)) begin
@@ -885,8 +1188,7 @@ module tb_regs_decomp;
         if (accepted) begin
           header_t h;
           h = header_t'(offer.parcels[0]);
-          expected[0].push_back(expand(offer));
-          expected[1].push_back(expand(reduced_raw(offer)));
+          for (int b = 0; b < BUILDS; b++) expected[b].push_back(expand(raw[b]));
           if (offer.fault == FAULT_NONE) begin
             seen[h.slots_m1][h.cmask]++;
             for (int s = 0; s < MAX_SLOTS; s++) compressed_slots += h.cmask[s];
@@ -898,6 +1200,7 @@ module tb_regs_decomp;
     end
     raw_valid = 1'b0;
     flush = 1'b0;
+    hold = 1'b0;
   endtask
 
   // a reset while D holds a bundle that decode does not take
@@ -907,12 +1210,14 @@ module tb_regs_decomp;
     raw_valid = 1'b1;
     raw[0] = random_raw();
     raw[0].fault = FAULT_NONE;
-    raw[1] = reduced_raw(raw[0]);
+    for (int b = 1; b < BUILDS; b++) raw[b] = DECOMP[b] ? raw[0] : reduced_raw(raw[0]);
     @(negedge clk);
     raw_valid = 1'b0;
-    if (out_valid[0] !== 1'b1 || out_valid[1] !== 1'b1) begin
-      $error("D not loaded before the reset test");
-      errors++;
+    for (int b = 0; b < BUILDS; b++) begin
+      if (out_valid[b] !== 1'b1) begin
+        $error("build %0d: D not loaded before the reset test", b);
+        errors++;
+      end
     end
     reset_for(2);
     #1;
@@ -945,6 +1250,7 @@ module tb_regs_decomp;
   endtask
 
 
+
   initial begin
     errors = 0;
     delivered = 0;
@@ -952,18 +1258,16 @@ module tb_regs_decomp;
     stalled_cycles = 0;
     flushes_with_bundle = 0;
     apb_idle();
+    inputs_after_reset();
     cfg_write_ok = 1'b0;
-    held = 1'b0;
-    parked = 1'b0;
-    qstopped = 1'b0;
     fault_valid = 1'b0;
     fault_pc = '0;
     fault_code = FAULT_NONE;
     flush = 1'b0;
     raw_valid = 1'b0;
-    raw[0] = '0;
-    raw[1] = '0;
+    for (int b = 0; b < BUILDS; b++) raw[b] = '0;
     ready = 1'b1;
+    hold  = 1'b0;
     rst_n = 1'b0;
     build_offset_list();
 
@@ -974,10 +1278,14 @@ module tb_regs_decomp;
     test_access_types();
     test_errors();
     test_write_permission();
+    test_cache_registers();
+    test_key_registers();
     test_fault_capture();
+    test_status();
     test_reset_in_transfer();
     test_first_cycle_after_reset();
     test_random_registers(RANDOM_ACCESSES);
+    check_register_coverage();
 
     load_dictionary();
     run_stream(STREAM_CYCLES);
