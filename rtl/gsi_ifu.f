@@ -1,9 +1,11 @@
 gsi_pkg.sv
+gsi_lpred_pkg.sv
 gsi_sync.sv
 gsi_ram_sp.sv
 gsi_ram_1r1w.sv
 gsi_btb.sv
 gsi_gshare.sv
+gsi_lpred.sv
 gsi_ftg.sv
 gsi_inflight.sv
 gsi_ftq.sv
@@ -12,5 +14,13 @@ gsi_aligner.sv
 gsi_fetch.sv
 gsi_tcm.sv
 gsi_decomp.sv
+gsi_loop_stack.sv
+gsi_loop.sv
+gsi_keystream.sv
+gsi_xfetch.sv
+gsi_qchannel.sv
+gsi_icache.sv
+gsi_prefetch.sv
+gsi_xip.sv
 gsi_regs.sv
 gsi_ifu.sv

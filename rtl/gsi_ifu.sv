@@ -124,12 +124,18 @@ module gsi_ifu
   logic                      pred_valid;
   block_pred_t               pred;
   logic                      held;
+  logic                      replay_parked;
+  logic                      loop_wake_taken;
+  logic                      loop_park;
+  logic                      loop_park_used;
   logic                      parked;
   logic                      wait_resolved;
 
   // restarts and training
   logic                      exe_restart_valid;
   restart_t                  exe_restart;
+  logic                      inflight_restart_valid;
+  restart_t                  inflight_restart;
   logic                      fix_restart_valid;
   restart_t                  fix_restart;
   logic                      train_valid;
@@ -155,14 +161,58 @@ module gsi_ifu
   logic                      inflight_full;
   logic                      deliver;
   logic                      flush;
+  logic                      loop_restart_valid;
+  logic                      cut_hold;
+  logic                      decomp_hold;
 
-  // Q-Channel
-  logic                      qreq_sync_n;
-  logic                      qaccept_n_r;
+  // xip: fetch side to the external path, Q-Channel
+  logic                      replay_hold;
+  logic [1:0]                xip_lookup;
+  pkt_addr_t                 xip_pkt;
+  pkt_attr_t [1:0]           xip_attr;
+  parcel_idx_t [1:0]         xip_entry;
+  logic [1:0]                xip_drop;
+  logic                      xip_restart;
+  logic                      xip_ok;
+  logic [1:0]                xip_defer;
+  logic [1:0]                defer_done;
+  xid_t [1:0]                defer_id;
+  packet_t [1:0]             xip_data;
+  logic [1:0][1:0]           xip_beat_valid;
+  fault_e [1:0][1:0]         xip_beat_fault;
+  xid_t [1:0]                xip_id;
+  beat_t [XREADS-1:0][LINE_BEATS-1:0]  fwd_data;
+  logic [XREADS-1:0][LINE_BEATS-1:0]   fwd_valid;
+  fault_e [XREADS-1:0][LINE_BEATS-1:0] fwd_fault;
+  logic                      xip_run;
+  logic                      xip_outstanding;
+  logic                      demand_waiting;
+  logic                      qstopped;
+  // xip end
 
-  assign flush = i_exe_redirect;
+  assign flush = i_exe_redirect || loop_restart_valid;
 
   // registers
+  logic                      prefetch_en;
+  logic                      lbuf_en;
+  logic                      cfg_write;
+  logic [IC_WAYS-1:0]        cache_lock;
+  logic                      cache_inv_valid;
+  cache_inv_t                cache_inv;
+  logic                      inv_busy;
+  logic                      key_write_valid;
+  key_write_t                key_write;
+  logic [KEY_SLOTS-1:0]      zeroize;
+  logic [KEY_SLOTS-1:0]      key_loaded;
+  logic [KEY_SLOTS-1:0]      key_zeroized;
+  logic                      delivery_held;
+  logic                      delivery_parked;
+
+  // A wait bundle parks either the FTG or, in replay, the replay sequencer. The FTG can park on a
+  // wait bundle behind a loop that still replays, and delivery goes on until the replay ends.
+  assign delivery_held   = (held && !replay_hold) || replay_parked;
+  assign delivery_parked = (parked && !replay_hold) || replay_parked;
+
   gsi_regs #(
     .KEYSTREAM_EN  (KEYSTREAM_EN),
     .DECOMP_EN     (DECOMP_EN),
@@ -170,34 +220,65 @@ module gsi_ifu
     .TCM_BANK_BYTES(TCM_BANK_BYTES),
     .TCM_BASE      (TCM_BASE)
   ) u_regs (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_psel         (i_psel),
-    .i_penable      (i_penable),
-    .i_pwrite       (i_pwrite),
-    .i_paddr        (i_paddr),
-    .i_pwdata       (i_pwdata),
-    .i_pstrb        (i_pstrb),
-    .i_pprot        (i_pprot),
-    .o_prdata       (o_prdata),
-    .o_pready       (o_pready),
-    .o_pslverr      (o_pslverr),
-    .o_region_cfg   (region_cfg),
-    .o_static_all   (static_all),
-    .o_dict_we      (dict_we),
-    .o_dict_addr    (dict_addr),
-    .o_dict_wdata   (dict_wdata),
-    .i_dict_rdata   (dict_rdata),
-    .i_cfg_write_ok (cfg_write_ok),
-    .i_held         (held),
-    .i_parked       (parked),
-    .i_qstopped     (~qaccept_n_r),
-    .i_fault_valid  (deliver && (out_bundle.fault != FAULT_NONE)),
-    .i_fault_pc     (out_bundle.pc),
-    .i_fault_code   (out_bundle.fault)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_psel           (i_psel),
+    .i_penable        (i_penable),
+    .i_pwrite         (i_pwrite),
+    .i_paddr          (i_paddr),
+    .i_pwdata         (i_pwdata),
+    .i_pstrb          (i_pstrb),
+    .i_pprot          (i_pprot),
+    .o_prdata         (o_prdata),
+    .o_pready         (o_pready),
+    .o_pslverr        (o_pslverr),
+    .o_region_cfg     (region_cfg),
+    .o_static_all     (static_all),
+    .o_prefetch_en    (prefetch_en),
+    .o_lbuf_en        (lbuf_en),
+    .o_cfg_write      (cfg_write),
+    .o_dict_we        (dict_we),
+    .o_dict_addr      (dict_addr),
+    .o_dict_wdata     (dict_wdata),
+    .i_dict_rdata     (dict_rdata),
+    .o_cache_lock     (cache_lock),
+    .o_cache_inv_valid(cache_inv_valid),
+    .o_cache_inv      (cache_inv),
+    .i_inv_busy       (inv_busy),
+    .o_key_write_valid(key_write_valid),
+    .o_key_write      (key_write),
+    .o_zeroize        (zeroize),
+    .i_key_loaded     (key_loaded),
+    .i_key_zeroized   (key_zeroized),
+    .i_cfg_write_ok   (cfg_write_ok),
+    .i_held           (delivery_held),
+    .i_parked         (delivery_parked),
+    .i_qstopped       (qstopped),
+    .i_fault_valid    (deliver && (out_bundle.fault != FAULT_NONE)),
+    .i_fault_pc       (out_bundle.pc),
+    .i_fault_code     (out_bundle.fault)
   );
 
   // fetch target generator
+  // A redirect with nothing unresolved restores the oldest bundle not yet delivered: D, else X,
+  // else the oldest block in the fetch buffer or the FTQ.
+  logic                      oldest_valid;
+  pred_ckpt_t                oldest_ckpt;
+  logic                      front_valid;
+  pred_ckpt_t                front_ckpt;
+  logic                      x_held;
+  logic                      x_wait_parked;
+  loop_stack_t               x_lpred;
+  logic                      ftg_lookup;
+  logic                      wake_pending;
+  logic                      wake_clear;
+
+  // X counts even in the redirect cycle, when raw_valid is already low.
+  assign oldest_valid = out_valid || x_held || front_valid;
+  assign oldest_ckpt  = out_valid ? out_bundle.ckpt : x_held ? raw.ckpt : front_ckpt;
+
+  // the loop block takes over the wake latch while it replays
+
   gsi_ftg #(
     .XIP_EN        (XIP_EN),
     .TCM_BANK_BYTES(TCM_BANK_BYTES),
@@ -209,6 +290,9 @@ module gsi_ifu
     .i_static_all       (static_all),
     .i_exe_restart_valid(exe_restart_valid),
     .i_exe_restart      (exe_restart),
+    .i_exe_redirect     (i_exe_redirect),
+    .i_resolve_valid    (i_exe_valid),
+    .i_resolve          (inflight_restart),
     .i_fix_restart_valid(fix_restart_valid),
     .i_fix_restart      (fix_restart),
     .i_train_valid      (train_valid),
@@ -216,8 +300,21 @@ module gsi_ifu
     .i_btb_inval_valid  (btb_inval_valid),
     .i_btb_inval_pkt    (btb_inval_pkt),
     .i_btb_inval_way    (btb_inval_way),
-    .i_wake             (i_wake),
+    .i_oldest_valid     (oldest_valid),
+    .i_oldest_ckpt      (oldest_ckpt),
+    .i_hold             (replay_hold),
+    .i_lbuf_en          (lbuf_en),
+    .i_x_move           (raw_valid && raw_ready),
+    .i_x_bundle         (raw),
+    .o_x_lpred          (x_lpred),
+    .i_wake             (i_wake && !loop_wake_taken),
+    .i_wake_clear       (wake_clear),
+    .o_wake_pending     (wake_pending),
     .i_wait_resolved    (wait_resolved),
+    .i_wait_dropped     (x_held && x_wait_parked),
+    .i_loop_park        (loop_park),
+    .i_loop_park_used   (loop_park_used),
+    .o_lookup           (ftg_lookup),
     .o_held             (held),
     .o_parked           (parked),
     .o_t_valid          (t_valid),
@@ -239,6 +336,8 @@ module gsi_ifu
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_flush          (flush),
+    .i_hold           (replay_hold),
+    .i_cut_hold       (cut_hold),
     .i_t_valid        (t_valid),
     .i_t_loaded       (t_loaded),
     .i_t_block        (t_block),
@@ -255,9 +354,32 @@ module gsi_ifu
     .o_tcm_pkt        (tcm_pkt),
     .o_tcm_two        (tcm_two),
     .i_tcm_data       (tcm_data),
+    .o_xip_lookup     (xip_lookup),
+    .o_xip_pkt        (xip_pkt),
+    .o_xip_attr       (xip_attr),
+    .o_xip_entry      (xip_entry),
+    .o_xip_drop       (xip_drop),
+    .o_xip_restart    (xip_restart),
+    .i_xip_ok         (xip_ok),
+    .i_xip_data       (xip_data),
+    .i_xip_beat_valid (xip_beat_valid),
+    .i_xip_beat_fault (xip_beat_fault),
+    .i_xip_id         (xip_id),
+    .i_xip_defer      (xip_defer),
+    .i_defer_done     (defer_done),
+    .i_defer_id       (defer_id),
+    .i_fwd_data       (fwd_data),
+    .i_fwd_valid      (fwd_valid),
+    .i_fwd_fault      (fwd_fault),
     .o_raw_valid      (raw_valid),
     .o_raw            (raw),
-    .i_raw_ready      (raw_ready)
+    .i_raw_ready      (raw_ready),
+    .i_lpred          (x_lpred),
+    .i_lbuf_en        (lbuf_en),
+    .o_front_valid    (front_valid),
+    .o_front_ckpt     (front_ckpt),
+    .o_x_held         (x_held),
+    .o_x_wait_parked  (x_wait_parked)
   );
 
   // tightly coupled memory and loader port
@@ -302,6 +424,75 @@ module gsi_ifu
     .i_rready    (i_s_rready)
   );
 
+  // loop: loop stack, loop buffer and replay
+  logic                      d_valid;
+  bundle_t                   d_bundle;
+  logic                      d_ready;
+  logic                      d_load;
+  bundle_t                   d_load_bundle;
+  loop_stack_t               deliver_lstack;
+  logic                      deliver_replayed;
+  loop_stack_t               inflight_next_lstack;
+  logic                      inflight_next_valid;
+  logic [1:0]                inflight_loop_pop;
+  logic                      inflight_faulted;
+
+  gsi_loop u_loop (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_lbuf_en         (lbuf_en),
+    .i_cfg_write       (cfg_write),
+    .i_d_valid         (d_valid),
+    .i_d_bundle        (d_bundle),
+    .i_d_load          (d_load),
+    .i_d_load_bundle   (d_load_bundle),
+    .i_x_valid         (raw_valid),
+    .i_x_pred_taken    (raw.pred_taken),
+    .o_d_ready         (d_ready),
+    .o_hold            (replay_hold),
+    .o_cut_hold        (cut_hold),
+    .o_decomp_hold     (decomp_hold),
+    .o_valid           (out_valid),
+    .o_bundle          (out_bundle),
+    .i_deliver         (deliver),
+    .o_lstack          (deliver_lstack),
+    .o_replayed        (deliver_replayed),
+    .i_exe_redirect    (i_exe_redirect),
+    .i_exe_valid       (i_exe_valid),
+    .i_exe_taken       (i_exe_taken),
+    .i_exe_again       (i_exe_again),
+    .i_exe_loop_save   (i_exe_loop_save),
+    .i_exe_loop_restore(i_exe_loop_restore),
+    .i_exe_loop_stack  (i_exe_loop_stack),
+    .i_exe_restart     (inflight_restart),
+    .i_exe_next_lstack (inflight_next_lstack),
+    .i_exe_next_valid  (inflight_next_valid),
+    .i_exe_loop_pop    (inflight_loop_pop),
+    .i_exe_faulted     (inflight_faulted),
+    .o_loop_stack      (o_loop_stack),
+    .o_restart_valid   (exe_restart_valid),
+    .o_restart         (exe_restart),
+    .o_loop_restart_valid(loop_restart_valid),
+    .i_parked          (parked),
+    .i_wake            (i_wake),
+    .i_wake_pending    (wake_pending),
+    .o_wake_taken      (loop_wake_taken),
+    .o_wake_clear      (wake_clear),
+    .o_loop_park       (loop_park),
+    .o_loop_park_used  (loop_park_used),
+    .o_replay_parked   (replay_parked)
+  );
+
+  logic unused_loop;
+  assign unused_loop = inflight_restart_valid;
+
+  // The fetch side, the FTG and the decompressor stay idle while the loop buffer delivers.
+`ifndef SYNTHESIS
+  a_replay_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    replay_hold |-> !(tcm_en || (xip_lookup != '0) || ftg_lookup));
+`endif
+  // loop end
+
   // decompressor and output register
   gsi_decomp #(
     .DECOMP_EN(DECOMP_EN)
@@ -312,9 +503,12 @@ module gsi_ifu
     .i_raw_valid (raw_valid),
     .i_raw       (raw),
     .o_raw_ready (raw_ready),
-    .o_valid     (out_valid),
-    .o_bundle    (out_bundle),
-    .i_ready     (i_bundle_ready && !inflight_full),
+    .o_valid     (d_valid),
+    .o_bundle    (d_bundle),
+    .i_ready     (d_ready),
+    .i_hold      (decomp_hold),
+    .o_load      (d_load),
+    .o_load_bundle(d_load_bundle),
     .i_dict_we   (dict_we),
     .i_dict_addr (dict_addr),
     .i_dict_wdata(dict_wdata),
@@ -327,7 +521,8 @@ module gsi_ifu
     .i_rst_n            (i_rst_n),
     .i_deliver          (deliver),
     .i_deliver_bundle   (out_bundle),
-    .i_deliver_lstack   ('0),
+    .i_deliver_lstack   (deliver_lstack),
+    .i_deliver_replayed (deliver_replayed),
     .o_full             (inflight_full),
     .i_exe_valid        (i_exe_valid),
     .i_exe_redirect     (i_exe_redirect),
@@ -335,8 +530,12 @@ module gsi_ifu
     .i_exe_taken        (i_exe_taken),
     .i_exe_train        (i_exe_train),
     .i_exe_again        (i_exe_again),
-    .o_restart_valid    (exe_restart_valid),
-    .o_restart          (exe_restart),
+    .o_restart_valid    (inflight_restart_valid),
+    .o_restart          (inflight_restart),
+    .o_restart_next_lstack(inflight_next_lstack),
+    .o_restart_next_valid(inflight_next_valid),
+    .o_restart_loop_pop (inflight_loop_pop),
+    .o_restart_faulted  (inflight_faulted),
     .o_train_valid      (train_valid),
     .o_train            (train),
     .o_wait_resolved    (wait_resolved)
@@ -354,46 +553,116 @@ module gsi_ifu
   assign o_bundle_pred_next  = {out_bundle.pred_next, 1'b0};
   assign o_bundle_fault      = out_bundle.fault;
 
-  // Loop control is not part of this build yet, so the saved stack reads as empty.
-  assign o_loop_stack = '0;
+  // xip: external path and Q-Channel
+  if (XIP_EN) begin : g_xip
+    gsi_xip #(
+      .KEYSTREAM_EN  (KEYSTREAM_EN),
+      .TCM_BANK_BYTES(TCM_BANK_BYTES),
+      .TCM_BASE      (TCM_BASE)
+    ) u_xip (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_region_cfg     (region_cfg),
+      .i_prefetch_en    (prefetch_en),
+      .i_cache_lock     (cache_lock),
+      .i_cache_inv_valid(cache_inv_valid),
+      .i_cache_inv      (cache_inv),
+      .o_inv_busy       (inv_busy),
+      .i_key_write_valid(key_write_valid),
+      .i_key_write      (key_write),
+      .i_zeroize        (zeroize),
+      .o_key_loaded     (key_loaded),
+      .o_key_zeroized   (key_zeroized),
+      .i_run            (xip_run),
+      .o_outstanding    (xip_outstanding),
+      .o_demand_waiting (demand_waiting),
+      .i_flush          (flush),
+      .i_park           (fix_restart_valid && fix_restart.park),
+      .i_parked         (parked),
+      .i_wake           (i_wake),
+      .i_lookup         (xip_lookup),
+      .i_lookup_pkt     (xip_pkt),
+      .i_lookup_attr    (xip_attr),
+      .i_lookup_entry   (xip_entry),
+      .i_lookup_drop    (xip_drop),
+      .i_restart        (xip_restart),
+      .o_lookup_ok      (xip_ok),
+      .o_l_data         (xip_data),
+      .o_l_beat_valid   (xip_beat_valid),
+      .o_l_beat_fault   (xip_beat_fault),
+      .o_l_id           (xip_id),
+      .o_l_defer        (xip_defer),
+      .o_defer_done     (defer_done),
+      .o_defer_id       (defer_id),
+      .o_fwd_data       (fwd_data),
+      .o_fwd_valid      (fwd_valid),
+      .o_fwd_fault      (fwd_fault),
+      .o_m_arid         (o_m_arid),
+      .o_m_araddr       (o_m_araddr),
+      .o_m_arlen        (o_m_arlen),
+      .o_m_arsize       (o_m_arsize),
+      .o_m_arburst      (o_m_arburst),
+      .o_m_arcache      (o_m_arcache),
+      .o_m_arprot       (o_m_arprot),
+      .o_m_arvalid      (o_m_arvalid),
+      .i_m_arready      (i_m_arready),
+      .i_m_rid          (i_m_rid),
+      .i_m_rdata        (i_m_rdata),
+      .i_m_rresp        (i_m_rresp),
+      .i_m_rlast        (i_m_rlast),
+      .i_m_rvalid       (i_m_rvalid),
+      .o_m_rready       (o_m_rready)
+    );
+  end else begin : g_no_xip
+    assign inv_busy        = 1'b0;
+    assign key_loaded      = '0;
+    assign key_zeroized    = '0;
+    assign xip_outstanding = 1'b0;
+    assign demand_waiting  = 1'b0;
+    assign xip_ok          = 1'b0;
+    assign xip_defer       = '0;
+    assign defer_done      = '0;
+    assign defer_id        = '0;
+    assign xip_data        = '0;
+    assign xip_beat_valid  = '0;
+    assign xip_beat_fault  = {4{FAULT_NONE}};
+    assign xip_id          = '0;
+    assign fwd_data        = '0;
+    assign fwd_valid       = '0;
+    assign fwd_fault       = {(XREADS * LINE_BEATS){FAULT_NONE}};
+    assign o_m_arid        = '0;
+    assign o_m_araddr      = '0;
+    assign o_m_arlen       = '0;
+    assign o_m_arsize      = '0;
+    assign o_m_arburst     = '0;
+    assign o_m_arcache     = '0;
+    assign o_m_arprot      = '0;
+    assign o_m_arvalid     = 1'b0;
+    assign o_m_rready      = i_rst_n;
 
-  // The external fetch port is not built yet, so the master stays idle.
-  assign o_m_arid    = '0;
-  assign o_m_araddr  = '0;
-  assign o_m_arlen   = '0;
-  assign o_m_arsize  = '0;
-  assign o_m_arburst = '0;
-  assign o_m_arcache = '0;
-  assign o_m_arprot  = '0;
-  assign o_m_arvalid = 1'b0;
-  assign o_m_rready  = i_rst_n;
-
-  // Q-Channel: with no read ever outstanding, accept follows the request
-  gsi_sync u_qreq_sync (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_d    (i_qreq_n),
-    .o_q    (qreq_sync_n)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      qaccept_n_r <= 1'b0;
-    end else begin
-      qaccept_n_r <= qreq_sync_n;
-    end
+    logic unused_xip;
+    assign unused_xip = ^{prefetch_en, cache_lock, cache_inv_valid, cache_inv, key_write_valid,
+                          key_write, zeroize, xip_run, xip_lookup, xip_pkt, xip_attr, xip_entry,
+                          xip_drop, xip_restart,
+                          i_m_arready, i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast, i_m_rvalid,
+                          KEYSTREAM_EN};
   end
 
-  assign o_qaccept_n  = qaccept_n_r;
-  assign o_qdeny      = 1'b0;
-  assign o_qactive    = 1'b0;
-  assign cfg_write_ok = !qaccept_n_r && held;
+  gsi_qchannel u_qchannel (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_qreq_n        (i_qreq_n),
+    .i_outstanding   (xip_outstanding),
+    .i_demand_waiting(demand_waiting),
+    .o_qaccept_n     (o_qaccept_n),
+    .o_qdeny         (o_qdeny),
+    .o_qactive       (o_qactive),
+    .o_run           (xip_run),
+    .o_stopped       (qstopped)
+  );
 
-  // inputs of units not built yet
-  logic unused_inputs;
-  assign unused_inputs = ^{i_exe_loop_save, i_exe_loop_restore, i_exe_loop_stack, i_m_arready,
-                           i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast, i_m_rvalid,
-                           KEYSTREAM_EN};
+  assign cfg_write_ok = qstopped && delivery_held;
+  // xip end
 
   // assertions
 `ifndef SYNTHESIS

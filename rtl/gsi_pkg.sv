@@ -242,6 +242,7 @@ package gsi_pkg;
     ghr_t       ghr;
     logic       btb_hit;
     logic       btb_way;
+    logic       two_packets;  // the bundle starts in the packet before its exit parcel's
   } train_t;
 
   // expanded bundle stored in the loop buffer
