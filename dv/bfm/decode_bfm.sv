@@ -44,6 +44,7 @@ module decode_bfm
     bit              has_count;
     int unsigned     count_before;
     int unsigned     calls_before[$];
+    model_loop_stack_t loops_before;
   endclass
 
   typedef struct {
@@ -112,6 +113,16 @@ module decode_bfm
   event_t          wake_log[$];
   bit              log_en = 1'b1;
   bit              trace;
+
+  // loops: interrupt entry and return, and bundles without a transfer that were mispredicted
+  bit                loop_save_request;
+  bit                loop_restore_request;
+  loop_stack_t       loop_restore_value;
+  model_loop_stack_t saved_loops;
+  int unsigned       loop_saves;
+  int unsigned       loop_mispredicts;
+  logic              next_exe_loop_save;
+  logic              next_exe_loop_restore;
 
   initial trace = $test$plusargs("TRACE");
 
@@ -182,6 +193,7 @@ module decode_bfm
       if (!pending[i].wrong_path) begin
         if (pending[i].has_count) prog.set_count(pending[i].addr, pending[i].count_before);
         calls = pending[i].calls_before;
+        if (model.loops_enabled) model.load_loop_stack(pending[i].loops_before);
       end
     end
     while (pending.size() > first) void'(pending.pop_back());
@@ -210,6 +222,7 @@ module decode_bfm
     entry = new();
     entry.addr = i_bundle_addr;
     entry.calls_before = calls;
+    entry.loops_before = model.get_loop_stack();
 
     if (after_fault) begin
       fail($sformatf("bundle 0x%08h delivered after a faulted bundle and before a redirect",
@@ -295,12 +308,20 @@ module decode_bfm
     // dropped by an interrupt would stay on the model's stack.
     model.retire(entry.taken, target);
     if (!model.loops_enabled) model.clear_stacks();
+    else model.clear_return_stack();
     entry.next = model.pc();
 
     if (i_bundle_pred_next !== entry.next) begin
       entry.mispredicted = 1'b1;
       wrong_path = 1'b1;
       mispredicts++;
+      if (!kind_is_transfer(exp.kind)) begin
+        loop_mispredicts++;
+        if (loop_mispredicts <= 5) begin
+          $display("core %0d: bundle 0x%08h without a transfer predicted 0x%08h, next is 0x%08h", cycle,
+                   exp.addr, i_bundle_pred_next, entry.next);
+        end
+      end
     end
 
     if (exp.wait_kind != WAIT_KIND_NONE && auto_wake) begin
@@ -330,6 +351,18 @@ module decode_bfm
     next_exe_again = 1'b0;
     drop_from(0);
     model.restart(target);
+
+    // interrupt entry saves the stack as restored and clears it, a return loads one
+    if (loop_save_request) begin
+      next_exe_loop_save = 1'b1;
+      saved_loops = model.save_loop_stack();
+      loop_saves++;
+    end else if (loop_restore_request) begin
+      next_exe_loop_restore = 1'b1;
+      model.load_loop_stack(loop_stack_from_port(loop_restore_value, model.lbuf_en));
+    end
+    loop_save_request = 1'b0;
+    loop_restore_request = 1'b0;
     last_redirect = cycle + 1;
     if (log_en) redirect_log.push_back('{addr: target, cycle: cycle + 1});
   endfunction
@@ -468,6 +501,8 @@ module decode_bfm
     next_exe_train = 1'b0;
     next_exe_again = 1'b0;
     next_wake = 1'b0;
+    next_exe_loop_save = 1'b0;
+    next_exe_loop_restore = 1'b0;
     if (!i_rst_n) begin
       pending.delete();
       wake_at.delete();
@@ -506,6 +541,9 @@ module decode_bfm
     o_exe_train <= next_exe_train;
     o_exe_again <= next_exe_again;
     o_wake <= next_wake;
+    o_exe_loop_save <= next_exe_loop_save;
+    o_exe_loop_restore <= next_exe_loop_restore;
+    if (next_exe_loop_restore) o_exe_loop_stack <= loop_restore_value;
   end
 
   // test controls
@@ -570,6 +608,8 @@ module decode_bfm
     wakes = 0;
     wrong_path_bundles = 0;
     max_pending = 0;
+    loop_saves = 0;
+    loop_mispredicts = 0;
   endfunction
 
 endmodule

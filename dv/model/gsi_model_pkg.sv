@@ -45,6 +45,7 @@ package gsi_model_pkg;
   localparam bit [1:0] WAIT_KIND_RESERVED = 2'd3;
 
   localparam int unsigned LOOP_LEVEL_LIMIT = 3;
+  localparam int unsigned LOOP_BUFFER_BUNDLES = 64;
   localparam int unsigned INFLIGHT_LIMIT = 16;
 
   // PRESENT
@@ -123,9 +124,58 @@ package gsi_model_pkg;
     bit [31:0]   loop_end;
     int unsigned count;
     bit          buffered;
+    bit          from_fetch;  // unbuffered, or set up while CTRL.LBUF_EN was clear
   } model_loop_level_t;
 
   typedef model_loop_level_t model_loop_stack_t[$];
+
+  // loop stack port layout: level 0 (outermost) in bits 79:0
+  localparam int unsigned LOOP_LEVEL_BITS = 80;
+
+  function automatic bit [3*LOOP_LEVEL_BITS-1:0] loop_stack_to_port(model_loop_stack_t levels);
+    bit [3*LOOP_LEVEL_BITS-1:0] bits;
+    bits = '0;
+    foreach (levels[level]) begin
+      if (level >= int'(LOOP_LEVEL_LIMIT)) break;
+      bits[LOOP_LEVEL_BITS*level+:LOOP_LEVEL_BITS] = {1'b1, levels[level].buffered, levels[level].start[31:1],
+                                                      levels[level].loop_end[31:1], 16'(levels[level].count)};
+    end
+    return bits;
+  endfunction
+
+  function automatic model_loop_stack_t loop_stack_from_port(bit [3*LOOP_LEVEL_BITS-1:0] bits, bit lbuf_en);
+    model_loop_stack_t levels;
+    model_loop_level_t level;
+    bit [LOOP_LEVEL_BITS-1:0] field;
+    for (int n = 0; n < int'(LOOP_LEVEL_LIMIT); n++) begin
+      field = bits[LOOP_LEVEL_BITS*n+:LOOP_LEVEL_BITS];
+      if (!field[79]) break;
+      level.buffered = field[78];
+      level.start = {field[77:47], 1'b0};
+      level.loop_end = {field[46:16], 1'b0};
+      level.count = int'(field[15:0]);
+      level.from_fetch = !level.buffered || !lbuf_en;
+      levels.push_back(level);
+    end
+    return levels;
+  endfunction
+
+  // Port values that differ from the model's stack, ignoring the fields of invalid levels
+  function automatic string loop_stack_diff(bit [3*LOOP_LEVEL_BITS-1:0] seen, model_loop_stack_t expected);
+    bit [3*LOOP_LEVEL_BITS-1:0] want;
+    bit [LOOP_LEVEL_BITS-1:0] mask;
+    string diff;
+    want = loop_stack_to_port(expected);
+    diff = "";
+    for (int n = 0; n < int'(LOOP_LEVEL_LIMIT); n++) begin
+      mask = want[LOOP_LEVEL_BITS*n+79] ? '1 : {1'b1, 79'd0};
+      if (((seen[LOOP_LEVEL_BITS*n+:LOOP_LEVEL_BITS] ^ want[LOOP_LEVEL_BITS*n+:LOOP_LEVEL_BITS]) & mask) != 0) begin
+        diff = {diff, $sformatf(" level%0d %020h/%020h", n, seen[LOOP_LEVEL_BITS*n+:LOOP_LEVEL_BITS],
+                                want[LOOP_LEVEL_BITS*n+:LOOP_LEVEL_BITS])};
+      end
+    end
+    return diff;
+  endfunction
 
   class gsi_model;
     // build
@@ -140,6 +190,9 @@ package gsi_model_pkg;
     // TCM is a region fault.
     bit loops_enabled = 0;
     bit xip_built = 0;
+
+    // CTRL.LBUF_EN as seen by the next loop setup
+    bit lbuf_en = 1;
 
     // memory image and configuration
     protected bit [7:0] memory[bit [31:0]];
@@ -264,8 +317,21 @@ package gsi_model_pkg;
       return static_all || ((n >= 0) && regions[n].static_mode);
     endfunction
 
+    // external path begin
+
     function bit key_usable(bit slot);
       return has_keystream && key_loaded[slot] && !key_zeroized[slot];
+    endfunction
+
+    // Keystream blocks are kept by key, nonce and block index, because every byte of a bundle
+    // asks for its block and a PRESENT run in the simulator is slow.
+    protected bit [63:0] keystream_blocks[bit [143:0]];
+
+    function bit [63:0] keystream_block(bit [31:0] nonce, bit [31:0] addr, bit [79:0] key);
+      bit [143:0] index;
+      index = {key, nonce, 3'b000, addr[31:3]};
+      if (!keystream_blocks.exists(index)) keystream_blocks[index] = ctr_keystream(nonce, addr, key);
+      return keystream_blocks[index];
     endfunction
 
     function bit [7:0] keystream_byte(bit [31:0] addr);
@@ -275,9 +341,31 @@ package gsi_model_pkg;
       if (in_tcm(addr) || (n < 0) || !regions[n].encrypted || !key_usable(regions[n].key_slot)) begin
         return 8'h00;
       end
-      beat = ctr_keystream(regions[n].nonce, addr, keys[regions[n].key_slot]);
+      beat = keystream_block(regions[n].nonce, addr, keys[regions[n].key_slot]);
       return beat[8*addr[2:0]+:8];
     endfunction
+
+    // true when the byte at addr is fetched through the cache from an encrypted region
+    function bit encrypted_at(bit [31:0] addr);
+      int n;
+      n = region_of(addr);
+      return !in_tcm(addr) && (n >= 0) && regions[n].encrypted;
+    endfunction
+
+    function bit key_loaded_now(bit slot);
+      return key_loaded[slot] && !key_zeroized[slot];
+    endfunction
+
+    // a reset of the IFU leaves both key slots empty and unlocked
+    function void reset_keys();
+      foreach (keys[slot]) begin
+        keys[slot] = 80'h0;
+        key_loaded[slot] = 0;
+        key_zeroized[slot] = 0;
+      end
+    endfunction
+
+    // external path end
 
     // fetch fault of the parcel at addr
     function bit [2:0] parcel_fault(bit [31:0] addr);
@@ -411,26 +499,44 @@ package gsi_model_pkg;
       loop_stack = saved;
     endfunction
 
+    function model_loop_stack_t get_loop_stack();
+      return loop_stack;
+    endfunction
+
+    function void set_lbuf_en(bit value);
+      lbuf_en = value;
+    endfunction
+
     function void clear_stacks();
       return_stack.delete();
       loop_stack.delete();
     endfunction
 
+    // The core hands every return target to retire(), so with loops on only the return stack goes.
+    function void clear_return_stack();
+      return_stack.delete();
+    endfunction
+
     function bit [2:0] loop_fault(exp_bundle_t bundle);
+      return loop_fault_in(bundle, loop_stack);
+    endfunction
+
+    // loop fault of a bundle against a given stack, for the live stack and for fetch order
+    function bit [2:0] loop_fault_in(exp_bundle_t bundle, model_loop_stack_t levels);
       bit [31:0] last_slot;
       if (!loops_enabled || (bundle.fault != FAULT_CODE_NONE)) return FAULT_CODE_NONE;
       last_slot = bundle.slot[bundle.header[1:0]];
       if (bundle.kind == KIND_LOOP) begin
         if (last_slot[15:0] == 0) return FAULT_CODE_LOOP;
         if (last_slot[25:16] == 0) return FAULT_CODE_LOOP;
-        if (loop_stack.size() >= LOOP_LEVEL_LIMIT) return FAULT_CODE_LOOP;
+        if (levels.size() >= LOOP_LEVEL_LIMIT) return FAULT_CODE_LOOP;
       end
-      if (kind_is_transfer(bundle.kind) && (int'(bundle.loop_pop) > loop_stack.size())) begin
+      if (kind_is_transfer(bundle.kind) && (int'(bundle.loop_pop) > levels.size())) begin
         return FAULT_CODE_LOOP;
       end
       if (bundle.kind != KIND_NONE) begin
-        foreach (loop_stack[level]) begin
-          if (loop_stack[level].loop_end == bundle.seq_next) return FAULT_CODE_LOOP;
+        foreach (levels[level]) begin
+          if (levels[level].loop_end == bundle.seq_next) return FAULT_CODE_LOOP;
         end
       end
       return FAULT_CODE_NONE;
@@ -521,6 +627,7 @@ package gsi_model_pkg;
             level.loop_end = bundle.seq_next + 2 * last_slot[25:16];
             level.count = int'(last_slot[15:0]);
             level.buffered = last_slot[26];
+            level.from_fetch = !last_slot[26] || !lbuf_en;
             loop_stack.push_back(level);
           end
         end
@@ -566,6 +673,25 @@ package gsi_model_pkg;
     longint unsigned cycle;
   } timing_record_t;
 
+  // How a level's loop-backs reach the fetch stream
+  typedef enum int {
+    LOOP_FROM_FETCH,  // FTG loop predictor, one bubble
+    LOOP_CAPTURED,    // loop buffer capture or replay, no cost
+    LOOP_RESTART,     // buffered level without a capture, restarted from delivery
+    LOOP_DROPPED      // capture dropped for its content, one restart and then from fetch
+  } loop_mode_e;
+
+  typedef struct {
+    bit [31:0]   start;
+    bit [31:0]   loop_end;
+    int unsigned count;
+    bit          buffered;
+    loop_mode_e  mode;
+    bit          looped;  // has looped back since its capture began
+  } timing_loop_level_t;
+
+  typedef timing_loop_level_t timing_loop_stack_t[$];
+
   // Cycle-exact model of the cut, X and D stages for TCM code in static mode. The testbench
   // calls expect_valid() and expect_bundle() for the port values of the current cycle, then
   // step() once with the inputs of that cycle.
@@ -580,6 +706,7 @@ package gsi_model_pkg;
     protected bit fetch_ended;
     protected bit parked;
     protected longint unsigned park_start;
+    protected bit park_on_present;  // a replayed wait bundle parks from its first presented cycle
     protected bit wake_latch;
 
     // Every cut bundle gets a serial number. We keep the serials of the wait bundles whose
@@ -599,6 +726,25 @@ package gsi_model_pkg;
     protected bit d_logged;
     protected int unsigned inflight[$];
 
+    // Loops in fetch order. A bundle that needs a loop restart carries the stack to resume with.
+    protected timing_loop_level_t fstack[$];
+    protected int unsigned capture_bundles;
+    protected bit x_restart;
+    protected bit [31:0] x_restart_target;
+    protected timing_loop_level_t x_restart_stack[$];
+    protected bit d_restart;
+    protected bit [31:0] d_restart_target;
+    protected timing_loop_level_t d_restart_stack[$];
+
+    // Delivery of a loop end to the loop start presented, for a loop-back the front end did not
+    // predict. The loop start is presented in cycle d+4 for a delivery in cycle d.
+    int unsigned loop_restart_cycles = 4;
+    protected longint unsigned restart_floor;
+    int unsigned loop_restarts;
+    int unsigned captures_dropped;
+    int unsigned replay_loop_backs;
+    int unsigned fetch_loop_backs;
+
     // a cut bundle that is outside the static TCM timing rules
     bit out_of_scope;
     timing_record_t presented_log[$];
@@ -616,6 +762,7 @@ package gsi_model_pkg;
       fetch_ended = 0;
       parked = 0;
       park_start = 0;
+      park_on_present = 0;
       wake_latch = 0;
       next_serial = 0;
       park_serial = 0;
@@ -627,6 +774,15 @@ package gsi_model_pkg;
       d_logged = 0;
       inflight.delete();
       out_of_scope = 0;
+      fstack.delete();
+      capture_bundles = 0;
+      restart_floor = 0;
+      x_restart = 0;
+      d_restart = 0;
+      loop_restarts = 0;
+      captures_dropped = 0;
+      replay_loop_backs = 0;
+      fetch_loop_backs = 0;
     endfunction
 
     function longint unsigned now();
@@ -658,14 +814,176 @@ package gsi_model_pkg;
       return inflight.size();
     endfunction
 
+    // loops
+
+    function timing_loop_stack_t fetch_loop_stack();
+      return fstack;
+    endfunction
+
+    protected function model_loop_stack_t fstack_as_model();
+      model_loop_stack_t levels;
+      model_loop_level_t level;
+      foreach (fstack[i]) begin
+        level.start = fstack[i].start;
+        level.loop_end = fstack[i].loop_end;
+        level.count = fstack[i].count;
+        level.buffered = fstack[i].buffered;
+        level.from_fetch = fstack[i].mode == LOOP_FROM_FETCH;
+        levels.push_back(level);
+      end
+      return levels;
+    endfunction
+
+    // After a redirect the stack is the architectural one, and every buffered level has lost
+    // its capture.
+    protected function void fstack_from_model();
+      model_loop_stack_t levels;
+      timing_loop_level_t level;
+      levels = model.get_loop_stack();
+      fstack.delete();
+      foreach (levels[i]) begin
+        level.start = levels[i].start;
+        level.loop_end = levels[i].loop_end;
+        level.count = levels[i].count;
+        level.buffered = levels[i].buffered;
+        level.mode = levels[i].from_fetch ? LOOP_FROM_FETCH : LOOP_RESTART;
+        level.looped = 0;
+        fstack.push_back(level);
+      end
+      capture_bundles = 0;
+    endfunction
+
+    protected function bit capture_active();
+      foreach (fstack[i]) begin
+        if (fstack[i].mode == LOOP_CAPTURED) return 1;
+      end
+      return 0;
+    endfunction
+
+    protected function bit replaying();
+      foreach (fstack[i]) begin
+        if ((fstack[i].mode == LOOP_CAPTURED) && fstack[i].looped) return 1;
+      end
+      return 0;
+    endfunction
+
+    // A dropped capture leaves its levels waiting for a restart at their next loop-back. After a
+    // dictionary or region write they are captured again there, and after an overflow, a control
+    // transfer or an unbuffered setup in the body they run from fetch.
+    function void drop_capture(bit for_content = 0);
+      foreach (fstack[i]) begin
+        if (fstack[i].mode == LOOP_CAPTURED) begin
+          fstack[i].mode = for_content ? LOOP_DROPPED : LOOP_RESTART;
+          fstack[i].looped = 0;
+        end
+      end
+      capture_bundles = 0;
+      captures_dropped = captures_dropped + 1;
+    endfunction
+
+    // Loop rules at the cut of a bundle that is not faulted. Returns the next fetch address and
+    // sets the gap to its earliest cut.
+    protected function bit [31:0] cut_loops(exp_bundle_t bundle, bit predicted_taken, output int unsigned gap);
+      bit [31:0] last_slot;
+      bit replayed;
+      int level;
+      timing_loop_level_t pushed;
+      gap = 1;
+      replayed = replaying();
+
+      // capture size and content
+      if (capture_active() && !replayed) begin
+        capture_bundles = capture_bundles + 1;
+        if (kind_is_transfer(bundle.kind) || (capture_bundles > LOOP_BUFFER_BUNDLES)) drop_capture(1);
+      end
+
+      if (bundle.kind == KIND_LOOP) begin
+        last_slot = bundle.slot[bundle.header[1:0]];
+        pushed.start = bundle.seq_next;
+        pushed.loop_end = bundle.seq_next + 2 * last_slot[25:16];
+        pushed.count = int'(last_slot[15:0]);
+        pushed.buffered = last_slot[26];
+        pushed.looped = 0;
+        if (capture_active() && !last_slot[26] && !replaying()) begin
+          drop_capture(1);
+        end
+        if (capture_active()) begin
+          pushed.mode = LOOP_CAPTURED;
+        end else if (last_slot[26] && model.lbuf_en) begin
+          pushed.mode = LOOP_CAPTURED;
+          capture_bundles = 0;
+        end else begin
+          // a from-fetch setup that loops corrects the front end to its start from X
+          pushed.mode = LOOP_FROM_FETCH;
+          if (pushed.count > 1) gap = 3;
+        end
+        fstack.push_back(pushed);
+        return bundle.seq_next;
+      end
+
+      if (predicted_taken) begin
+        repeat (int'(bundle.loop_pop)) void'(fstack.pop_back());
+        return bundle.seq_next;
+      end
+
+      level = fstack.size() - 1;
+      while ((level >= 0) && (fstack[level].loop_end == bundle.seq_next)) begin
+        if (fstack[level].count > 1) break;
+        void'(fstack.pop_back());
+        level = level - 1;
+      end
+      if ((level < 0) || (fstack[level].loop_end != bundle.seq_next)) return bundle.seq_next;
+
+      // loop-back of fstack[level]
+      fstack[level].count = fstack[level].count - 1;
+      case (fstack[level].mode)
+        LOOP_CAPTURED: begin
+          fstack[level].looped = 1;
+          replay_loop_backs = replay_loop_backs + 1;
+          return fstack[level].start;
+        end
+        LOOP_FROM_FETCH: begin
+          fetch_loop_backs = fetch_loop_backs + 1;
+          // the end of a replay hands over to fetch with the successor already fetched
+          gap = replayed ? 1 : 2;
+          return fstack[level].start;
+        end
+        default: begin
+          // The front end runs on past the end, and the delivery of this bundle restarts it at
+          // the loop start with a new capture of the level.
+          x_restart = 1;
+          x_restart_target = fstack[level].start;
+          x_restart_stack = fstack;
+          x_restart_stack[level].mode = (fstack[level].mode == LOOP_DROPPED) ? LOOP_FROM_FETCH : LOOP_CAPTURED;
+          x_restart_stack[level].looped = 0;
+          void'(fstack.pop_back());
+          return bundle.seq_next;
+        end
+      endcase
+    endfunction
+
     protected function void cut();
       exp_bundle_t bundle;
+      bit [31:0] next;
+      int unsigned gap;
+      bit replayed;
       bundle = model.decode(fetch_pc);
+      replayed = model.loops_enabled && replaying();
+      if (model.loops_enabled && (model.loop_fault_in(bundle, fstack_as_model()) != FAULT_CODE_NONE)) begin
+        bundle = model.faulted_bundle(fetch_pc, FAULT_CODE_LOOP);
+      end
       x_bundle = bundle;
       x_valid = 1;
       x_serial = next_serial;
+      x_restart = 0;
       next_serial = next_serial + 1;
       if (!model.in_tcm(fetch_pc)) out_of_scope = 1;
+
+      next = bundle.seq_next;
+      gap = 1;
+      if (model.loops_enabled && (bundle.fault == FAULT_CODE_NONE) && bundle.static_mode) begin
+        next = cut_loops(bundle, kind_is_direct(bundle.kind) && bundle.hint, gap);
+      end
 
       if (bundle.fault != FAULT_CODE_NONE) begin
         fetch_ended = 1;
@@ -674,18 +992,20 @@ package gsi_model_pkg;
         fetch_pc = bundle.seq_next;
         earliest_cut = cycle + 1;
       end else if ((bundle.wait_kind == WAIT_KIND_SLEEP) || (bundle.wait_kind == WAIT_KIND_FRAME)) begin
-        // the correction with park is raised in X (cycle + 1), parked from the cycle after
-        fetch_pc = bundle.seq_next;
+        // the correction with park is raised in X (cycle + 1), parked from the cycle after, on
+        // the predicted successor
+        fetch_pc = next;
         parked = 1;
-        park_start = cycle + 2;
+        park_start = replayed ? '1 : cycle + 2;
+        park_on_present = replayed;
         park_serial = x_serial;
         earliest_cut = cycle + 3;
       end else if (kind_is_direct(bundle.kind) && bundle.hint) begin
         fetch_pc = bundle.direct_target;
         earliest_cut = cycle + 3;
       end else begin
-        fetch_pc = bundle.seq_next;
-        earliest_cut = cycle + 1;
+        fetch_pc = next;
+        earliest_cut = cycle + gap;
       end
     endfunction
 
@@ -717,12 +1037,33 @@ package gsi_model_pkg;
       return 0;
     endfunction
 
+    // A loop restart flushes the front end like a redirect, in the cycle of the delivery. A wait
+    // bundle that still waits for its wake parks the restart on the loop start.
+    protected function void loop_restart();
+      bit still_parked;
+      still_parked = parked && (park_serial == d_serial);
+      foreach (latch_parks[i]) begin
+        if (x_valid && (latch_parks[i] == x_serial)) wake_latch = 1;
+      end
+      x_valid = 0;
+      x_restart = 0;
+      d_restart = 0;
+      parked = still_parked;
+      fetch_ended = 0;
+      fetch_pc = d_restart_target;
+      earliest_cut = cycle + loop_restart_cycles - 2;
+      restart_floor = earliest_cut;
+      fstack = d_restart_stack;
+      capture_bundles = 0;
+      loop_restarts = loop_restarts + 1;
+    endfunction
+
     protected function void wake(bit event_now);
       if (parked && (cycle >= park_start) && (event_now || wake_latch)) begin
         if (wake_latch && holds(park_serial)) latch_parks.push_back(park_serial);
         wake_latch = 0;
         parked = 0;
-        earliest_cut = cycle + 1;
+        earliest_cut = (cycle + 1 > restart_floor) ? cycle + 1 : restart_floor;
       end else if (event_now) begin
         wake_latch = 1;
       end
@@ -755,14 +1096,22 @@ package gsi_model_pkg;
         x_valid = 0;
         d_valid = 0;
         d_logged = 0;
+        x_restart = 0;
+        d_restart = 0;
         inflight.delete();
         parked = 0;
         fetch_ended = 0;
         fetch_on = 1;
         fetch_pc = in.exe_target;
         earliest_cut = cycle + 2;
+        if (model.loops_enabled) fstack_from_model();
         cycle = cycle + 1;
         return;
+      end
+
+      if (parked && park_on_present && presented && (d_serial == park_serial)) begin
+        park_start = cycle;
+        park_on_present = 0;
       end
 
       // delivery and resolve
@@ -772,6 +1121,7 @@ package gsi_model_pkg;
         inflight.push_back(d_serial);
         d_valid = 0;
         d_logged = 0;
+        if (d_restart) loop_restart();
       end
 
       wake(in.wake);
@@ -782,7 +1132,11 @@ package gsi_model_pkg;
         d_serial = x_serial;
         d_valid = 1;
         d_logged = 0;
+        d_restart = x_restart;
+        d_restart_target = x_restart_target;
+        d_restart_stack = x_restart_stack;
         x_valid = 0;
+        x_restart = 0;
       end
 
       // cut into X

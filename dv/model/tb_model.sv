@@ -662,6 +662,112 @@ module tb_model;
     check(timing.presented_log[16].cycle == 26, "timing: delivery resumes the cycle after a resolve");
   endtask
 
+  // Static-mode timing of loops
+
+  // presented bundles of a run that starts with a redirect to target in cycle 0
+  function automatic void run_loop_timing(gsi_model model, bit [31:0] target, int cycles,
+                                          ref bit [31:0] seen_addr[$], ref longint unsigned seen_cycle[$]);
+    gsi_timing_model timing;
+    timing_inputs_t inputs;
+    timing = new(model);
+    seen_addr.delete();
+    seen_cycle.delete();
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      inputs = '{default: 0};
+      inputs.rst_n = 1;
+      inputs.bundle_ready = 1;
+      inputs.exe_redirect = cycle == 0;
+      inputs.exe_target = target;
+      inputs.exe_valid = timing.expect_unresolved() > 2;
+      if (timing.expect_valid()) begin
+        seen_addr.push_back(timing.expect_bundle().addr);
+        seen_cycle.push_back(longint'(cycle));
+      end
+      timing.step(inputs);
+    end
+  endfunction
+
+  function automatic void check_loop_timing(string label, bit [31:0] seen_addr[$], longint unsigned seen_cycle[$],
+                                            bit [31:0] expected_addr[$], longint unsigned expected_cycle[$]);
+    check(seen_addr.size() >= expected_addr.size(), $sformatf("loop timing: %s, bundle count", label));
+    foreach (expected_addr[i]) begin
+      if (i >= seen_addr.size()) break;
+      check((seen_addr[i] == expected_addr[i]) && (seen_cycle[i] == expected_cycle[i]),
+            $sformatf("loop timing: %s, bundle %0d at %08h in cycle %0d, expected %08h in cycle %0d",
+                      label, i, seen_addr[i], seen_cycle[i], expected_addr[i], expected_cycle[i]));
+    end
+  endfunction
+
+  task automatic test_loop_timing();
+    gsi_model model;
+    bit [31:0] seen_addr[$];
+    longint unsigned seen_cycle[$];
+    model_loop_stack_t stack;
+    model_loop_level_t level;
+
+    // setup 0x1000, body 0x1006 and 0x100C, end and fall-through 0x1012
+    for (int buffered = 1; buffered >= 0; buffered--) begin
+      model = new();
+      model.loops_enabled = 1;
+      model.set_static_all(1);
+      void'(put_bundle(model, 32'h1000, make_header(1, 0, KIND_LOOP), loop_slot(3, 6, buffered)));
+      for (int i = 0; i < 8; i++) void'(put_bundle(model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+      run_loop_timing(model, 32'h1000, 20, seen_addr, seen_cycle);
+      if (buffered) begin
+        check_loop_timing("buffered", seen_addr, seen_cycle,
+                          '{32'h1000, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012},
+                          '{4, 5, 6, 7, 8, 9, 10, 11});
+      end else begin
+        check_loop_timing("from fetch", seen_addr, seen_cycle,
+                          '{32'h1000, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012},
+                          '{4, 7, 8, 10, 11, 13, 14, 15});
+      end
+    end
+
+    // A redirect into a buffered level drops its capture: the next loop-back restarts from the
+    // delivery (+4), the iteration after it is captured and the rest replays.
+    level.start = 32'h1006;
+    level.loop_end = 32'h1012;
+    level.count = 3;
+    level.buffered = 1;
+    level.from_fetch = 0;
+    stack.push_back(level);
+    model.load_loop_stack(stack);
+    run_loop_timing(model, 32'h1006, 20, seen_addr, seen_cycle);
+    check_loop_timing("redirect into a buffered loop", seen_addr, seen_cycle,
+                      '{32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012},
+                      '{4, 5, 9, 10, 11, 12, 13});
+
+    // the specification's example: a setup from fetch with a count of 3 over 4 bundles, cut
+    // in cycle 2 here, corrects to its body, which is cut in 5 to 8, 10 to 13 and 15 to 18, and
+    // the fall-through in 19, each presented two cycles after its cut
+    model = new();
+    model.loops_enabled = 1;
+    model.set_static_all(1);
+    void'(put_bundle(model, 32'h3000, make_header(1, 0, KIND_LOOP), loop_slot(3, 12)));
+    for (int i = 0; i < 6; i++) void'(put_bundle(model, 32'h3006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+    run_loop_timing(model, 32'h3000, 24, seen_addr, seen_cycle);
+    check_loop_timing("setup from fetch", seen_addr, seen_cycle,
+                      '{32'h3000, 32'h3006, 32'h300C, 32'h3012, 32'h3018, 32'h3006, 32'h300C, 32'h3012, 32'h3018,
+                        32'h3006, 32'h300C, 32'h3012, 32'h3018, 32'h301E},
+                      '{4, 7, 8, 9, 10, 12, 13, 14, 15, 17, 18, 19, 20, 21});
+
+    // three buffered levels with one end, counts 2, 1, 2 from the outside: setups 0x2000,
+    // 0x2006, 0x200C, body 0x2012, end 0x2018
+    model = new();
+    model.loops_enabled = 1;
+    model.set_static_all(1);
+    void'(put_bundle(model, 32'h2000, make_header(1, 0, KIND_LOOP), loop_slot(2, 9, 1)));
+    void'(put_bundle(model, 32'h2006, make_header(1, 0, KIND_LOOP), loop_slot(1, 6, 1)));
+    void'(put_bundle(model, 32'h200C, make_header(1, 0, KIND_LOOP), loop_slot(2, 3, 1)));
+    for (int i = 0; i < 4; i++) void'(put_bundle(model, 32'h2012 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+    run_loop_timing(model, 32'h2000, 24, seen_addr, seen_cycle);
+    check_loop_timing("shared end", seen_addr, seen_cycle,
+                      '{32'h2000, 32'h2006, 32'h200C, 32'h2012, 32'h2012, 32'h2006, 32'h200C, 32'h2012, 32'h2012,
+                        32'h2018},
+                      '{4, 5, 6, 7, 8, 9, 10, 11, 12, 13});
+  endtask
+
   initial begin
     bit strict_walsh;
     strict_walsh = $test$plusargs("strict_walsh");
@@ -673,6 +779,7 @@ module tb_model;
     test_loops();
     test_examples();
     test_timing();
+    test_loop_timing();
     if (failures != 0) begin
       $display("tb_model: %0d of %0d checks failed", failures, checks);
       $display("FAILED");

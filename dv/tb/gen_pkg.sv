@@ -88,6 +88,9 @@ package gen_pkg;
     logic [15:0] loop_count = 16'd1;
     logic [9:0]  loop_length = 10'd2;
     logic        loop_buffered = 1'b0;
+    // a nonzero body in bundles sets loop_length from the placed addresses
+    int          loop_body = 0;
+    logic [1:0]  loop_pop = 2'd0;
 
     // a raw header replaces the encoded one (illegal encodings)
     bit          raw_header_valid;
@@ -104,7 +107,7 @@ package gen_pkg;
 
     function logic [15:0] header();
       if (raw_header_valid) return raw_header;
-      return make_header(slots, cmask, ctrl, wait_kind, hint, 2'd0, decode);
+      return make_header(slots, cmask, ctrl, wait_kind, hint, loop_pop, decode);
     endfunction
   endclass
 
@@ -128,6 +131,14 @@ package gen_pkg;
     bit decomp_en = 1'b1;
     bit all_18_byte = 1'b0;
     bit loops_en = 1'b0;
+
+    // loops
+    int loop_max_depth = 3;
+    int loop_max_count = 4;
+    int loop_max_items = 8;        // items of a body, a nested loop being one item
+    int pct_loop_unbuffered = 25;  // loops that run from fetch although they would fit
+    int pct_loop_exit = 4;         // taken branch out of the innermost loop
+    int pct_loop_long_count = 5;   // a count up to 300
   endclass
 
   class code_image;
@@ -222,6 +233,10 @@ package gen_pkg;
       bundles.delete();
       function_start.delete();
       main_count = cfg.main_bundles;
+      if (cfg.loops_en) begin
+        build_loops(cfg, start);
+        return;
+      end
 
       for (int i = 0; i < cfg.main_bundles; i++) begin
         choice = rng_range(0, 99);
@@ -267,12 +282,6 @@ package gen_pkg;
             2: b.raw_header = make_header(b.slots, b.cmask, CTRL_NONE, WAIT_NONE, 1'b1, 2'd0, b.decode);
             default: b.raw_header = make_header(b.slots, b.cmask, CTRL_NONE, WAIT_NONE, 1'b0, 2'd3, b.decode);
           endcase
-        end else if (choice < loop_end && choice >= wait_end && cfg.loops_en) begin
-          b = new_bundle(cfg, 1'b1);
-          b.ctrl = CTRL_LOOP;
-          b.loop_count = 16'(rng_range(1, 4));
-          b.loop_length = 10'(rng_range(2, 40));
-          b.loop_buffered = 1'b0;
         end else begin
           b = new_bundle(cfg, 1'b0);
         end
@@ -345,7 +354,162 @@ package gen_pkg;
         addr += 2 * bundles[i].len();
       end
       limit = addr;
+      set_loop_lengths();
       encode_all();
+    endfunction
+
+    // loop programs
+
+    function automatic void set_loop_lengths();
+      int last;
+      foreach (bundles[i]) begin
+        if (bundles[i].ctrl != CTRL_LOOP || bundles[i].loop_body <= 0) continue;
+        last = i + bundles[i].loop_body;
+        if (last >= bundles.size()) continue;
+        bundles[i].loop_length = 10'((bundles[last].addr + 2 * bundles[last].len() - bundles[i+1].addr) / 2);
+      end
+    endfunction
+
+    function automatic bundle_desc plain_bundle(gen_cfg cfg);
+      return new_bundle(cfg, 1'b0);
+    endfunction
+
+    function automatic bundle_desc loop_setup(gen_cfg cfg, int count, bit buffered);
+      bundle_desc b;
+      b = new_bundle(cfg, 1'b1);
+      b.ctrl = CTRL_LOOP;
+      b.loop_count = 16'(count);
+      b.loop_buffered = buffered;
+      return b;
+    endfunction
+
+    // Items of one body at nesting depth (0 is main). Forward and backward branches stay among
+    // this body's own items, and every body ends in a plain bundle, so no transfer ends at a loop
+    // end. Returns whether the body holds a transfer or a loop that runs from fetch, either of
+    // which keeps the enclosing loops from fetch too, as the assembler would.
+    function automatic bit emit_body(gen_cfg cfg, int items, int depth, ref int exit_index_slot[$]);
+      int          own[$];
+      int          branches[$];
+      bit          backward[$];
+      bit          transfer;
+      bit          inner_transfer;
+      int          setup;
+      int          first;
+      int          choice;
+      bundle_desc  b;
+      transfer = 1'b0;
+      for (int n = 0; n < items; n++) begin
+        choice = rng_range(0, 99);
+        if (choice < cfg.pct_loop && depth < cfg.loop_max_depth) begin
+          int count;
+          int exits[$];
+          count = rng_chance(cfg.pct_loop_long_count) ? rng_range(5, 300) : rng_range(1, cfg.loop_max_count);
+          own.push_back(bundles.size());
+          b = loop_setup(cfg, count, 1'b0);
+          setup = b.index;
+          first = bundles.size();
+          inner_transfer = emit_body(cfg, rng_range(1, cfg.loop_max_items), depth + 1, exits);
+          b.loop_body = bundles.size() - first;
+          b.loop_buffered = !inner_transfer && b.loop_body <= 64 && !rng_chance(cfg.pct_loop_unbuffered);
+          inner_transfer |= !b.loop_buffered;
+          // exits from the inner body go to its fall-through, the next bundle emitted here
+          foreach (exits[k]) bundles[exits[k]].target_index = bundles.size();
+          b = plain_bundle(cfg);
+          own.push_back(b.index);
+          transfer |= inner_transfer;
+        end else if (choice < cfg.pct_loop + cfg.pct_branch && n < items - 1) begin
+          b = new_bundle(cfg, 1'b1);
+          own.push_back(b.index);
+          if (depth > 0 && rng_chance(cfg.pct_loop_exit * 100 / (cfg.pct_branch + 1))) begin
+            set_branch(b, cfg, 1'b0);
+            b.loop_pop = 2'd1;
+            exit_index_slot.push_back(b.index);
+          end else begin
+            backward.push_back(own.size() > 2 && rng_chance(cfg.pct_backward));
+            set_branch(b, cfg, backward[backward.size()-1]);
+            branches.push_back(b.index);
+          end
+          transfer = 1'b1;
+        end else if (choice < cfg.pct_loop + cfg.pct_branch + cfg.pct_call && cfg.functions > 0
+                     && depth < 2 && n < items - 1) begin
+          b = new_bundle(cfg, 1'b1);
+          b.ctrl = CTRL_CALL;
+          b.hint = !rng_chance(cfg.pct_hint_wrong);
+          b.target_index = -2 - rng_range(0, cfg.functions - 1);
+          own.push_back(b.index);
+          transfer = 1'b1;
+        end else if (choice < cfg.pct_loop + cfg.pct_branch + cfg.pct_call + cfg.pct_wait) begin
+          b = plain_bundle(cfg);
+          b.wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
+          own.push_back(b.index);
+        end else begin
+          b = plain_bundle(cfg);
+          own.push_back(b.index);
+        end
+      end
+
+      // a body ends in a plain bundle
+      if (depth > 0) begin
+        b = plain_bundle(cfg);
+        own.push_back(b.index);
+      end
+
+      // branch targets among this body's own items: backward to an earlier one, forward to a
+      // later one up to the last
+      foreach (branches[k]) begin
+        int position;
+        position = -1;
+        foreach (own[m]) if (own[m] == branches[k]) position = m;
+        if (backward[k] && position > 0) begin
+          bundles[branches[k]].target_index = own[rng_range(0, position - 1)];
+        end else if (position + 1 < own.size()) begin
+          bundles[branches[k]].target_index = own[rng_range(position + 1, own.size() - 1)];
+        end else begin
+          bundles[branches[k]].target_index = own[position];
+        end
+      end
+      return transfer;
+    endfunction
+
+    // Random program with nested loops: a main body of loops, branches, calls and wait bundles
+    // that ends in a jump to its start, then loop-free functions.
+    function automatic void build_loops(gen_cfg cfg, int unsigned start);
+      bundle_desc b;
+      int         exits[$];
+      int         first;
+      int         count;
+      int         choice;
+      void'(emit_body(cfg, cfg.main_bundles, 0, exits));
+      b = new_bundle(cfg, 1'b1);
+      b.ctrl = CTRL_JUMP;
+      b.hint = 1'b1;
+      b.target_index = 0;
+      main_count = bundles.size();
+
+      for (int f = 0; f < cfg.functions; f++) begin
+        first = bundles.size();
+        function_start.push_back(first);
+        count = (cfg.function_bundles < 2) ? 2 : cfg.function_bundles;
+        for (int j = 0; j < count; j++) begin
+          choice = rng_range(0, 99);
+          if (j == count - 1) begin
+            b = new_bundle(cfg, 1'b1);
+            b.ctrl = CTRL_RETURN;
+          end else if (choice < cfg.pct_branch && j < count - 2) begin
+            b = new_bundle(cfg, 1'b1);
+            set_branch(b, cfg, 1'b0);
+            b.target_index = first + rng_range(j + 1, count - 1);
+          end else begin
+            b = new_bundle(cfg, 1'b0);
+          end
+        end
+      end
+      foreach (bundles[i]) begin
+        if (bundles[i].target_index <= -2) begin
+          bundles[i].target_index = function_start[-2 - bundles[i].target_index];
+        end
+      end
+      place(start);
     endfunction
 
     function automatic void encode_all();

@@ -501,6 +501,10 @@ task automatic test_static_timing();
                       INFLIGHT_LIMIT));
   end
   static_phase("loader_same_bank", 1'b0, 80, 2, 1500, 1, 0, 1'b1);
+
+  // after the phases above, so their seeds keep their programs
+  reg_static_boundary_phase("page_boundary_ready", 100, 0, 1500);
+  reg_static_boundary_phase("page_boundary_backpressure", 70, 2, 1500);
 endtask
 
 // delivery stops at 16 unresolved bundles and goes on as they resolve
@@ -602,6 +606,9 @@ task automatic test_random_dynamic();
   tb_measure("random_dynamic_wakes", $sformatf("%0d", u_core.wakes));
   tb_measure("random_dynamic_faults", $sformatf("%0d", u_core.faults));
   tb_measure("random_dynamic_start", $sformatf("0x%08h", prog.entry));
+
+  // after the run above, so the seed keeps its program
+  reg_dynamic_boundary_phase();
 endtask
 
 // loader
@@ -993,13 +1000,8 @@ task automatic test_regs();
   u_apb.read_expect(REG_CTRL, 32'h0000_0000, 1'b0);
   u_apb.write_expect(REG_CTRL, 32'h0000_0006, 1'b0);
 
-  // units not built yet read 0 and ignore writes
-  u_apb.write_expect(REG_CACHE_LOCK, 32'h3, 1'b0);
-  u_apb.read_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
-  u_apb.write_expect(REG_CACHE_INV, 32'h2, 1'b0);
-  u_apb.write_expect(REG_KEY0, 32'h1234_5678, 1'b0);
-  u_apb.read_expect(REG_KEY0, 32'd0, 1'b0);
-  u_apb.read_expect(REG_KEY_STATUS, 32'd0, 1'b0);
+  // cache and key registers, which read zero where the build removes their unit
+  reg_unit_regs_quick();
 
   // unmapped offsets
   unmapped = '{12'h001, 12'h00A, 12'h403, 12'h018, 12'h01C, 12'h06C, 12'h078, 12'h07C, 12'h08C, 12'h09C, 12'h0A0, 12'h100,
