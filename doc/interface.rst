@@ -563,7 +563,10 @@ APB4 register slave
      - 0
 
 Every transfer completes in its access phase. A write takes effect at the end of the
-access phase, so a read in the next transfer returns the new value.
+access phase, so a read in the next transfer returns the new value. A read returns the
+value that the register held in the setup phase, so a status bit or a fault that
+changes in the cycle of the access phase shows in the next read. The write rules under
+`Access rules`_ are checked against the state in the access phase.
 
 Q-Channel
 ---------
@@ -738,9 +741,11 @@ Reads never fail on a mapped offset. Write-only registers read zero. The transfe
   and delivery is held (``STATUS.QSTOPPED`` and ``STATUS.HELD`` both set),
 * a write to a key word of a slot that is loaded or zeroized.
 
-The registers of a unit that the build removes read zero and ignore writes without an
-error: the dictionary without ``DECOMP_EN``, the cache registers without ``XIP_EN``,
-and the key registers without ``KEYSTREAM_EN``.
+The registers of a unit that the build removes keep their offsets and access types,
+so the first three cases above still get an error. They read zero, and a write that
+passes those three cases changes nothing and gets no error, whatever the Q-Channel,
+delivery or key state. This applies to the dictionary without ``DECOMP_EN``, the cache
+registers without ``XIP_EN``, and the key registers without ``KEYSTREAM_EN``.
 
 ID
 --
@@ -1020,10 +1025,11 @@ CACHE_LOCK, CACHE_INV, CACHE_STATUS
      - Fills that an invalidate covered are still in flight.
 
 An invalidate clears its lines in the cycle of the write. ``INV_BUSY`` is set from
-that write until every fill that was in flight at the write and that the invalidate
-covered has completed on the bus. A write to ``CACHE_INV`` while ``INV_BUSY`` is set
-is accepted and applied in the same way. Locked lines still hit and are still
-invalidated.
+the cycle after that write until every covered fill that had been issued on the bus by
+the write has received its last beat. A covered fill that has not been issued yet (for
+example while the Q-Channel is not in its run state) does not hold ``INV_BUSY``. A
+write to ``CACHE_INV`` while ``INV_BUSY`` is set is accepted and applied in the same
+way. Locked lines still hit and are still invalidated.
 
 KEY_STATUS, KEY_ZEROIZE and the key words
 -----------------------------------------

@@ -186,8 +186,8 @@ The specification now states these rules in its external path chapter.
 
 The rules below close gaps that we first found by working cases by hand against the
 models. Rumur then found each of them again as a trace in a copy without the rule (see
-`Results`_). The cases ``dv/tests/cases/xfetch_1.txt`` to ``xfetch_5.txt`` hold them
-and have not run in simulation yet.
+`Results`_). The cases ``dv/tests/cases/xfetch_1.txt`` to ``xfetch_5.txt`` hold them,
+and each runs in simulation as the top-level test ``xip_xfetch_1`` to ``xip_xfetch_5``.
 
 1. A read ID and its ciphertext buffer are free again when the last beat has been
    accepted and the keystream of its last beat is ready, whichever is later (cycle

@@ -328,6 +328,8 @@ bundle length, alignment and compression.
      - 4 cycles
    * - Predicted taken exit (BTB in dynamic mode)
      - 1 bubble
+   * - Loop setup that runs from fetch, with a count above one
+     - 2 bubbles
    * - Loop-back of a loop run from fetch, the first one included
      - 1 bubble
    * - Loop-back of a buffered loop, and every loop exit
@@ -366,10 +368,20 @@ sequentially. Returns and indirect transfers are therefore predicted not taken, 
 the core corrects them with a redirect. The FTG loop predictor and the loop buffer
 work in static mode as in dynamic mode.
 
+A bundle takes the mode of its first parcel, also when it runs on into a page of the
+other mode. The FTG finds a BTB entry by the packet of its exit parcel, so every entry
+also records whether its bundle starts in the packet before that one, and the FTG uses
+the mode of the packet where the bundle starts. Training sets this bit from the
+resolved bundle. For example, a branch that starts in the last packet of a static page
+and ends in the next page, which is dynamic, is never predicted from the BTB, and a
+branch that starts in a dynamic page and ends in a static one is.
+
 In static mode, for code in the TCM, the cut cycle of every bundle follows from the
 movement rules, the earliest cut cycles, the loop rules, the redirects and wakes and
 the decode ready signal. The reference model computes it this way. No rule depends
-on predictor state or on the depth of the FTQ.
+on predictor state or on the depth of the FTQ. The FTG loop predictor counts as part
+of the loop rules here, because it learns every loop at its setup and then follows
+the loop stack exactly (see `Loops run from fetch`_).
 
 
 Prediction
@@ -445,12 +457,31 @@ history, return stack, loop stack and FTG loop predictor in one cycle:
 * otherwise to the state before it with the bundle's own effect applied in its
   resolved direction: a taken branch shifts the history, a call pushes, a return
   pops, and a taken transfer pops ``loop_pop`` loop levels,
-* when the redirect is not tied to a bundle, to the state before the oldest unresolved
-  bundle, or the live state when none is unresolved.
+* when the redirect is not tied to a bundle (``i_exe_valid`` low), to the state before
+  the oldest unresolved bundle.
 
 The second case equals the state before the next bundle whenever the resolved bundle
 was predicted correctly. A faulted bundle changes no history, return-stack or loop
 state.
+
+When no bundle is unresolved, the state before the oldest bundle that has not been
+delivered is restored. That bundle is the one in D, else the one in X, else the first
+one of the oldest block held in the fetch buffer or waiting in the FTQ. The live
+state is kept only when the front end holds nothing at all. For example, an interrupt
+taken while the block of a call has been predicted, but its bundles still wait in the
+FTQ, restores the history and return stack from before that block, so the handler
+and the code after it never see the call's push.
+
+Every block and bundle carries the history, the return stack pointer and a copy of the
+top return stack entry. On top of that, the FTG keeps the return stack as resolved,
+which only completed calls and returns change (not faulted, not in static mode, not
+run again), and every execute redirect copies all eight entries of it back. We need
+this because the FTG, while it runs ahead, can pop twice and push once, which
+overwrites the entry below the checkpointed top. Front-end corrections and loop
+restarts restore the pointer and the top entry only.
+
+The FTG loop predictor takes the levels that run from fetch from the loop stack as the
+redirect leaves it (see `Loops run from fetch`_).
 
 
 Loops
@@ -461,8 +492,9 @@ Loop stack
 
 Loop state changes when a bundle is delivered, and only then. A loop setup pushes a
 level with its start, end, count and buffered flag, and the stack has three levels.
-The setup is delivered like any other bundle and costs no cycle, and the body follows
-it directly. A loop with a count of one runs its body once and never loops back.
+The body follows the setup directly. A buffered setup and a setup with a count of one
+cost no cycle, and `Loops run from fetch`_ gives the cost of the others. A loop with a
+count of one runs its body once and never loops back.
 A delivered transfer that is predicted taken pops ``loop_pop`` innermost levels, and a
 redirect recomputes this from the resolved direction.
 
@@ -489,43 +521,122 @@ The setup or transfer bundle is delivered with the loop fault in these cases:
 Loops run from fetch
 --------------------
 
-A loop without the buffered flag, a buffered loop while ``CTRL.LBUF_EN`` is clear, and
-a buffered loop whose capture was dropped run from fetch. The FTG loop predictor
-holds them and tracks their counts in fetch order. Its state is checkpointed in every
-FTQ and in-flight entry and restored on every flush and redirect. A loop is handed to
-the FTG when its setup is predecoded. If the FTG has already passed the loop end, the
-FTQ is flushed behind the block that holds the end and the FTG restarts at the loop
-start. Every loop-back, the first one included, is then a predicted taken exit and
-costs one bubble, and the exit costs nothing. With decode always ready, N bundles
-run M times take N x M + M - 1 cycles, counted from the presentation of the first body
-bundle to that of the fall-through bundle. An assertion checks at every delivered loop end that the FTG's
-prediction agrees with the loop stack.
+A loop without the buffered flag, a buffered loop set up while ``CTRL.LBUF_EN`` is
+clear, and a buffered loop whose capture was dropped run from fetch. Their loop-backs
+are predicted by the FTG loop predictor, a copy of the loop stack that the FTG keeps in
+fetch order. Every block carries the levels that hold before it. When the last body
+parcel of a level lies in the block, at or after its entry parcel, the FTG applies the
+loop-end rule there: levels on their last run pop, and the first level with runs left
+ends the block with a predicted taken exit to its start and counts down. A level that
+the loop buffer takes counts as on its last run, so the FTG predicts fall-through at
+its end. A BTB exit earlier in the block ends the block first, and on the same parcel
+the loop-back wins, because a transfer there is a loop fault.
+
+The FTG learns a level only when it restarts. A setup of a loop that runs from fetch,
+with a count above one, raises a front-end correction to the loop start (its own
+sequential successor) in its first cycle in X, and the correction brings the new level
+to the FTG. The first body bundle is therefore cut two cycles late, like any
+correction. Every loop-back of the loop, the first one included, is then a predicted
+taken exit and costs one bubble, and the exit costs nothing. With decode always
+ready, N bundles run M times take N x M + M - 1 cycles, counted from the presentation
+of the first body bundle to that of the fall-through bundle. A setup with a count of
+one and a buffered setup cost nothing. None of this depends on how far the FTG runs
+ahead.
+
+As an example, a setup with a count of 3 over a body of 4 bundles, cut in cycle 20, is
+in X in cycle 21. The first body bundle is cut in cycle 23 instead of 21, the body
+bundles of the first run are cut in cycles 23 to 26, and the loop start is cut again in
+cycle 28 and in cycle 33. The fall-through bundle is cut in cycle 37, 14 cycles after
+the first body bundle, which is 4 x 3 + 3 - 1.
+
+Predecode checks every bundle against a second copy of the levels, which follows the
+bundles in fetch order as they leave X. A bundle that ends where a level loops back
+but was not predicted to, or that was predicted to loop back where no level does,
+raises a front-end correction to the right address. A transfer that the BTB predicted
+and that leaves loop levels (``loop_pop`` above zero) raises a correction as well,
+because the BTB does not know the count. In static code in the TCM none of these
+corrections occurs.
+
+Every restart brings the levels it needs. An execute redirect and a loop restart load
+the levels that run from fetch from the loop stack as the restart leaves it, and a
+front-end correction loads the levels after the correcting bundle from the copy in X.
+An assertion checks at every delivered loop end that the predicted next address
+agrees with the loop stack.
 
 Buffered loops
 --------------
 
 A buffered loop is captured during its first iteration, which runs from fetch, and
-replayed from the loop buffer from the second. The buffer holds 64 expanded bundles.
-The replay sequencer reads one cycle ahead of delivery, so replay delivers one bundle
-a cycle. During replay the aligner stays parked on the fall-through bundle and the
-FTG, the fetch side, the TCM, the cache and the decompressor are idle. At the exit the
-fall-through bundle is already in the fetch buffer. Neither the first loop-back nor
-the exit costs a cycle, so N bundles run M times take exactly N x M cycles.
+replayed from the loop buffer from the second. The buffer is a single-port RAM of 64
+expanded bundles, and each bundle of the first iteration is written into it as it
+enters D. The replay sequencer reads the buffer one cycle ahead of delivery, so replay
+delivers one bundle a cycle. The FTG predicts fall-through at the end of every level
+that the loop buffer takes, so when replay starts the fall-through bundle is already
+in D and the bundles after it wait in X and the fetch buffer. During replay the FTG,
+the fetch side, the TCM, the cache and the decompressor are idle, and quiesce does not
+stop the replay. Neither the first loop-back nor the exit costs a cycle, so N bundles
+run M times take exactly N x M cycles, for N up to 64 and M up to 65,535.
 
 In cycle terms, from the last bundle of the first iteration to the fall-through
 bundle, every bundle is presented in the cycle after its predecessor is accepted, and
 the replay holds while decode is not ready. The bundles after the fall-through follow
 the cut rules as if the fall-through had been cut two cycles before it was presented.
 
-Loops nested inside a captured loop are captured with it and replay from the same
-capture. Each delivered buffered setup starts a new capture that replaces the
-previous one. If the body turns out to hold more than 64 bundles or a control
-transfer, the capture is dropped and its levels continue from fetch.
+A buffered setup delivered while a capture or a replay is active belongs to it. Its
+body is captured with the enclosing loop, and it replays from the same capture, so
+nested buffered loops have no overhead at any level. A buffered setup delivered while
+no capture is active starts a new capture that replaces the previous one. For example,
+an outer loop of two bundles and an inner loop of five bundles, three and four times,
+fills eight words of the buffer during the first outer iteration. The inner loop
+replays from its second iteration on, and the outer loop from its second.
 
-Any redirect drops the capture. The buffered flag stays in the loop stack, so after
-the redirect a buffered level starts a new capture at its next loop-back and replays
-from the iteration after that. A write to the dictionary or to a region register
-while a capture is held also drops it (see `Sleep and wake`_).
+A capture is dropped when its body turns out to hold more than 64 bundles, a control
+transfer or a loop setup without the buffered flag, on any redirect, and on a
+dictionary or region write while it is held (see `Wait bundles in replay`_). Its levels
+stay on the loop stack, and every bundle delivered after the write is expanded with the
+new words.
+
+Loop restart
+~~~~~~~~~~~~
+
+A loop-back of a buffered level that has no capture is not predicted by the front
+end, because the FTG predicts fall-through there. The loop control then restarts the
+front end at the loop start from D, as an execute redirect would. The loop start is
+presented 4 cycles after the cycle in which the loop-end bundle is delivered, which
+costs three bubbles. The iteration after the loop restart is captured, and replay
+starts at the loop-back after that. A buffered level meets this once after every
+redirect that leaves it on the stack (an interrupt return, for example) and once after
+a dictionary or region write while parked in replay. A level whose capture was dropped
+for a control transfer or for overflow also takes one loop restart, and from then on
+runs from fetch until the next redirect.
+
+For example, an interrupt taken in a buffered loop of 10 bundles returns with 40
+iterations left. The rest of the interrupted iteration runs from fetch, its loop-back
+costs three bubbles, the next iteration runs from fetch while it is captured, and the
+last 38 iterations replay from the buffer.
+
+Wait bundles in replay
+~~~~~~~~~~~~~~~~~~~~~~
+
+A replayed sleep or wait-for-frame bundle parks the replay sequencer, and the front end
+stays held. The park begins one cycle after the bundle before it is first presented,
+which is where a fetched wait bundle would be in X, so replayed and fetched wait
+bundles follow the same rules in `Sleep and wake`_. A wake in cycle w from then on, or
+the latched wake in the first parked cycle, releases it. The successor (the next
+replayed bundle, or the fall-through at the exit) is presented in cycle w+3, or in the
+cycle after the wait bundle is accepted if that is later. A redirect that drops a
+replayed wait bundle whose park used the latched wake sets the latch again. Once the
+wait bundle is accepted, the parked replay counts as held for configuration writes.
+
+A dictionary or region write while parked in replay drops the capture and parks the
+FTG on the successor instead, so a later wake still gives the successor in cycle w+3,
+and the loop continues from fetch until its next loop-back, which is a loop restart. A
+wake in the cycle of the write gives the successor in cycle w+4. A write in the cycle in
+which a replay would start turns that loop-back into a loop restart.
+
+A fetched wait bundle at the end of the first iteration parks the front end on the
+fall-through bundle as usual. The wake then releases the front end, and the replay
+presents the loop start in cycle w+3.
 
 Interrupts
 ----------
@@ -536,31 +647,127 @@ the next save, and the live loop stack is cleared, so the handler starts with th
 free levels. A redirect with ``i_exe_loop_restore`` is an interrupt return and loads
 ``i_exe_loop_stack`` as the loop stack. Both drop any capture.
 
+The counts live in the saved stack, so a handler that runs the same loop code leaves
+the interrupted loop's count intact, and a handler loop inside three nested loops does
+not fault. After the return, each buffered level takes one loop restart at its next
+loop-back (see `Loop restart`_).
 
 Instruction cache
 =================
 
-The cache holds 8 KiB in two ways of 128 sets with 32-byte lines. The tags are flops
-banked by set parity, so a block that crosses a line boundary looks up both lines in
-one cycle. Each line keeps a valid bit and the key slot it was decrypted with, and
-each set keeps an LRU bit. A hit takes as long as a TCM read, because both ways' data
-macros are read in A while the tags are compared and the way is selected in L.
+The cache holds 8 KiB in two ways of 128 sets with 32-byte lines. Address bits 11:5
+select the set and bits 31:12 form the tag. The tags, a valid bit and the key slot of
+every line, and an LRU bit for every set are flops banked by set parity, so a block
+that crosses a line boundary looks up both of its lines in one cycle. The data sits in
+four single-port macros of 128 x 128 bits, one for the even and one for the odd
+packets of each way. A fetch reads both ways' macros in A while the tags are compared,
+and the hit way picks the data in L. A hit therefore takes as long as a TCM read and
+follows the same cycle rules in `Pipeline and timing`_.
 
-A miss allocates one of two demand fill buffers and issues a read that starts at the
-critical beat, the beat that holds the first parcel the fetch needs from that line.
-Beats are forwarded to the aligner as they are decrypted, and fetch of other lines
-goes on while fills are in flight. A lookup that finds its line in a fill buffer or in
-a prefetch read waits for that read instead of issuing its own. A line is installed
-when its last beat has arrived, if no beat had an error and none was killed. It goes
-to an invalid way, else the LRU way, and never to a locked way. With both ways of the
-set locked, the line is forwarded but not installed. When a fetch read and a line
-write need the same data macro in one cycle, the fetch goes first and the write waits
-in its fill buffer.
+Lookup
+------
+
+Every packet that the fetch reads outside the TCM is looked up in A and gets one of
+these outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Packet
+     - Outcome
+   * - In no enabled region
+     - Region fault on the whole packet. Nothing is read.
+   * - In an encrypted region whose key slot is not loaded
+     - Key fault on the whole packet. Nothing is read.
+   * - Its line is valid in the cache
+     - Hit. The data reaches the aligner in L.
+   * - Its line is being read by a fill buffer or a prefetch, and no invalidate or
+       zeroize has covered that read
+     - The packet waits for that read.
+   * - Any other
+     - Miss. A demand fill buffer is allocated, and its read is presented in the next
+       cycle.
+
+There are four line buffers, one for each read ID: IDs 0 and 1 are the demand fill
+buffers and IDs 2 and 3 hold the prefetches. A buffer is busy from its allocation until
+its line is installed or dropped, and it takes a new read only once the external port
+has also freed its ID. Two packets of one line that miss together share one buffer, and
+a block whose two lines both miss takes both demand buffers.
+
+A miss that finds no free demand buffer is deferred. Each lane of the lookup has one
+deferred entry, which takes the first demand buffer that frees, lowest ID first, and
+its read is then presented in the next cycle. While a miss is deferred, the fetch reads
+no packet outside the TCM, so hits are never held back by busy buffers, only by a
+deferred miss. TCM fetch and delivery of what is already fetched go on. A redirect or a
+front-end correction drops the deferred misses with their packets, and a deferred miss
+counts as allocated at its lookup for the invalidate and zeroize rules below. A packet
+outside the TCM that is followed by a TCM packet is read alone.
+
+Misses
+------
+
+A demand read starts at the critical beat, the beat that holds the first parcel the
+fetch needs from its line. That is the block's entry parcel for the first packet of a
+block and parcel 0 of the packet otherwise. For example, a redirect to 0x8000_0A1C
+reads the line at 0x8000_0A00 from the beat at 0x8000_0A18, so the beats arrive in the
+order 3, 0, 1, 2.
+
+A packet that waits keeps its slot in the fetch buffer. Each of its two beats is
+written into the slot, with its fault, in the cycle the beat reaches the cache, which
+is one cycle after the external port accepts it when no keystream wait intervenes. A
+bundle is cut once every beat it uses is there, so a bundle whose last beat reaches
+the cache in cycle b can be cut in cycle b+1. When the beat arrives while its packet
+is in L, the bundle can be cut in cycle b itself.
+
+Faults are kept per beat. A bundle gets the fault of the first faulted beat among
+those that hold its parcels, and a bundle that uses no faulted beat is delivered
+normally even when its packet has one. When the beat that holds the header is faulted,
+the bundle is cut at once with that fault.
+
+Installs
+--------
+
+When all four beats of a read have arrived, the line is installed unless a beat had a
+bus error or was killed, or an invalidate or a zeroize covered the read. Otherwise the
+buffer is released at once. Lines are installed one at a time, the lowest ID first.
+The line is written in two halves, the even packet and the odd packet. A half is
+written in a cycle in which the fetch does not read that half's macros, so both halves
+can go in one cycle, and a fetch never waits for a line write.
+
+The victim way is chosen at the first write. It is an invalid unlocked way (way 0
+before way 1), else the LRU way if it is unlocked, else the other way if that one is
+unlocked. With both ways locked, the line is not installed, so every later lookup that
+finds no read of the line in progress reads it again. A line that two fetch blocks
+touch can then be read twice in one pass over the code. The victim stops hitting
+at the first write, and the new line becomes valid at the last write (rule 4 under
+`Reads, fills and lookups that meet`_). Its buffer stays busy until then, so a lookup
+of the line in between waits for the buffer. The LRU bit of a set points at the way
+that was not used last, and hits and installs update it.
+
+Invalidate and zeroize
+----------------------
 
 Invalidate by line clears the line that holds a given address, and invalidate all
-clears every line, in the cycle of the register write, locked ways included. A fill
-in flight that the invalidate covers completes on the bus, keeps serving the bundle
-waiting for it, and is not installed. A later miss to the same line issues a new read.
+clears every line, locked ways included. The cache registers the request, so the lines
+are cleared at the end of the cycle after the register write, and a lookup in that
+cycle can still hit. A fill
+in flight that the invalidate covers completes on the bus, keeps serving the bundles
+waiting for it, and is not installed. ``CACHE_STATUS.INV_BUSY`` is set from the cycle
+after the write until the last beat of every covered read that had issued on the bus
+by the cycle of the write has reached the cache. A covered read that still waits to
+issue, for example for the Q-Channel, does not hold ``INV_BUSY``. A lookup after the
+write misses and issues a new read. An invalidate covers every read allocated up to
+and including the cycle of the write, also one that has not issued yet because the
+Q-Channel is not in run. Such a read carries the region attributes of its lookup, which
+software may have changed before invalidating. A read allocated in the cycle after the
+write is not covered.
+
+Every line keeps whether it came from an encrypted region and its key slot. A zeroize
+of a slot clears every encrypted line of that slot at the end of the cycle after the
+write, and no read under that slot that is in flight or allocated by then is
+installed.
+
 The cache does not track region writes, so software invalidates it after changing a
 region that covers cached code.
 
@@ -574,15 +781,31 @@ Reads
 The external fetch port is an AXI4 read master with a 64-bit data bus and four reads
 in flight, each with its own ID: IDs 0 and 1 serve the two demand fill buffers and IDs
 2 and 3 the two prefetches. Every read is a WRAP burst of four 8-byte beats (``ARLEN``
-3, ``ARSIZE`` 3) whose address is that of the critical beat, with ``ARCACHE`` 0010b and
-``ARPROT`` 100b. A demand read is presented in the cycle after its miss is found in A,
-unless a rule below delays it. The beat at byte address A carries byte A in bits 7:0
-and byte A+7 in bits 63:56. Beats of different reads can arrive in any order and
+3, ``ARSIZE`` 3) whose address is that of the critical beat, with ``ARCACHE`` 0010b
+and ``ARPROT`` 100b. A demand read is presented in the cycle after its miss is found
+in A, unless a rule below delays it. The beat at byte address A carries byte A in bits
+7:0 and byte A+7 in bits 63:56. Beats of different reads can arrive in any order and
 interleaved.
+
+The port presents at most one new read a cycle, in the cycle its request reaches the
+port from the cache. Demand reads go before prefetch reads, and within each kind the
+lower ID goes first. A presented read stays unchanged until ``ARREADY``, and no other
+read is presented meanwhile. An ID takes a new read only after its previous read has
+been freed (rule 1 under `Reads, fills and lookups that meet`_).
 
 ``RREADY`` is high whenever the IFU is out of reset, so the R channel never stalls.
 Each read has a ciphertext buffer where a beat waits until its keystream is ready.
 ``RRESP`` with bit 1 set (SLVERR or DECERR) marks the beat's eight bytes as faulted.
+
+The port hands at most one beat a cycle to the cache, and the beats of one read leave
+in burst order. A beat accepted in cycle c leaves in cycle c+1 when it needs no
+keystream or its keystream is ready by cycle c. A beat that has to wait leaves in the
+cycle after its keystream is ready. When beats of several reads could leave in one
+cycle, the lowest ID goes first, so demand beats pass prefetch beats and a beat that
+loses waits for the next cycle. A beat with a bus error and a killed beat do not wait
+for their keystream. The port frees an ID in the cycle its last beat leaves, or for an
+encrypted read issued in cycle i in cycle i+11 if that is later, and the ID can take a
+new read from the next cycle.
 
 Bus errors are precise. A read with an error beat is not installed, and its error
 bits travel with its bytes. A bundle built from any such byte is delivered with the
@@ -601,23 +824,31 @@ beat at 0x8000_0A08 uses the counter block 0x1234_5678_1000_0141. The cipher sta
 bit b0 is bit 0 of the beat, and the key k79..k0 is written in three register words
 (see the interface document).
 
-The keystream engine takes the four counter blocks of a line in beat order, one a
-cycle, starting in the cycle the read issues (``ARVALID`` and ``ARREADY``). The
-keystream for beat k of a read issued in cycle i is ready in cycle i+8+k. For this
-reason reads of encrypted lines issue at least four cycles apart, which costs no
-bandwidth because a line takes four beats. A decrypted beat reaches the aligner in
+The keystream engine registers a read's counter in the cycle the read issues
+(``ARVALID`` and ``ARREADY``) and takes the four counter blocks of the line in beat
+order, one a cycle, from the next cycle. The result of the last stage can be used in
+the cycle it is computed, and the read's keystream entry keeps it after that. The
+keystream for beat k of a read issued in cycle i is therefore ready in cycle i+8+k.
+For this reason reads of encrypted lines issue at least four cycles apart, which costs
+no bandwidth because a line takes four beats. A decrypted beat reaches the aligner in
 the same cycle as a plaintext beat accepted in the same cycle would, whenever its
-keystream is ready by the cycle it is accepted. Decryption therefore adds no cycle
-to a sequential miss whose first beat returns eight or more cycles after the read
-issues.
+keystream is ready by the cycle it is accepted. Decryption therefore adds no cycle to
+a sequential miss whose first beat returns eight or more cycles after the read issues.
 
 Each keystream entry is pending, ready or killed. A zeroize of a key slot clears the
 key, kills every pipeline stage and keystream entry that used it (a read issued in
 the same cycle included) and invalidates every cache line filled under it. A killed
 beat is accepted and dropped, its read completes on the bus and is not installed, and
-a bundle that uses its bytes is delivered with the key fault. A fetch into an
-encrypted region whose key slot is not loaded also delivers the key fault and issues
-nothing.
+a bundle that uses its bytes is delivered with the key fault. A beat that is killed
+and also has a bus error carries the key fault. A fetch into an encrypted region whose
+key slot is not loaded also delivers the key fault and issues nothing.
+
+The engine sees a zeroize in the cycle of the ``KEY_ZEROIZE`` write, and from that
+cycle on it hands out no keystream of that slot. A beat decrypted before then is not
+taken back, so bytes that already reached the aligner are delivered as they are, but
+their line is never installed. A read that issues while its slot is not loaded, as in
+rule 2 below, is killed as a whole from its issue, and its blocks still pass the
+engine so that its ID is freed at the usual time.
 
 PRESENT-80
 ----------
@@ -633,8 +864,11 @@ The paper's appendix gives the test vectors. The S-box design criteria are in it
 section 4, and a model test checks the model's S-box against them.
 
 The engine has eight pipeline stages of four round slots each, 32 slots for the 31
-rounds and the whitening. The key schedule is computed beside the data in every stage,
-so the engine takes one block a cycle and a block keeps the key it entered with.
+rounds and the whitening. Stage n holds rounds 4n-3 to 4n, so the eighth stage holds
+rounds 29 to 31 and the whitening. Its result goes to the external port in the cycle
+it is computed and into the read's keystream entry at the end of that cycle. The key
+schedule is computed beside the data in every stage, so the engine takes one block a
+cycle and a block keeps the key it entered with.
 
 Reads, fills and lookups that meet
 ----------------------------------
@@ -659,19 +893,28 @@ events on one read, line or way need a fixed order. The design keeps these rules
 Prefetch
 --------
 
-The prefetcher keeps lines L+1 and L+2 in flight, where L is the line of the latest
-demand fetch in the external window. It issues a prefetch read for a line when the
-line is absent from the cache and the fill buffers, lies in the same region as L, a
-prefetch ID is free and ``CTRL.PREFETCH_EN`` is set. Prefetch reads start at beat 0.
-The prefetcher issues nothing:
+The prefetcher follows L, the line of the latest packet that the fetch looked up
+outside the TCM in an enabled region, and offers the cache lines L+1 and L+2 in that
+order, one a cycle. The cache takes an offered line as done when the line is valid,
+held by a line buffer or a deferred miss, or allocated to a free prefetch ID, whose read
+starts at beat 0.
+When L changes, the prefetcher starts again at the new L+1, and prefetches already
+requested go on. A line is offered only when it lies outside the TCM, its lowest
+matching region is the region of L, and ``CTRL.PREFETCH_EN`` is set. For example, with
+a region that ends at 0x8000_0FFF and L at 0x8000_0FC0, only the line at 0x8000_0FE0
+is prefetched.
 
-* from the predecode of a sleep or wait-for-frame bundle until the next wake or
-  redirect,
-* past the end of the region,
+The prefetcher offers nothing:
+
+* from the cycle predecode raises the park correction of a sleep or wait-for-frame
+  bundle until a wake, a redirect, or the front end leaving the park,
 * into an encrypted region whose key slot is not loaded,
 * while the Q-Channel is not in its run state.
 
-A demand miss has priority over a prefetch when both could issue in one cycle.
+These stops apply to prefetches that are not yet requested. A prefetch requested
+before the stop is presented as usual, in the order that `Reads`_ gives. A demand miss
+has priority over a prefetch when both could issue in one cycle, and a prefetch of the
+line that the lookup in A misses in the same cycle is dropped (rule 3).
 
 
 Faults
@@ -746,9 +989,18 @@ outstanding read is accepted, whichever is later. The IFU never denies
 (``o_qdeny`` stays low). On exit ``o_qaccept_n`` rises three cycles after
 ``i_qreq_n`` rises, and reads can be presented from that cycle on.
 
+A read counts as outstanding from the cycle it is presented until its last beat is
+accepted. Beats that are still waiting for their keystream at that point do not count,
+because they no longer need the bus, and they reach the cache while the channel is
+stopped.
+
 A demand miss while the request is pending, granted or exiting waits, and
 ``o_qactive`` is high while such a miss waits. Fetch from the TCM and replay go on
 meanwhile.
+
+The channel leaves reset stopped, with the synchronizer holding a request. With
+``i_qreq_n`` high at the end of reset, ``o_qaccept_n`` rises three cycles later, and
+the first read can be presented in that cycle.
 
 Configuration writes
 --------------------
@@ -822,7 +1074,8 @@ Build parameters remove units, and four builds ship:
      - cache, external port, prefetcher, keystream engine
 
 A removed unit leaves its ports at their idle values, its registers read zero and
-ignore writes without an error, and what it served becomes a fault:
+ignore writes (the error cases are listed under Access rules in the interface
+document), and what it served becomes a fault:
 
 * Without the decompressor, a compressed slot is an illegal encoding.
 * Without the keystream engine, no key slot is ever loaded, so a fetch from an
