@@ -48,10 +48,12 @@ if [ "$engine" = poppy ]; then
   exec poppy sim "${options[@]}" "${compile_args[@]}" "${run_args[@]}"
 fi
 
-# Verilator, with every register and unset variable drawn at random from the seed
+# Verilator, with every register and unset variable drawn at random from the seed. The tests are
+# inlined into one initial block of several hundred thousand lines, which the C++ compiler takes
+# over half an hour to optimize, so the generated code is compiled without optimization.
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique \
-  --top-module "$top" -Mdir "$work/obj" -o "V$top" -j "${SIM_BUILD_JOBS:-2}" \
+  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0" \
+  --top-module "$top" -Mdir "$work/obj" -o "V$top" -j "${SIM_BUILD_JOBS:-$(nproc)}" \
   "${compile_args[@]}" > "$work/verilator_build.log" 2>&1 \
   || { cat "$work/verilator_build.log"; exit 3; }
 if [ "$compile_only" = 1 ]; then
