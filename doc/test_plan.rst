@@ -18,8 +18,8 @@ testbenches. The model has a self-test (``tb_model``) that checks the PRESENT
 functions against the test vectors of *PRESENT: An Ultra-Lightweight Block Cipher*,
 appendix, and its S-box against the design criteria of section 4.
 
-Status is "written" when the test exists and "planned" when it does not exist yet. A
-written test is not claimed to pass here, and the results are in the README.
+Status is "written" when the test exists in the test list. A written test is not
+claimed to pass here, and the results and known failures are in the README.
 
 Targets
 =======
@@ -40,36 +40,48 @@ Targets
        cycles per sequential pair, which must be one.
      - written
    * - Zero loop overhead at every nesting level (N x M cycles)
-     - ``loop_buffered``
-     - Depth 1, 2 and 3, N from 1 to 64, M of 1, 2 and 65,535, shared ends,
-       loop exit into a straddling bundle. Measured cycles against N x M.
-     - planned
-   * - One bubble per BTB-predicted taken branch
-     - ``btb_bubble``
-     - All 64 pairs of exit parcel offset and target parcel offset after
-       training, no mispredict, gap between the two bundles.
+     - ``loop_zero_overhead``
+     - Buffered loops nested one, two and three deep, N from 1 to 64, counts 1,
+       2, random and 65,535. Measured cycles against N x M.
      - written
-   * - First bundle four cycles after a redirect into the TCM
-     - ``redirect_latency``
+   * - One bubble at every loop-back of a loop run from fetch, the first
+       included
+     - ``loop_from_fetch``
+     - Bodies over 64 bundles, unbuffered loops and buffered loops with the
+       loop buffer disabled, at depth 1 to 3. Measured gap at every loop-back.
+     - written
+   * - One bubble per BTB-predicted taken branch
+     - ``btb_bubble``, ``xip_cache_timing``
+     - All 64 pairs of exit parcel offset and target parcel offset after
+       training, no mispredict, gap between the two bundles. Taken transfers
+       between the TCM and cache hits with the FTQ empty and full.
+     - written
+   * - First bundle four cycles after a redirect into the TCM or a cache hit
+     - ``redirect_latency``, ``xip_cache_timing``
      - Target at every parcel offset 0 to 7, four rounds, random delay before
-       the redirect.
+       the redirect. Redirects into cache hits with the FTQ empty and full.
      - written
    * - Three cycles from wake to the first TCM bundle
-     - ``wake``
+     - ``wake``, ``loop_wait``
      - Sleep and wait-for-frame, wakes 2 to 30 cycles into the park, a wake
-       latched before the wait bundle is delivered.
+       latched before the wait bundle is delivered. Wait bundles in a
+       from-fetch loop and in replay.
      - written
    * - Three cycles from wake while the Q-Channel is stopped
-     - ``quiesce_wake``
+     - ``quiesce_wake``, ``xip_quiesce_wake``
      - Wake with the Q-Channel stopped, after dictionary and region writes,
-       then the exit and compressed bundles that use the new word.
+       with fills outstanding at the request, then the exit and compressed
+       bundles that use the new word.
      - written
    * - Decryption adds no cycle to a sequential miss whose first beat returns
        eight or more cycles after the request
      - ``xip_decrypt_latency``
-     - First-beat latency 8 to 20 cycles, encrypted against plaintext region,
-       back-to-back misses, a demand miss behind a reordered prefetch.
-     - planned
+     - First-beat latency 8 and more cycles, an encrypted region against a
+       plaintext one at the same latencies, prefetch off and on, responses in
+       order and youngest first. With prefetch off every bundle is compared,
+       with prefetch on and youngest-first responses the first bundle of the
+       demand miss.
+     - written
 
 Invariants
 ==========
@@ -84,23 +96,32 @@ Invariants
      - Status
    * - After any redirect the delivered stream is exactly the architectural
        path, with nothing lost, duplicated or from the wrong path
-     - ``random_dynamic``, ``static_timing``
+     - ``random_dynamic``, ``static_timing``, ``loop_random``, ``xip_random``
      - Mispredicted branch, call, return and indirect, re-execute redirects,
-       random interrupts, wrong-path bundles, random backpressure. The
-       scoreboard compares every delivered bundle with the model.
+       random interrupts with loop-stack save and restore, wrong-path bundles,
+       random backpressure, nested loops, external code with random latencies.
+       The scoreboard compares every delivered bundle with the model.
+     - written
+   * - Restore on an interrupt with nothing unresolved
+     - ``interrupt_returns``
+     - Call-heavy code, decode stalled so the front end runs ahead over
+       predicted calls, interrupts that resume at once, through a handler with
+       its own call, and twice before any delivery. Every trained return within
+       the stack depth must be predicted to its return address.
      - written
    * - Every beat is decrypted with the keystream of its own address and key
        slot
-     - ``xip_region_boundary``, ``keystream_zeroize``
+     - ``xip_keystream``, ``xip_region_boundary``, ``xip_zeroize``
      - Both key slots, adjacent regions with different keys and nonces, every
-       critical-beat position, reordered and interleaved responses.
-     - planned
+       critical-beat position, reordered and interleaved responses. Expected
+       plaintext from the model.
+     - written
    * - No read is outstanding when quiesce is accepted
-     - ``quiesce``
-     - Request with zero to four reads outstanding, request while a read
-       waits for ``ARREADY``, miss while requested and while stopped. A
-       concurrent assertion checks the invariant in every test.
-     - planned
+     - ``xip_quiesce``
+     - Request with reads outstanding, request while a read waits for
+       ``ARREADY``, miss while requested and while stopped. A monitor checks
+       the invariant in every top-level test.
+     - written
 
 Corner cases
 ============
@@ -114,30 +135,29 @@ Corner cases
      - Cover points
      - Status
    * - A bundle straddling into a missing, encrypted line
-     - ``xip_straddle``
-     - First line hit and miss, second line miss, both lines encrypted and the
-       second only, every straddle length.
-     - planned
+     - ``xip_fetch``
+     - First line hit and miss, second line missing, plaintext and encrypted
+       lines, straddle lengths.
+     - written
    * - A redirect in the cycle an innermost loop with count one exits
-     - ``loop_redirect``
-     - Buffered and from fetch, depth 1 to 3, redirect tied and not tied to
-       the exit bundle.
-     - planned
+     - ``loop_redirect_exit``
+     - Buffered and from fetch, depth 1 to 3, the redirect in the exit cycle.
+     - written
    * - A bus error on a prefetched line that is never used
      - ``xip_prefetch_error``
-     - Error on every beat position of L+1 and L+2, the line later demanded
-       and never demanded. No fault is expected unless a bundle uses the bytes.
-     - planned
+     - Errors in prefetched lines that are never demanded (no fault) and that
+       are later used (a precise fault).
+     - written
    * - A key zeroize while a fill is in flight
-     - ``keystream_zeroize``
-     - Zeroize before the first beat, at every beat, in the cycle a read
-       issues, of the other slot, then quiesce.
-     - planned
+     - ``xip_zeroize``
+     - Zeroize at every beat position of a fill, of the other slot, then
+       quiesce.
+     - written
    * - Quiesce while the loop buffer keeps replaying
      - ``quiesce_replay``
      - Request and accept during replay, exit during replay, replay count
        unchanged, a miss after the loop while stopped.
-     - planned
+     - written
 
 Features
 ========
@@ -152,20 +172,26 @@ Features
      - Status
    * - Boot and straight-line code in every build
      - ``smoke``
-     - Boot redirect and straight-line code, in each of the four builds.
+     - Boot redirect and straight-line code, in each of the four builds and
+       with 8 KiB banks.
      - written
    * - Bundle format and illegal encodings
      - ``illegal``
      - Each illegal encoding, compressed slots in a build without the
-       decompressor, a bundle running off the end of the TCM, a jump into the
-       external window, a faulted bundle as the last until a redirect,
-       ``FAULT_ADDR`` and ``FAULT_INFO``.
+       decompressor, a bundle running off the end of the TCM, a faulted bundle
+       as the last until a redirect, ``FAULT_ADDR`` and ``FAULT_INFO``.
+     - written
+   * - Faults of removed features
+     - ``build_faults``
+     - A compressed slot without the decompressor, an encrypted external region
+       without the keystream engine, any external fetch in the TCM-only build,
+       and decrypted external code where the features exist.
      - written
    * - Static-mode cycle model
-     - ``static_timing``
-     - ``STATIC_ALL`` and a static region, decode always ready and with
-       random backpressure, wait bundles, indirects, random interrupts. The
-       presentation cycle of every bundle is compared with the model.
+     - ``static_timing``, ``loop_static``
+     - ``STATIC_ALL`` and a static region, decode always ready and with random
+       backpressure, wait bundles, indirects, random interrupts, loops of every
+       kind. The presentation cycle of every bundle is compared with the model.
      - written
    * - Loader writes to the bank not fetched from
      - ``loader_other_bank``
@@ -178,25 +204,58 @@ Features
        bundle a cycle and the loader finishes once fetch stops.
      - written
    * - Reset in mid-traffic and the first cycle after reset
-     - ``reset_mid_traffic``
-     - Reset at a random point with traffic on every port, an access on every
-       port in the first cycle after reset, the stream after reset.
+     - ``reset_mid_traffic``, ``regs_reset``, ``loop_reset``, ``xip_reset``
+     - Reset at a random point with traffic on every port, during replay and
+       with fills outstanding, an access on every port in the first cycle after
+       reset, the stream after reset.
      - written
-   * - Registers
-     - ``regs``
-     - Reset values, access types, unmapped offsets, RW* writes while
-       stopped and held, refused while running or not held, dictionary writes
-       while parked, then a wake.
+   * - Registers, every build
+     - ``regs``, ``regs_access``
+     - Reset value and access type of every register, reserved bits, read-only
+       and removed-unit registers, misaligned and unmapped offsets, partial
+       strobes, RW* writes refused unless stopped and held, key load order and
+       lock, zeroize of a partial and a loaded slot, a write in the first cycle
+       after reset.
+     - written
+   * - ``FAULT_INFO`` clear against a fault
+     - ``regs_fault_info``
+     - A clearing write one cycle before, in the same cycle as, and one or two
+       cycles after the delivery of a faulted bundle.
+     - written
+   * - ``CTRL`` enables
+     - ``regs_ctrl``, ``regs_cache``
+     - ``STATIC_ALL`` switched while parked, ``PREFETCH_EN`` off and on counted
+       by read ID. ``LBUF_EN`` in the loop tests.
+     - written
+   * - Cache lock and invalidate
+     - ``regs_cache``, ``xip_cache_invalidate``
+     - Line and all, all winning over line, against a fill in flight, one and
+       both ways locked, ``INV_BUSY``.
+     - written
+   * - Cache hits, misses and latency
+     - ``xip_fetch``, ``xip_latency``, ``xip_bus_error``
+     - Hits, misses, blocks across two lines, latency sweeps, reordered
+       responses, bus errors on demand lines.
+     - written
+   * - Key slots
+     - ``xip_keys``
+     - Key lock, write-only reads, zeroize and reset through APB, decryption
+       under the paper's all-zero and all-one keys.
+     - written
+   * - Protocol-model counterexamples
+     - ``xip_xfetch_1`` to ``xip_xfetch_5``
+     - The five cases of the protocol models document, one test each.
      - written
    * - PRESENT model
      - ``tb_model``
      - The four test vectors of the paper's appendix, all 16 S-box inputs for
        fixed points, differential and Walsh criteria.
      - written
-   * - Cache lock and invalidate
-     - ``cache_invalidate``
-     - Line and all, against a fill in flight, locked ways, both ways locked.
-     - planned
+   * - Layout configuration with 8 KiB banks
+     - ``smoke``, ``throughput``, ``redirect_latency``, ``static_timing``,
+       ``random_dynamic``, ``regs``
+     - The same tests on the build list ``full8k``.
+     - written
 
 Design review
 =============
@@ -210,109 +269,86 @@ Design review
      - Cover points
      - Status
    * - DR-1
-     - ``xip_region_boundary``
+     - ``xip_region_boundary``, ``static_timing``, ``random_dynamic``
      - Adjacent regions with different keys, nonces, modes and enables, a
-       bundle straddling the page boundary.
-     - planned
+       bundle straddling the page boundary, bundles that start in a static page
+       and end in a dynamic one and the reverse.
+     - written
    * - DR-2
-     - ``keystream_zeroize``, ``xip_decrypt_latency``
-     - See the corner case and target rows.
-     - planned
-   * - DR-3
-     - ``wake``
-     - Wait and sleep bundles in straight-line code, wake latency.
+     - ``xip_zeroize``, ``xip_decrypt_latency``, ``unit/xfetch``
+     - Zeroize at every cycle around a read, a demand miss behind a reordered
+       prefetch, quiesce after the zeroize.
      - written
    * - DR-3
-     - ``loop_wait``
-     - Wait and sleep bundles mid-body and at the end of a from-fetch and a
-       buffered loop.
-     - planned
+     - ``wake``, ``loop_wait``
+     - Wait and sleep bundles in straight-line code, mid-body and at the end of
+       a from-fetch and a buffered loop, wake latency.
+     - written
    * - DR-4
-     - ``loop_fetch``, ``loop_redirect``
-     - Mispredicted branches inside unbuffered loops, a setup predecoded after
-       the FTG passed the end, redirects during capture and replay.
-     - planned
-   * - DR-5
-     - ``wake_interrupt``
-     - Interrupt redirect while parked, with and without bundles unresolved,
-       and with a wake in the same cycle.
+     - ``loop_fetch_restore``, ``loop_static``
+     - Mispredicted branches inside unbuffered loops, nested from-fetch loops,
+       redirects during capture and replay.
      - written
    * - DR-5
-     - ``loop_fault``
-     - Bus error on a loop-end bundle and its retry, re-execute redirect inside
-       a loop.
-     - planned
+     - ``wake_interrupt``, ``loop_fault_retry``
+     - Interrupt redirect while parked, a bus error on a loop-end bundle and
+       its retry, a re-execute redirect inside a loop.
+     - written
    * - DR-6
      - ``btb_bubble``, ``btb_cold_target``
-     - See the target row. A trained exit that ends a block fetched with the
-       FTQ empty, with the fetch buffer still full when its target arrives.
+     - See the target row.
      - written
    * - DR-7
      - ``loop_shared_end``
      - Shared ends at depth 2 and 3 with counts 1 and 2, buffered and from
        fetch.
-     - planned
+     - written
    * - DR-8
-     - ``cache_timing``
+     - ``xip_cache_timing``
      - Taken branches and redirects into cache hits with the FTQ empty and
        full.
-     - planned
-   * - DR-9
-     - ``quiesce_wake``
-     - Wait, quiesce, then wake in three cycles.
      - written
    * - DR-9
-     - ``quiesce_replay``
-     - Quiesce during replay.
-     - planned
-   * - DR-10
-     - ``throughput``
-     - 18-byte bundles at every alignment and random mixes.
+     - ``quiesce_wake``, ``xip_quiesce_wake``, ``quiesce_replay``
+     - Wait, quiesce, then wake in three cycles, and quiesce during replay.
      - written
    * - DR-10
-     - ``make synth``
-     - Timing of the aligner and fetch credit paths.
-     - planned
-   * - DR-11
-     - ``make elab``
-     - No unintended latch, combinational loop, undriven or multiply driven
-       net.
+     - ``throughput``, ``make synth``
+     - 18-byte bundles at every alignment and random mixes, and the timing of
+       the aligner and fetch credit paths.
      - written
    * - DR-11
-     - ``make synth``
-     - Memory mapping report: single-port arrays over 4,096 bits on macros,
-       multi-port arrays in flops.
-     - planned
+     - ``make elab``, ``make synth``
+     - No unintended latch, loop, undriven or multiply driven net, and the
+       memory mapping report.
+     - written
    * - R2-1
      - ``loop_pop``
-     - Early exit from each level by branch, jump and return, taken and
-       mispredicted, ``loop_pop`` above the depth.
-     - planned
+     - Early exit from each level by branch, jump and return, a second call of
+       a search loop left early.
+     - written
    * - R2-2
      - ``loop_fault``
-     - A transfer and a loop setup ending on the last body parcel, at each
-       level, and every other loop fault.
-     - planned
+     - A transfer and a loop setup ending on the last body parcel, zero count,
+       zero length, a fourth level, at each level.
+     - written
    * - R2-3
      - ``loop_interrupt``
-     - Save and restore at depth 0 to 3, during capture and replay, a handler
-       with its own loops.
-     - planned
-   * - R2-4
-     - ``wake``
-     - Wake before the wait bundle is delivered.
+     - Save and restore at depth 0 to 3, a handler running the same routine, a
+       handler loop inside three nested loops.
      - written
    * - R2-4
      - ``wake``, ``static_timing``
-     - A redirect that drops a wait bundle after it used the latch.
+     - Wake before the wait bundle is delivered, a redirect that drops a wait
+       bundle after it used the latch.
      - written
    * - R2-5
      - ``loop_dict_write``
-     - Dictionary and region write while parked in replay, wake latency after
-       it, recapture.
-     - planned
+     - Dictionary and region writes while parked in replay, wake latency after
+       them, recapture.
+     - written
    * - R2-6
      - ``loop_redirect``
-     - Redirect inside a buffered loop, then the number of from-fetch
-       loop-backs before replay resumes.
-     - planned
+     - Redirects into and out of a buffered loop, the fixed cost of the restart
+       and the recapture.
+     - written
