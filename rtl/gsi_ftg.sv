@@ -124,7 +124,6 @@ module gsi_ftg
   logic        parked_r;
   logic        wake_pending_r;
   logic        pred_valid_r;
-  pc_t         ras_r            [RAS_DEPTH];
 
   logic        t_valid_nxt;
   pkt_addr_t   t_pkt_nxt;
@@ -380,7 +379,6 @@ module gsi_ftg
   // The state after the block is only used with o_t_kill. The block then left T in the previous
   // cycle without a restart or a kill, so t_ckpt_r still holds its history and return stack, and
   // the return stack was not written. Its loop levels come from the lookup registers.
-  assign look_below_top = ras_r[t_ckpt_r.ras_ptr-1'b1];
 
   always_comb begin
     look_state =
@@ -410,40 +408,12 @@ module gsi_ftg
     end
   end
 
-  // return stack as resolved
-  // Resolved calls and returns keep an exact copy of the return stack, which every execute redirect
-  // copies back whole. While the FTG runs ahead, a pop, pop, push reuses an entry below the
-  // checkpointed top, which the top-entry checkpoint alone would lose.
-  pc_t      commit_ras_r   [RAS_DEPTH];
-  ras_ptr_t commit_ptr_r;
-  pc_t      commit_ras_nxt [RAS_DEPTH];
-  ras_ptr_t commit_ptr_nxt;
-  logic     commit_step;
+  // An execute redirect takes the return stack as resolved.
   logic     restore_commit;
+  ras_ptr_t resolved_ptr;
+  pc_t      resolved_top;
 
-  assign commit_step    = i_resolve_valid && i_resolve.apply;
   assign restore_commit = i_exe_restart_valid && i_exe_redirect;
-
-  always_comb begin
-    commit_ras_nxt = commit_ras_r;
-    commit_ptr_nxt = commit_ptr_r;
-    if (commit_step && (i_resolve.kind == CTRL_CALL)) begin
-      commit_ptr_nxt                 = commit_ptr_r + 1'b1;
-      commit_ras_nxt[commit_ptr_nxt] = i_resolve.seq_next;
-    end else if (commit_step && (i_resolve.kind == CTRL_RETURN)) begin
-      commit_ptr_nxt = commit_ptr_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < RAS_DEPTH; i++) commit_ras_r[i] <= '0;
-      commit_ptr_r <= '0;
-    end else begin
-      commit_ras_r <= commit_ras_nxt;
-      commit_ptr_r <= commit_ptr_nxt;
-    end
-  end
 
   // restart state
   // A redirect with nothing unresolved restores the oldest bundle that is not delivered yet, and
@@ -455,10 +425,9 @@ module gsi_ftg
   pred_ckpt_t restart_state;
   pc_t        restart_below_top;
 
-  assign live_state        = o_t_kill ? look_state : t_ckpt_r;
-  assign restore_live      = restart.keep_live && !i_oldest_valid;
-  assign restore_ckpt      = restart.keep_live ? i_oldest_ckpt : restart.ckpt;
-  assign restart_below_top = ras_r[restart.ckpt.ras_ptr-1'b1];
+  assign live_state   = o_t_kill ? look_state : t_ckpt_r;
+  assign restore_live = restart.keep_live && !i_oldest_valid;
+  assign restore_ckpt = restart.keep_live ? i_oldest_ckpt : restart.ckpt;
 
   always_comb begin
     if (restore_live) begin
@@ -477,14 +446,14 @@ module gsi_ftg
     end
     restart_state.lpred = restart.ckpt.lpred;
     if (restore_commit) begin
-      restart_state.ras_ptr = commit_ptr_nxt;
-      restart_state.ras_top = commit_ras_nxt[commit_ptr_nxt];
+      restart_state.ras_ptr = resolved_ptr;
+      restart_state.ras_top = resolved_top;
     end
   end
 
   // The second and third packets are registered beside the first to keep the increments off the
   // lookup. Every source is incremented before the select, so the adders stay off the restart and
-  // accept paths.
+  // accept paths, and a front-end correction brings its own.
   pkt_addr_t exe_second;
   pkt_addr_t fix_second;
   pkt_addr_t restart_second;
@@ -495,11 +464,11 @@ module gsi_ftg
   pkt_addr_t look_target_third;
 
   assign exe_second         = i_exe_restart.target[PC_W-1:3] + 1'b1;
-  assign fix_second         = i_fix_restart.target[PC_W-1:3] + 1'b1;
+  assign fix_second         = i_fix_restart.target_second;
   assign restart_second     = i_exe_restart_valid ? exe_second : fix_second;
   assign look_target_second = look_target[PC_W-1:3] + 1'b1;
   assign exe_third          = i_exe_restart.target[PC_W-1:3] + PKT_W'(2);
-  assign fix_third          = i_fix_restart.target[PC_W-1:3] + PKT_W'(2);
+  assign fix_third          = i_fix_restart.target_third;
   assign restart_third      = i_exe_restart_valid ? exe_third : fix_third;
   assign look_target_third  = look_target[PC_W-1:3] + PKT_W'(2);
 
@@ -668,24 +637,30 @@ module gsi_ftg
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < RAS_DEPTH; i++) ras_r[i] <= '0;
-    end else begin
-      if (restore_commit) begin
-        ras_r <= commit_ras_nxt;
-      end else begin
-        if (ras_restore) ras_r[ras_restore_ptr] <= restore_ckpt.ras_top;
-        if (ras_push) ras_r[ras_push_ptr] <= ras_push_data;
-      end
-    end
-  end
+  gsi_ras u_ras (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_look_ptr     (t_ckpt_r.ras_ptr),
+      .o_look_below   (look_below_top),
+      .i_restart_ptr  (restart.ckpt.ras_ptr),
+      .o_restart_below(restart_below_top),
+      .i_restore      (ras_restore),
+      .i_restore_ptr  (ras_restore_ptr),
+      .i_restore_top  (restore_ckpt.ras_top),
+      .i_push         (ras_push && !restore_commit),
+      .i_push_ptr     (ras_push_ptr),
+      .i_push_data    (ras_push_data),
+      .i_resolve_valid(i_resolve_valid),
+      .i_resolve      (i_resolve),
+      .i_copy_back    (restore_commit),
+      .o_resolved_ptr (resolved_ptr),
+      .o_resolved_top (resolved_top)
+  );
 
   logic unused_inputs;
   assign unused_inputs = ^{
-      XIP_EN, restart.pc, restart.lstack, restart.exit_pc[PC_W-1:4], before_attr, i_resolve.target,
-      i_resolve.park, i_resolve.keep_live, i_resolve.ckpt, i_resolve.taken, i_resolve.pc,
-      i_resolve.exit_pc, i_resolve.lstack
+      XIP_EN, restart.pc, restart.lstack, restart.exit_pc[PC_W-1:4], restart.target_second,
+      restart.target_third, before_attr
   };
 
 `ifndef SYNTHESIS

@@ -57,7 +57,7 @@ module gsi_lpred
     end
   end
 
-  // DR-7 rule along the block
+  // loop-end rule along the block
   // An outer level can only act after every level inside it has popped, and not at a parcel
   // before the one where the last of them popped.
   logic                          back;
@@ -157,12 +157,14 @@ module gsi_lpred
   slot_t       x_last_slot;
   pc_t         x_seq_next;
   loop_level_t x_setup_level;
+  loop_step_t  x_end_step;
   loop_stack_t x_lpred_r;
 
   assign x_header    = header_t'(i_x_bundle.parcels[0]);
   assign x_last_slot = bundle_last_slot(i_x_bundle.parcels, i_x_bundle.len);
   assign x_seq_next  = i_x_bundle.pc + pc_t'(i_x_bundle.len);
   assign x_setup_level = loop_setup_level(x_last_slot, i_x_bundle.pc, i_x_bundle.len, i_lbuf_en);
+  assign x_end_step = loop_end_step(x_lpred_r, x_seq_next);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,7 +177,7 @@ module gsi_lpred
           x_header.ctrl,
           x_header.loop_pop,
           x_setup_level,
-          x_seq_next,
+          x_end_step.after,
           i_x_bundle.pred_taken
       );
     end
@@ -184,7 +186,16 @@ module gsi_lpred
   assign o_x_lpred = x_lpred_r;
 
   logic unused_x_bundle;
-  assign unused_x_bundle = ^{i_x_bundle, x_header, x_setup_level};
+  assign unused_x_bundle = ^{
+      i_x_bundle,
+      x_header,
+      x_setup_level,
+      x_end_step.back,
+      x_end_step.back_level,
+      x_end_step.target,
+      x_end_step.target_second,
+      x_end_step.target_third
+  };
 
 `ifndef SYNTHESIS
   a_chain_packed :

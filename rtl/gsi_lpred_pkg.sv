@@ -4,9 +4,12 @@ package gsi_lpred_pkg;
 
   // outcome of the loop-end rule at one bundle
   typedef struct packed {
-    logic        back;    // a level loops back
-    pc_t         target;  // start of that level
-    loop_stack_t after;   // stack after the bundle
+    logic        back;           // a level loops back
+    logic [1:0]  back_level;     // index of that level
+    pc_t         target;         // start of that level
+    pkt_addr_t   target_second;  // the two packets after the start's packet
+    pkt_addr_t   target_third;
+    loop_stack_t after;          // stack after the bundle
   } loop_step_t;
 
   // drop the innermost levels
@@ -35,31 +38,44 @@ package gsi_lpred_pkg;
     return buffered || (count == LOOP_COUNT_W'(1));
   endfunction
 
-  // DR-7 rule: from the innermost level, pop matching levels on their last run until the first
+  // loop-end rule: from the innermost level, pop matching levels on their last run until the first
   // matching level that loops back
+  // Every level's count-down and next packets are formed before the match is known, so only
+  // selects follow the address compare.
   function automatic loop_step_t loop_end_step(loop_stack_t stack, pc_t end_pc);
-    loop_step_t       step;
-    logic             open;
-    logic       [1:0] pops;
-    step.back   = 1'b0;
-    step.target = '0;
-    open        = 1'b1;
-    pops        = 2'd0;
+    loop_step_t        step;
+    loop_stack_t       counted;
+    loop_stack_t       kept;
+    logic              open;
+    logic        [1:0] pops;
+    step.back          = 1'b0;
+    step.back_level    = 2'd0;
+    step.target        = '0;
+    step.target_second = '0;
+    step.target_third  = '0;
+    open               = 1'b1;
+    pops               = 2'd0;
+    counted            = stack;
     for (int i = 0; i < LOOP_LEVELS; i++) begin
+      counted[i].count = stack[i].count - 1'b1;
       if (open && stack[i].valid && (stack[i].loop_end == end_pc)) begin
         if (loop_last_run(stack[i].buffered, stack[i].count)) begin
           pops = pops + 2'd1;
         end else begin
-          step.back   = 1'b1;
-          step.target = stack[i].start;
-          open        = 1'b0;
+          step.back          = 1'b1;
+          step.back_level    = 2'(i);
+          step.target        = stack[i].start;
+          step.target_second = stack[i].start[PC_W-1:3] + 1'b1;
+          step.target_third  = stack[i].start[PC_W-1:3] + PKT_W'(2);
+          open               = 1'b0;
         end
       end else begin
         open = 1'b0;
       end
     end
-    step.after = loop_pop(stack, pops);
-    if (step.back) step.after[0].count = step.after[0].count - 1'b1;
+    kept       = loop_pop(stack, pops);
+    step.after = kept;
+    if (step.back) step.after[0] = loop_pop(counted, pops) [0];
     return step;
   endfunction
 
@@ -82,17 +98,17 @@ package gsi_lpred_pkg;
     return level;
   endfunction
 
-  // loop stack after a bundle that is not faulted
+  // loop stack after a bundle that is not faulted, given the loop-end rule at its end
   function automatic loop_stack_t loop_bundle_effect(
       loop_stack_t stack, ctrl_kind_e ctrl, logic [1:0] loop_pop_levels, loop_level_t setup_level,
-      pc_t seq_next, logic taken);
+      loop_stack_t end_after, logic taken);
     if (ctrl == CTRL_LOOP) begin
       return setup_level.valid ? loop_push(stack, setup_level) : stack;
     end
     if (is_transfer(ctrl) && taken) begin
       return loop_pop(stack, loop_pop_levels);
     end
-    return loop_end_step(stack, seq_next).after;
+    return end_after;
   endfunction
 
   // last slot of a bundle, which holds a transfer or loop setup

@@ -55,6 +55,7 @@ module gsi_predecode
   logic              faulted;
   pc_t               seq_next;
   pc_t               exit_pc;
+  pc_t               direct_offset;
   pc_t               direct_target;
   logic              hinted;
   logic              is_wait;
@@ -70,6 +71,7 @@ module gsi_predecode
 
   // loops run from fetch
   loop_step_t        loop_step;
+  logic              loop_target_match;
   loop_level_t       setup_level;
   logic              loop_back;
   logic              loop_match;
@@ -93,8 +95,10 @@ module gsi_predecode
   // addresses
   assign seq_next = i_pc + pc_t'(i_len);
   assign exit_pc = seq_next - 1'b1;
-  assign direct_target = i_pc +
-      pc_t'({{(PC_W - XFER_OFFSET_W) {last_slot[XFER_OFFSET_W-1]}}, last_slot[XFER_OFFSET_W-1:0]});
+  assign direct_offset = pc_t'({
+    {(PC_W - XFER_OFFSET_W) {last_slot[XFER_OFFSET_W-1]}}, last_slot[XFER_OFFSET_W-1:0]
+  });
+  assign direct_target = i_pc + direct_offset;
 
   // taken transfers found by predecode
   assign hinted = i_static_mode ? (header.hint && is_direct(
@@ -118,35 +122,65 @@ module gsi_predecode
   assign loop_step = loop_end_step(i_lpred, seq_next);
   assign setup_level = loop_setup_level(last_slot, i_pc, i_len, i_lbuf_en);
   assign loop_back = loop_step.back && (header.ctrl == CTRL_NONE);
-  assign loop_match = exit_match && i_exit_loop && loop_back && (i_exit_target == loop_step.target);
+  // The predicted target is compared with every level's start before the level is known.
+  always_comb begin
+    loop_target_match = 1'b0;
+    for (int i = 0; i < LOOP_LEVELS; i++) begin
+      if ((loop_step.back_level == 2'(i)) && (i_exit_target == i_lpred[i].start)) begin
+        loop_target_match = 1'b1;
+      end
+    end
+  end
+
+  assign loop_match = exit_match && i_exit_loop && loop_back && loop_target_match;
   assign loop_wrong = (loop_back && !loop_match) || (exit_match && i_exit_loop && !loop_back);
   assign setup_fix = (header.ctrl == CTRL_LOOP) && setup_level.valid && !loop_last_run(
       setup_level.buffered, setup_level.count
   );
-  assign pop_fix = exit_match && !i_exit_loop && (header.loop_pop != 2'd0);
+  assign pop_fix = exit_match && !i_exit_loop && (header.loop_pop != 2'd0) && i_lpred[0].valid;
 
-  logic unused_loop_after;
-  assign unused_loop_after = ^{loop_step.after, setup_level};
 
   // A false hit whose bundle runs into a packet that does not follow its first one was cut from
   // the wrong bytes, so it is fetched again instead of delivered. Its fault and illegal checks saw
   // the wrong bytes too and are ignored.
   assign refetch = !i_head_fault && false_hit && i_last[3] && !i_contig;
 
+  // The two packets after each possible target are added beside the target itself, so the FTG
+  // takes a correction without an adder behind the select.
+  pc_t       seq_plus_one;
+  pc_t       seq_plus_two;
+  pc_t       direct_plus_one;
+  pc_t       direct_plus_two;
+  pkt_addr_t next_second;
+  pkt_addr_t next_third;
+
+  assign seq_plus_one    = i_pc + pc_t'(i_len) + pc_t'(PACKET_PARCELS);
+  assign seq_plus_two    = i_pc + pc_t'(i_len) + pc_t'(2 * PACKET_PARCELS);
+  assign direct_plus_one = i_pc + direct_offset + pc_t'(PACKET_PARCELS);
+  assign direct_plus_two = i_pc + direct_offset + pc_t'(2 * PACKET_PARCELS);
+
   always_comb begin
-    o_next    = seq_next;
-    o_taken   = 1'b0;
-    o_btb_hit = 1'b0;
+    o_next      = seq_next;
+    next_second = seq_plus_one[PC_W-1:3];
+    next_third  = seq_plus_two[PC_W-1:3];
+    o_taken     = 1'b0;
+    o_btb_hit   = 1'b0;
     if (loop_back) begin
-      o_next  = loop_step.target;
-      o_taken = 1'b1;
+      o_next      = loop_step.target;
+      next_second = loop_step.target_second;
+      next_third  = loop_step.target_third;
+      o_taken     = 1'b1;
     end else if (exit_match && !i_exit_loop) begin
-      o_next    = i_exit_target;
-      o_taken   = 1'b1;
-      o_btb_hit = 1'b1;
+      o_next      = i_exit_target;
+      next_second = i_exit_target[PC_W-1:3] + 1'b1;
+      next_third  = i_exit_target[PC_W-1:3] + PKT_W'(2);
+      o_taken     = 1'b1;
+      o_btb_hit   = 1'b1;
     end else if (hinted) begin
-      o_next  = direct_target;
-      o_taken = 1'b1;
+      o_next      = direct_target;
+      next_second = direct_plus_one[PC_W-1:3];
+      next_third  = direct_plus_two[PC_W-1:3];
+      o_taken     = 1'b1;
     end
   end
 
@@ -169,11 +203,13 @@ module gsi_predecode
   always_comb begin
     o_fix = '0;
     o_fix.target = refetch ? i_pc : o_next;
+    o_fix.target_second = refetch ? i_pc[PC_W-1:3] + 1'b1 : next_second;
+    o_fix.target_third = refetch ? i_pc[PC_W-1:3] + PKT_W'(2) : next_third;
     o_fix.park = is_wait && !refetch;
     o_fix.keep_live = 1'b0;
     o_fix.ckpt = i_ckpt;
-    o_fix.ckpt.lpred = refetch ? i_lpred :
-        loop_bundle_effect(i_lpred, header.ctrl, header.loop_pop, setup_level, seq_next, o_taken);
+    o_fix.ckpt.lpred = refetch ? i_lpred : loop_bundle_effect(
+        i_lpred, header.ctrl, header.loop_pop, setup_level, loop_step.after, o_taken);
     o_fix.apply = !refetch && !i_static_mode;
     o_fix.kind = refetch ? CTRL_NONE : header.ctrl;
     o_fix.taken = !refetch && o_taken;
@@ -182,5 +218,14 @@ module gsi_predecode
     o_fix.exit_pc = exit_pc;
     o_fix.lstack = '0;
   end
+
+  logic unused_setup;
+  assign unused_setup = ^{
+      setup_level,
+      seq_plus_one[2:0],
+      seq_plus_two[2:0],
+      direct_plus_one[2:0],
+      direct_plus_two[2:0]
+  };
 
 endmodule

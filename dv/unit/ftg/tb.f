@@ -3,6 +3,8 @@
 ../../../rtl/gsi_btb.sv
 ../../../rtl/gsi_gshare.sv
 ../../../rtl/gsi_lpred.sv
+../../../rtl/gsi_ras.sv
 ../../../rtl/gsi_ftg.sv
+../../../rtl/gsi_predecode.sv
 ../../../rtl/gsi_inflight.sv
 tb_ftg.sv

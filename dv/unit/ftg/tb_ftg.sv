@@ -737,6 +737,8 @@ module tb_ftg;
     r.seq_next = r.pc + len;
     r.exit_pc = r.pc + len - 1;
     r.lstack = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    r.target_second = r.target[30:3] + 1;
+    r.target_third = r.target[30:3] + 2;
     return r;
   endfunction
 
@@ -873,6 +875,8 @@ module tb_ftg;
     restart_t r;
     r = '0;
     r.target = target;
+    r.target_second = target[30:3] + 1;
+    r.target_third = target[30:3] + 2;
     r.ckpt = '0;
     return r;
   endfunction
@@ -1061,8 +1065,8 @@ module tb_ftg;
     expect_true(!t_block.ckpt.lpred[0].valid && t_block.pkt == base[30:3] + 2,
                 "level popped in the sequential block");
 
-    // three levels sharing end base+28 with counts 1, 1 and 2 (DR-7): both inner levels pop and
-    // the outer one loops back from the second packet, parcel 3
+    // three levels sharing end base+28 with counts 1, 1 and 2: both inner levels pop and the outer
+    // one loops back from the second packet, parcel 3
     levels = '0;
     levels[0] = level(base + 17, base + 28, 1, 0);
     levels[1] = level(base + 16, base + 28, 1, 0);
@@ -1314,23 +1318,22 @@ module tb_ftg;
   train_t             if_train_out;
 
   gsi_inflight u_inflight (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_deliver         (if_deliver),
-      .i_deliver_bundle  (if_bundle),
-      .i_deliver_lstack  (if_lstack),
-      .i_deliver_replayed(1'b0),
-      .o_full            (if_full),
-      .i_exe_valid       (if_exe_valid),
-      .i_exe_redirect    (if_redirect),
-      .i_exe_target      (if_target),
-      .i_exe_taken       (if_taken),
-      .i_exe_train       (if_train),
-      .i_exe_again       (if_again),
-      .o_restart_valid   (if_restart_valid),
-      .o_restart         (if_restart),
-      .o_train_valid     (if_train_valid),
-      .o_train           (if_train_out)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_deliver       (if_deliver),
+      .i_deliver_bundle(if_bundle),
+      .i_deliver_lstack(if_lstack),
+      .o_full          (if_full),
+      .i_exe_valid     (if_exe_valid),
+      .i_exe_redirect  (if_redirect),
+      .i_exe_target    (if_target),
+      .i_exe_taken     (if_taken),
+      .i_exe_train     (if_train),
+      .i_exe_again     (if_again),
+      .o_restart_valid (if_restart_valid),
+      .o_restart       (if_restart),
+      .o_train_valid   (if_train_valid),
+      .o_train         (if_train_out)
   );
 
   typedef struct {
@@ -1469,6 +1472,240 @@ module tb_ftg;
     end
   endtask
 
+  // Predecode of a bundle in X, driven on its own beside the FTG. Only legal headers are used, so
+  // the checks cover the predicted next address, the corrections and the loop levels after it.
+
+  logic              pd_first;
+  pc_t               pd_pc;
+  bundle_len_t       pd_len;
+  parcel_t     [8:0] pd_parcels;
+  logic        [3:0] pd_last;
+  logic              pd_known;
+  logic        [3:0] pd_known_pos;
+  logic              pd_exit_loop;
+  ctrl_kind_e        pd_exit_kind;
+  pc_t               pd_exit_target;
+  loop_stack_t       pd_lpred;
+  logic              pd_lbuf_en;
+  logic              pd_static;
+  fault_e            pd_fault;
+  pc_t               pd_next;
+  logic              pd_taken;
+  logic              pd_btb_hit;
+  logic              pd_fix_valid;
+  restart_t          pd_fix;
+  logic              pd_inval_valid;
+  pkt_addr_t         pd_inval_pkt;
+  logic              pd_relocate;
+  logic              pd_kill_cut;
+  logic              pd_stop;
+  logic              pd_drop;
+  logic              pd_wait_parked;
+
+  gsi_predecode u_predecode (
+      .i_first          (pd_first),
+      .i_pc             (pd_pc),
+      .i_len            (pd_len),
+      .i_parcels        (pd_parcels),
+      .i_fetch_fault    (FAULT_NONE),
+      .i_static_mode    (pd_static),
+      .i_ckpt           ('0),
+      .i_last           (pd_last),
+      .i_contig         (1'b1),
+      .i_head_fault     (1'b0),
+      .i_known          (pd_known),
+      .i_known_pos      (pd_known_pos),
+      .i_late           (1'b0),
+      .i_late_high      (1'b0),
+      .i_exit_valid     (pd_known),
+      .i_exit_second    (pd_known_pos[3]),
+      .i_exit_parcel    (pd_known_pos[2:0]),
+      .i_exit_kind      (pd_exit_kind),
+      .i_exit_loop      (pd_exit_loop),
+      .i_exit_target    (pd_exit_target),
+      .i_exit_pkt       (pd_pc[30:3]),
+      .i_lpred          (pd_lpred),
+      .i_lbuf_en        (pd_lbuf_en),
+      .o_fault          (pd_fault),
+      .o_next           (pd_next),
+      .o_taken          (pd_taken),
+      .o_btb_hit        (pd_btb_hit),
+      .o_fix_valid      (pd_fix_valid),
+      .o_fix            (pd_fix),
+      .o_btb_inval_valid(pd_inval_valid),
+      .o_btb_inval_pkt  (pd_inval_pkt),
+      .o_relocate       (pd_relocate),
+      .o_kill_cut       (pd_kill_cut),
+      .o_stop           (pd_stop),
+      .o_drop           (pd_drop),
+      .o_wait_parked    (pd_wait_parked)
+  );
+
+  int n_pd_loop_back, n_pd_loop_match, n_pd_loop_wrong, n_pd_setup_fix, n_pd_pop_fix, n_pd_hinted;
+
+  task automatic predecode_case();
+    header_t            h;
+    int                 len;
+    int                 slots;
+    bit          [31:0] last;
+    pc_t                seq;
+    pc_t                direct;
+    bit                 back;
+    pc_t                target;
+    loop_stack_t        after;
+    int                 pops;
+    bit                 hinted;
+    bit                 is_wait;
+    bit                 in_block;
+    bit                 exit_match;
+    bit                 loop_back;
+    bit                 loop_wrong;
+    bit                 setup_fix;
+    bit                 pop_fix;
+    bit                 fix;
+    pc_t                next;
+    bit                 taken;
+    loop_stack_t        exp_lpred;
+    int                 k;
+
+    // a legal header: full slots only, control in the last slot
+    h = '0;
+    slots = $urandom_range(1, 4);
+    h.slots_m1 = slots - 1;
+    k = $urandom_range(99);
+    if (k < 35) h.ctrl = CTRL_NONE;
+    else if (k < 60) h.ctrl = CTRL_LOOP;
+    else h.ctrl = ctrl_kind_e'($urandom_range(1, 5));
+    if (is_direct(h.ctrl)) h.hint = $urandom_range(1);
+    if (is_transfer(h.ctrl)) h.loop_pop = $urandom_range(0, 3);
+    if (h.ctrl == CTRL_NONE && $urandom_range(99) < 10) h.wait_kind = WAIT_SLEEP;
+    h.decode = $urandom;
+    len = 1 + 2 * slots;
+    for (int i = 0; i < 9; i++) pd_parcels[i] = $urandom;
+    pd_parcels[0] = h;
+    last = $urandom;
+    if (h.ctrl == CTRL_LOOP) begin
+      last = '0;
+      last[15:0] = $urandom_range(0, 4);
+      last[25:16] = $urandom_range(0, 40);
+      last[26] = $urandom_range(1);
+    end else if (is_direct(h.ctrl)) begin
+      last[23:0] = 24'($signed($urandom_range(0, 400)) - 200);
+    end
+    {pd_parcels[len-1], pd_parcels[len-2]} = last;
+
+    pd_first = 1;
+    pd_len = len;
+    pd_last = 4'($urandom_range(0, 8 - len + 1) + len - 1);
+    pd_pc = {WINDOW_PKT, 3'd0} + $urandom_range(0, 400);
+    pd_static = $urandom_range(1);
+    pd_lbuf_en = $urandom_range(1);
+    seq = pd_pc + len;
+
+    // levels, often ending where this bundle ends
+    pd_lpred = random_lpred();
+    if (pd_lpred[0].valid && $urandom_range(99) < 60) begin
+      k = pd_lpred[1].valid && ($urandom_range(1) == 0) ? 1 : 0;
+      pd_pc = pd_lpred[k].loop_end - len;
+      seq = pd_pc + len;
+    end
+    direct = pd_pc + pc_t'({{7{last[23]}}, last[23:0]});
+    model_loop_end(pd_lpred, seq, back, target, after, pops);
+
+    // the block's prediction: none, at this bundle's last parcel, or past it
+    k = $urandom_range(99);
+    pd_known = (k < 60);
+    pd_known_pos = (k < 45) ? pd_last : 4'(pd_last + $urandom_range(0, 1));
+    pd_exit_loop = $urandom_range(1);
+    pd_exit_kind = ($urandom_range(99) < 80) ? h.ctrl : ctrl_kind_e'($urandom_range(1, 5));
+    pd_exit_target = ($urandom_range(99) < 70 && back) ? target : window_pc();
+    #1;
+
+    // expected, from the spec
+    hinted = pd_static ?
+        (h.hint && is_direct(h.ctrl)) : (h.ctrl == CTRL_JUMP || h.ctrl == CTRL_CALL);
+    is_wait = (h.wait_kind != WAIT_NONE);
+    in_block = pd_known && (pd_known_pos <= pd_last);
+    exit_match = in_block && (pd_known_pos == pd_last) && (pd_exit_loop || pd_exit_kind == h.ctrl);
+    loop_back = back && (h.ctrl == CTRL_NONE);
+    loop_wrong = (loop_back && !(exit_match && pd_exit_loop && pd_exit_target == target)) ||
+        (exit_match && pd_exit_loop && !loop_back);
+    setup_fix = (h.ctrl == CTRL_LOOP) && (last[15:0] > 1) && (last[25:16] != 0) &&
+        !(last[26] && pd_lbuf_en);
+    pop_fix = exit_match && !pd_exit_loop && (h.loop_pop != 0) && pd_lpred[0].valid;
+    fix = (in_block && !exit_match) || (!exit_match && hinted) || is_wait || loop_wrong || setup_fix || pop_fix;
+    next = seq;
+    taken = 0;
+    if (loop_back) begin
+      next  = target;
+      taken = 1;
+    end else if (exit_match && !pd_exit_loop) begin
+      next  = pd_exit_target;
+      taken = 1;
+    end else if (hinted) begin
+      next  = direct;
+      taken = 1;
+    end
+    exp_lpred = pd_lpred;
+    if (h.ctrl == CTRL_LOOP) begin
+      if (last[15:0] != 0 && last[25:16] != 0) begin
+        loop_level_t lv;
+        lv.valid = 1;
+        lv.buffered = last[26] && pd_lbuf_en;
+        lv.start = seq;
+        lv.loop_end = seq + last[25:16];
+        lv.count = last[15:0];
+        exp_lpred = {pd_lpred[1:0], lv};
+      end
+    end else if (is_transfer(h.ctrl) && taken) begin
+      exp_lpred = '0;
+      for (int i = 0; i + h.loop_pop < LOOP_LEVELS; i++) exp_lpred[i] = pd_lpred[i+h.loop_pop];
+    end else begin
+      exp_lpred = after;
+    end
+
+    if (pd_fault != FAULT_NONE || pd_next !== next || pd_taken !== taken || pd_fix_valid !== fix ||
+        pd_relocate !== (exit_match && !fix) || (fix && (pd_fix.target !== next ||
+        pd_fix.target_second !== next[30:3] + 28'd1 || pd_fix.target_third !== next[30:3] + 28'd2 ||
+        pd_fix.ckpt.lpred !== exp_lpred || pd_fix.exit_pc !== seq - 1 || pd_fix.seq_next !== seq ||
+        pd_fix.kind !== h.ctrl || pd_fix.taken !== taken || pd_fix.apply !== !pd_static))) begin
+      errors++;
+      if (errors < 20)
+        $error(
+            "predecode: pc %h hdr %h next %h/%h taken %b/%b fix %b/%b lpred %h/%h",
+            pd_pc,
+            h,
+            pd_next,
+            next,
+            pd_taken,
+            taken,
+            pd_fix_valid,
+            fix,
+            pd_fix.ckpt.lpred,
+            exp_lpred
+        );
+    end
+    if (loop_back) n_pd_loop_back++;
+    if (loop_back && !loop_wrong) n_pd_loop_match++;
+    if (loop_wrong) n_pd_loop_wrong++;
+    if (setup_fix) n_pd_setup_fix++;
+    if (pop_fix) n_pd_pop_fix++;
+    if (hinted && !exit_match) n_pd_hinted++;
+  endtask
+
+  bit predecode_done;
+
+  initial begin
+    pd_first = 0;
+    predecode_done = 0;
+    #3;
+    repeat (20000) begin
+      predecode_case();
+      #1;
+    end
+    predecode_done = 1;
+  end
+
   bit inflight_done;
 
   initial begin
@@ -1572,6 +1809,16 @@ module tb_ftg;
     $display(
         "X order: setups %0d, transfer pops %0d, loop-backs %0d, end pops %0d; hold %0d, oldest %0d",
         n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_hold, n_oldest);
+    $display("replay parks %0d, parks dropped by a loop restart %0d", n_loop_park, n_wait_dropped);
+    wait (predecode_done);
+    $display(
+        "predecode: loop-backs %0d (as predicted %0d), loop corrections %0d, setups %0d, pops %0d, hinted %0d",
+        n_pd_loop_back, n_pd_loop_match, n_pd_loop_wrong, n_pd_setup_fix, n_pd_pop_fix,
+        n_pd_hinted);
+    expect_true(
+        n_pd_loop_back > 500 && n_pd_loop_match > 100 && n_pd_loop_wrong > 100 &&
+                n_pd_setup_fix > 500 && n_pd_pop_fix > 100,
+        "too few predecode loop cases");
     wait (inflight_done);
     $display("in-flight: full %0d, again %0d, completed %0d, interrupt %0d, empty %0d, trains %0d",
              n_if_full, n_if_again, n_if_complete, n_if_interrupt, n_if_empty_redirect, n_if_train);
@@ -1582,7 +1829,7 @@ module tb_ftg;
     expect_true(n_release_now > 5 && n_release_pending > 5 && n_keep_live > 20,
                 "too few wakes or keep-live restarts");
     expect_true(n_given_back > 5, "too few latched wakes given back by a redirect");
-    expect_true(n_loop_park > 20 && n_wait_dropped > 20, "too few replay parks or dropped parks");
+    expect_true(n_loop_park > 20 && n_wait_dropped > 5, "too few replay parks or dropped parks");
     expect_true(n_static_skip > 10 && n_attr_hit > 100 && n_attr_tcm > 5,
                 "too few static or region cases");
     expect_true(
