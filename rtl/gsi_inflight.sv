@@ -11,7 +11,6 @@ module gsi_inflight
     input  logic               i_deliver,
     input  bundle_t            i_deliver_bundle,
     input  loop_stack_t        i_deliver_lstack,
-    input  logic               i_deliver_replayed,
     output logic               o_full,
     input  logic               i_exe_valid,
     input  logic               i_exe_redirect,
@@ -42,7 +41,6 @@ module gsi_inflight
     logic        btb_hit;
     logic        btb_way;
     pred_ckpt_t  ckpt;
-    logic        replayed;
     logic [1:0]  loop_pop;
     loop_stack_t lstack;
   } entry_t;
@@ -68,10 +66,9 @@ module gsi_inflight
   assign o_full          = (count_r == count_t'(INFLIGHT_DEPTH));
   assign resolve         = i_exe_valid && !empty;
 
-  // a parked wait bundle completes
-  // A replayed wait bundle never parked the FTG, so it is not reported.
+  // a parked wait bundle completes, replayed ones included
   assign o_wait_resolved = resolve && !(i_exe_redirect && i_exe_again) && head.waits &&
-      !head.faulted && !head.replayed;
+      !head.faulted;
   assign pop             = resolve && !i_exe_redirect;
   assign deliver_header  = i_deliver_bundle.header;
 
@@ -132,7 +129,6 @@ module gsi_inflight
       entry_r[tail_r].btb_hit     <= i_deliver_bundle.btb_hit;
       entry_r[tail_r].btb_way     <= i_deliver_bundle.btb_way;
       entry_r[tail_r].ckpt        <= i_deliver_bundle.ckpt;
-      entry_r[tail_r].replayed    <= i_deliver_replayed;
       entry_r[tail_r].loop_pop    <= deliver_header.loop_pop;
       entry_r[tail_r].lstack      <= i_deliver_lstack;
     end

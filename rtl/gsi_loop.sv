@@ -25,7 +25,6 @@ module gsi_loop
     output bundle_t           o_bundle,
     input  logic              i_deliver,
     output loop_stack_t       o_lstack,
-    output logic              o_replayed,
     input  logic              i_exe_redirect,
     input  logic              i_exe_valid,
     input  logic              i_exe_taken,
@@ -250,11 +249,11 @@ module gsi_loop
   logic is_wait;
   pc_t  next_pc;
 
-  assign overflow   = capturing_r && !rep_r && (del_idx_r >= cnt_t'(LOOP_BUF_BUNDLES));
+  assign overflow = capturing_r && !rep_r && (del_idx_r >= cnt_t'(LOOP_BUF_BUNDLES));
   assign in_capture = back_any && cap_valid_r && (back_level >= cap_root_r) && !overflow &&
       !i_cfg_write;
-  assign root_pops  = cap_valid_r && ((pops & root_mask) != '0);
-  assign is_wait    = (cur_header.wait_kind != WAIT_NONE);
+  assign root_pops = cap_valid_r && ((pops & root_mask) != '0);
+  assign is_wait = (cur_header.wait_kind != WAIT_NONE);
 
   // While the root is still in its first iteration, the bundle after an inner replay comes from
   // D, because the buffer holds nothing past the capture point yet.
@@ -310,8 +309,8 @@ module gsi_loop
   // A replay must not deliver dictionary words or regions older than a write, so the capture is
   // dropped and the FTG is parked on the successor instead. A write in the cycle a replay would
   // start turns that loop-back into a loop restart.
-  assign cfg_hit      = i_cfg_write && ((gate_r == GATE_WAKE) || (gate_r == GATE_FTG));
-  assign cfg_drop     = cfg_hit && !i_exe_redirect;
+  assign cfg_hit = i_cfg_write && ((gate_r == GATE_WAKE) || (gate_r == GATE_FTG));
+  assign cfg_drop = cfg_hit && !i_exe_redirect;
   assign restart_loop = (deliver_ok && fix_needed) || cfg_drop;
 
   // capture dropped by a transfer, an unbuffered setup or overflow in the body
@@ -393,7 +392,6 @@ module gsi_loop
   logic                              shown_before_r;
   logic                              wait_window;
   logic       [                 1:0] pre_rel_r;
-  logic                              pre_used_r;
 
   assign ftg_fell = parked_prev_r && !i_parked;
   assign wait_window = (gate_r == GATE_NONE) && !stop_r &&
@@ -411,20 +409,23 @@ module gsi_loop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_exe_redirect || !(rep_r || wait_window) || (deliver && is_wait)) begin
-      pre_rel_r  <= 2'd0;
-      pre_used_r <= 1'b0;
+      pre_rel_r <= 2'd0;
     end else if (rel_now) begin
-      pre_rel_r  <= 2'd1;
-      pre_used_r <= i_wake_pending;
+      pre_rel_r <= 2'd1;
     end else if (pre_rel_r != 2'd0) begin
       pre_rel_r <= 2'd2;
     end
   end
 
   // Every replayed wait bundle joins the FTG's record of parks, so that a redirect that drops it
-  // gives back the latched wake it used.
-  assign o_loop_park      = deliver_ok && rep_r && is_wait;
-  assign o_loop_park_used = (rel_now && i_wake_pending) || pre_used_r;
+  // gives back the latched wake it used. A park released before its wait bundle is delivered
+  // joins at the release, because a redirect can drop the bundle before it is delivered. In a
+  // redirect cycle a wake is still ours, which is the wake taken first, but the latch stays.
+  logic early_rel;
+
+  assign early_rel = rel_now && (gate_r == GATE_NONE) && !(deliver && is_wait) && !i_exe_redirect;
+  assign o_loop_park = early_rel || (deliver_ok && rep_r && is_wait && (pre_rel_r == 2'd0));
+  assign o_loop_park_used = rel_now && i_wake_pending;
 
   always_ff @(posedge i_clk) begin
     if (wr_now) wait_at_r[ram_addr] <= (ram_wdata.entry.header.wait_kind != WAIT_NONE);
@@ -683,9 +684,8 @@ module gsi_loop
   assign o_cut_hold      = cut_hold;
   assign o_decomp_hold   = decomp_hold;
   assign o_lstack        = stack;
-  assign o_replayed      = rep_r;
   assign o_wake_taken    = wake_mine;
-  assign o_wake_clear    = rel_now && i_wake_pending;
+  assign o_wake_clear    = rel_now && i_wake_pending && !i_exe_redirect;
   assign o_replay_parked = (gate_r == GATE_WAKE);
 
   logic unused_fields;

@@ -72,6 +72,9 @@ module tb_loop;
   logic               deliver;
   loop_stack_t        deliver_lstack;
   logic               deliver_replayed;
+
+  // whether the presented bundle comes from the loop buffer
+  assign deliver_replayed = u_loop.rep_r;
   logic               inflight_full;
   logic               bundle_ready;
   logic               exe_valid;
@@ -133,7 +136,6 @@ module tb_loop;
       .i_deliver            (deliver),
       .i_deliver_bundle     (out_bundle),
       .i_deliver_lstack     (deliver_lstack),
-      .i_deliver_replayed   (deliver_replayed),
       .o_full               (inflight_full),
       .i_exe_valid          (exe_valid),
       .i_exe_redirect       (exe_redirect),
@@ -171,7 +173,6 @@ module tb_loop;
       .o_bundle            (out_bundle),
       .i_deliver           (deliver),
       .o_lstack            (deliver_lstack),
-      .o_replayed          (deliver_replayed),
       .i_exe_redirect      (exe_redirect),
       .i_exe_valid         (exe_valid),
       .i_exe_taken         (exe_taken),
