@@ -36,6 +36,7 @@ module gsi_fetch
     input  packet_t     [1:0] i_tcm_data,
     output logic        [1:0] o_xip_lookup,
     output pkt_addr_t         o_xip_pkt,
+    output pkt_addr_t         o_xip_next,
     output pkt_attr_t   [1:0] o_xip_attr,
     output parcel_idx_t [1:0] o_xip_entry,
     output logic        [1:0] o_xip_drop,
@@ -167,6 +168,7 @@ module gsi_fetch
   end
 
   assign o_xip_pkt   = cand_pkt[0];
+  assign o_xip_next  = cand_pkt[1];
   assign o_xip_attr  = cand_attr;
   assign o_xip_entry = cand_entry;
 

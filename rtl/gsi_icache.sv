@@ -1,51 +1,52 @@
 // Instruction cache
 //
-// Two ways of 128 sets with 32-byte lines. Tags, valid bits, key slots and LRU bits are flops banked
-// by set parity, so both lines of a block that crosses a line boundary are looked up in A while
-// both ways' data macros are read, and the hit way picks the data in L. Every read ID owns a line
-// buffer that collects its beats, forwards them to the fetch buffer and, once complete and clean,
-// writes the line into the macros, one line at a time. A miss that finds both demand buffers busy
-// waits in a deferred entry for the first one to free, so a read never has to be taken back.
+// Two ways of 128 sets with 32-byte lines. Tags, valid bits, key slots and LRU bits are flops
+// banked by set parity, so both lines of a block that crosses a line boundary are looked up in A
+// while both ways' data macros are read, and the hit way picks the data in L. Every read ID owns a
+// line buffer that collects its beats, forwards them to the fetch buffer and, once complete and
+// clean, writes the line into the macros, one line at a time. A miss that finds both demand buffers
+// busy waits in a deferred entry for the first one to free, so a read never has to be taken back.
 module gsi_icache
   import gsi_pkg::*;
 (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic        [      1:0]                      i_lookup,
-    input  pkt_addr_t                                    i_lookup_pkt,
-    input  pkt_attr_t   [      1:0]                      i_lookup_attr,
-    input  parcel_idx_t [      1:0]                      i_lookup_entry,
-    input  logic        [      1:0]                      i_lookup_drop,
-    input  logic                                         i_restart,
-    input  region_cfg_t [REGIONS-1:0]                    i_region_cfg,
-    input  logic        [KEY_SLOTS-1:0]                  i_key_loaded,
-    output logic                                         o_lookup_ok,
-    output packet_t     [      1:0]                      o_l_data,
-    output logic        [      1:0][           1:0]      o_l_beat_valid,
-    output fault_e      [      1:0][           1:0]      o_l_beat_fault,
-    output xid_t        [      1:0]                      o_l_id,
-    output logic        [      1:0]                      o_l_defer,
-    output logic        [      1:0]                      o_defer_done,
-    output xid_t        [      1:0]                      o_defer_id,
-    output beat_t       [ XREADS-1:0][LINE_BEATS-1:0]    o_fwd_data,
-    output logic        [ XREADS-1:0][LINE_BEATS-1:0]    o_fwd_valid,
-    output fault_e      [ XREADS-1:0][LINE_BEATS-1:0]    o_fwd_fault,
-    input  logic                                         i_pf_valid,
-    input  xread_t                                       i_pf,
-    output logic                                         o_pf_done,
-    input  logic        [IC_WAYS-1:0]                    i_lock,
-    input  logic                                         i_inv_valid,
-    input  cache_inv_t                                   i_inv,
-    output logic                                         o_inv_busy,
-    input  logic        [KEY_SLOTS-1:0]                  i_zeroize,
-    output logic        [ XREADS-1:0]                    o_req_valid,
-    output xread_t      [ XREADS-1:0]                    o_req,
-    input  logic        [ XREADS-1:0]                    i_req_issued,
-    input  logic        [ XREADS-1:0]                    i_read_free,
-    input  logic                                         i_beat_valid,
-    input  xbeat_t                                       i_beat,
-    input  logic                                         i_run,
-    output logic                                         o_demand_waiting
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic        [          1:0]                 i_lookup,
+    input  pkt_addr_t                                   i_lookup_pkt,
+    input  pkt_addr_t                                   i_lookup_next,
+    input  pkt_attr_t   [          1:0]                 i_lookup_attr,
+    input  parcel_idx_t [          1:0]                 i_lookup_entry,
+    input  logic        [          1:0]                 i_lookup_drop,
+    input  logic                                        i_restart,
+    input  region_cfg_t [  REGIONS-1:0]                 i_region_cfg,
+    input  logic        [KEY_SLOTS-1:0]                 i_key_loaded,
+    output logic                                        o_lookup_ok,
+    output packet_t     [          1:0]                 o_l_data,
+    output logic        [          1:0][           1:0] o_l_beat_valid,
+    output fault_e      [          1:0][           1:0] o_l_beat_fault,
+    output xid_t        [          1:0]                 o_l_id,
+    output logic        [          1:0]                 o_l_defer,
+    output logic        [          1:0]                 o_defer_done,
+    output xid_t        [          1:0]                 o_defer_id,
+    output beat_t       [   XREADS-1:0][LINE_BEATS-1:0] o_fwd_data,
+    output logic        [   XREADS-1:0][LINE_BEATS-1:0] o_fwd_valid,
+    output fault_e      [   XREADS-1:0][LINE_BEATS-1:0] o_fwd_fault,
+    input  logic                                        i_pf_valid,
+    input  xread_t                                      i_pf,
+    output logic                                        o_pf_done,
+    input  logic        [  IC_WAYS-1:0]                 i_lock,
+    input  logic                                        i_inv_valid,
+    input  cache_inv_t                                  i_inv,
+    output logic                                        o_inv_busy,
+    input  logic        [KEY_SLOTS-1:0]                 i_zeroize,
+    output logic        [   XREADS-1:0]                 o_req_valid,
+    output xread_t      [   XREADS-1:0]                 o_req,
+    input  logic        [   XREADS-1:0]                 i_req_issued,
+    input  logic        [   XREADS-1:0]                 i_read_free,
+    input  logic                                        i_beat_valid,
+    input  xbeat_t                                      i_beat,
+    input  logic                                        i_run,
+    output logic                                        o_demand_waiting
 );
 
   localparam int unsigned ROWS = IC_SETS / 2;
@@ -61,9 +62,9 @@ module gsi_icache
 
   // Invalidate and zeroize strobes come straight from the APB access phase, so they are
   // registered here and act one cycle after the write.
-  logic                 inv_valid_r;
-  cache_inv_t           inv_r;
-  logic [KEY_SLOTS-1:0] zeroize_r;
+  logic                       inv_valid_r;
+  cache_inv_t                 inv_r;
+  logic       [KEY_SLOTS-1:0] zeroize_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,130 +81,146 @@ module gsi_icache
   end
 
   // tag store, banked by set parity
-  tag_t  [1:0][ROWS-1:0][IC_WAYS-1:0] tag_r;
-  logic  [1:0][ROWS-1:0][IC_WAYS-1:0] valid_r;
-  logic  [1:0][ROWS-1:0][IC_WAYS-1:0] valid_nxt;
-  logic  [1:0][ROWS-1:0][IC_WAYS-1:0] enc_r;
-  logic  [1:0][ROWS-1:0][IC_WAYS-1:0] key_r;
-  logic  [1:0][ROWS-1:0]              lru_r;
-  logic  [1:0][ROWS-1:0]              lru_nxt;
+  tag_t       [         1:0][      ROWS-1:0][ IC_WAYS-1:0] tag_r;
+  logic       [         1:0][      ROWS-1:0][ IC_WAYS-1:0] valid_r;
+  logic       [         1:0][      ROWS-1:0][ IC_WAYS-1:0] valid_nxt;
+  logic       [         1:0][      ROWS-1:0][ IC_WAYS-1:0] enc_r;
+  logic       [         1:0][      ROWS-1:0][ IC_WAYS-1:0] key_r;
+  logic       [         1:0][      ROWS-1:0]               lru_r;
+  logic       [         1:0][      ROWS-1:0]               lru_nxt;
+  logic       [         1:0]                               lru_hit_r;
+  logic       [         1:0][  IC_SET_W-2:0]               lru_row_r;
+  logic       [         1:0]                               lru_way_r;
 
   // line buffers, one per read ID
-  logic        [XREADS-1:0]                 fb_busy_r;
-  logic        [XREADS-1:0]                 fb_busy_nxt;
-  logic        [XREADS-1:0]                 fb_id_busy_r;
-  logic        [XREADS-1:0]                 fb_id_busy_nxt;
-  logic        [XREADS-1:0]                 fb_req_r;
-  logic        [XREADS-1:0]                 fb_req_nxt;
-  logic        [XREADS-1:0]                 fb_covered_r;
-  logic        [XREADS-1:0]                 fb_covered_nxt;
-  logic        [XREADS-1:0]                 fb_killed_r;
-  logic        [XREADS-1:0]                 fb_killed_nxt;
-  logic        [XREADS-1:0]                 fb_inv_wait_r;
-  logic        [XREADS-1:0]                 fb_inv_wait_nxt;
-  xread_t      [XREADS-1:0]                 fb_read_r;
-  logic        [XREADS-1:0][LINE_BEATS-1:0] fb_bvalid_r;
-  logic        [XREADS-1:0][LINE_BEATS-1:0] fb_bvalid_nxt;
-  fault_e      [XREADS-1:0][LINE_BEATS-1:0] fb_bfault_r;
-  beat_t       [XREADS-1:0][LINE_BEATS-1:0] fb_data_r;
-  logic        [XREADS-1:0]                 fb_clean;
-  logic        [XREADS-1:0]                 fb_full;
-  logic        [XREADS-1:0]                 fb_live;
-  logic        [XREADS-1:0]                 fb_free;
-  logic        [XREADS-1:0]                 fb_cover_now;
-  logic        [XREADS-1:0]                 fb_kill_now;
-  logic        [XREADS-1:0]                 fb_alloc;
-  xread_t      [XREADS-1:0]                 fb_alloc_read;
+  logic       [  XREADS-1:0]                               fb_busy_r;
+  logic       [  XREADS-1:0]                               fb_busy_nxt;
+  logic       [  XREADS-1:0]                               fb_id_busy_r;
+  logic       [  XREADS-1:0]                               fb_id_busy_nxt;
+  logic       [  XREADS-1:0]                               fb_req_r;
+  logic       [  XREADS-1:0]                               fb_req_nxt;
+  logic       [  XREADS-1:0]                               fb_covered_r;
+  logic       [  XREADS-1:0]                               fb_covered_nxt;
+  logic       [  XREADS-1:0]                               fb_killed_r;
+  logic       [  XREADS-1:0]                               fb_killed_nxt;
+  logic       [  XREADS-1:0]                               fb_inv_wait_r;
+  logic       [  XREADS-1:0]                               fb_inv_wait_nxt;
+  xread_t     [  XREADS-1:0]                               fb_read_r;
+  logic       [  XREADS-1:0][LINE_BEATS-1:0]               fb_bvalid_r;
+  logic       [  XREADS-1:0][LINE_BEATS-1:0]               fb_bvalid_nxt;
+  fault_e     [  XREADS-1:0][LINE_BEATS-1:0]               fb_bfault_r;
+  beat_t      [  XREADS-1:0][LINE_BEATS-1:0]               fb_data_r;
+  logic       [  XREADS-1:0]                               fb_clean;
+  logic       [  XREADS-1:0]                               fb_full;
+  logic       [  XREADS-1:0]                               fb_live;
+  logic       [  XREADS-1:0]                               fb_free;
+  logic       [  XREADS-1:0]                               fb_cover_now;
+  logic       [  XREADS-1:0]                               fb_kill_now;
+  logic       [  XREADS-1:0]                               fb_alloc;
+  logic       [  XREADS-1:0]                               fb_cancel;
+  xread_t     [  XREADS-1:0]                               load_read;
 
   // lookup in A
-  line_addr_t [1:0]              lane_line;
-  line_addr_t [1:0]              bank_line;
-  logic       [1:0][IC_WAYS-1:0] bank_hit;
-  logic       [1:0]              lane_hit;
-  logic       [1:0]              lane_way;
-  logic       [1:0]              lane_fault;
-  fault_e     [1:0]              lane_fault_code;
-  logic       [1:0]              lane_join;
-  xid_t       [1:0]              lane_join_id;
-  logic       [1:0]              lane_miss;
-  logic                          same_line;
-  logic       [1:0]              lane_new;
-  logic       [1:0]              lane_alloc;
-  xid_t       [1:0]              lane_alloc_id;
-  logic       [1:0]              lane_defer;
-  logic       [1:0]              lane_deferred;
-  xid_t       [1:0]              lane_id;
-  xread_t     [1:0]              lane_read;
+  line_addr_t [         1:0]                               lane_line;
+  line_addr_t [         1:0]                               bank_line;
+  logic       [         1:0][   IC_WAYS-1:0]               bank_hit;
+  logic       [         1:0]                               lane_hit;
+  logic       [         1:0]                               lane_way;
+  logic       [         1:0]                               lane_fault;
+  fault_e     [         1:0]                               lane_fault_code;
+  logic       [         1:0]                               lane_join;
+  xid_t       [         1:0]                               lane_join_id;
+  logic       [         1:0]                               lane_miss;
+  logic                                                    same_line;
+  logic       [         1:0]                               lane_new;
+  logic       [         1:0]                               lane_alloc;
+  xid_t       [         1:0]                               lane_alloc_id;
+  logic       [         1:0]                               lane_defer;
+  logic       [         1:0]                               lane_deferred;
+  xid_t       [         1:0]                               lane_id;
+  xread_t     [         1:0]                               lane_read;
 
   // deferred misses, entry n for lane n
-  logic   [1:0] defer_valid_r;
-  logic   [1:0] defer_valid_nxt;
-  xread_t [1:0] defer_read_r;
-  logic   [1:0] defer_covered_r;
-  logic   [1:0] defer_covered_nxt;
-  logic   [1:0] defer_killed_r;
-  logic   [1:0] defer_killed_nxt;
-  logic   [1:0] defer_alloc;
-  xid_t   [1:0] defer_alloc_id;
+  logic       [         1:0]                               defer_valid_r;
+  logic       [         1:0]                               defer_valid_nxt;
+  xread_t     [         1:0]                               defer_read_r;
+  logic       [         1:0]                               defer_covered_r;
+  logic       [         1:0]                               defer_covered_nxt;
+  logic       [         1:0]                               defer_killed_r;
+  logic       [         1:0]                               defer_killed_nxt;
+  logic       [         1:0]                               defer_grant;
+  logic       [         1:0]                               defer_alloc;
+  xid_t       [         1:0]                               defer_alloc_id;
 
   // lane results held for L
-  lane_kind_e [1:0] l_kind_r;
-  logic       [1:0] l_defer_r;
-  logic       [1:0] l_way_r;
-  logic       [1:0] l_half_r;
-  fault_e     [1:0] l_fault_r;
-  xid_t       [1:0] l_id_r;
+  lane_kind_e [         1:0]                               l_kind_r;
+  logic       [         1:0]                               l_defer_r;
+  logic       [         1:0]                               l_way_r;
+  logic       [         1:0]                               l_half_r;
+  fault_e     [         1:0]                               l_fault_r;
+  xid_t       [         1:0]                               l_id_r;
+
+  // order of waiting requests, per kind: set when the odd ID holds the older one
+  logic       [XREADS/2-1:0]                               older_r;
+  logic       [XREADS/2-1:0]                               older_nxt;
 
   // prefetch request
-  logic [IC_WAYS-1:0] pf_hit;
-  logic               pf_present;
-  logic               pf_drop;
-  logic               pf_alloc;
-  xid_t               pf_id;
+  logic       [ IC_WAYS-1:0]                               pf_hit;
+  logic                                                    pf_present;
+  logic                                                    pf_drop;
+  logic                                                    pf_alloc;
+  xid_t                                                    pf_id;
 
   // data macros, way by packet parity
-  logic    [IC_WAYS-1:0][1:0] ram_en;
-  logic    [IC_WAYS-1:0][1:0] ram_we;
-  logic    [IC_WAYS-1:0][1:0][IC_SET_W-1:0] ram_addr;
-  packet_t [IC_WAYS-1:0][1:0] ram_wdata;
-  packet_t [IC_WAYS-1:0][1:0] ram_rdata;
-  logic    [1:0]              read_half;
-  logic    [1:0][IC_SET_W-1:0] read_set;
+  logic       [ IC_WAYS-1:0][           1:0]               ram_en;
+  logic       [ IC_WAYS-1:0][           1:0]               ram_we;
+  logic       [ IC_WAYS-1:0][           1:0][IC_SET_W-1:0] ram_addr;
+  packet_t    [ IC_WAYS-1:0][           1:0]               ram_wdata;
+  packet_t    [ IC_WAYS-1:0][           1:0]               ram_rdata;
+  logic       [         1:0]                               read_half;
+  logic       [         1:0][  IC_SET_W-1:0]               read_set;
 
   // line writer
-  logic                  wr_active_r;
-  logic                  wr_active_nxt;
-  xid_t                  wr_id_r;
-  xid_t                  wr_id_nxt;
-  logic                  wr_way_r;
-  logic                  wr_way_nxt;
-  logic [1:0]            wr_done_r;
-  logic [1:0]            wr_done_nxt;
-  logic                  wr_start;
-  xid_t                  wr_start_id;
-  logic [1:0]            wr_half;
-  logic                  wr_abort;
-  logic                  wr_install;
-  logic                  victim_ok;
-  logic                  victim_way;
-  logic [IC_SET_W-1:0]   start_set;
-  line_addr_t            wr_line;
+  logic                                                    wr_active_r;
+  logic                                                    wr_active_nxt;
+  xid_t                                                    wr_id_r;
+  xid_t                                                    wr_id_nxt;
+  logic                                                    wr_way_r;
+  logic                                                    wr_way_nxt;
+  logic       [         1:0]                               wr_done_r;
+  logic       [         1:0]                               wr_done_nxt;
+  logic                                                    wr_start;
+  xid_t                                                    wr_start_id;
+  logic       [         1:0]                               wr_half;
+  logic                                                    wr_abort;
+  logic                                                    wr_install;
+  logic                                                    victim_ok;
+  logic                                                    victim_way;
+  logic       [IC_SET_W-1:0]                               start_set;
+  line_addr_t                                              wr_line;
 
   // invalidate
-  line_addr_t         inv_line;
-  logic [IC_WAYS-1:0] inv_hit;
+  line_addr_t                                              inv_line;
+  logic       [ IC_WAYS-1:0]                               inv_hit;
 
-  // lookup lines: lane 1 is always the packet after lane 0
+  // lookup lines: lane 1 is the packet after lane 0, which the queue already holds
   assign lane_line[0] = i_lookup_pkt[PKT_W-1:1];
-  assign lane_line[1] = line_addr_t'((i_lookup_pkt + 1'b1) >> 1);
+  assign lane_line[1] = i_lookup_next[PKT_W-1:1];
   assign same_line    = !i_lookup_pkt[0];
+
+  // lane 1's half is always the other one
+  logic unused_next_half;
+  assign unused_next_half = i_lookup_next[0];
 
   // Each bank sees exactly one of the two lines, the one whose set has its parity.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_lookup
-    assign bank_line[bank] = (lane_line[0][0] == 1'(bank)) ? lane_line[0] : lane_line[0] + 1'b1;
+    assign bank_line[bank] = (lane_line[0][0] == 1'(bank)) ? lane_line[0] : lane_line[1];
+    logic [IC_SET_W-2:0] row;
+    tag_t                tag;
+    assign row = bank_line[bank][IC_SET_W-1:1];
+    assign tag = bank_line[bank][LINE_ADDR_W-1:IC_SET_W];
     for (genvar way = 0; way < IC_WAYS; way++) begin : g_way
-      assign bank_hit[bank][way] = valid_r[bank][bank_line[bank][IC_SET_W-1:1]][way] &&
-          (tag_r[bank][bank_line[bank][IC_SET_W-1:1]][way] == bank_line[bank][LINE_ADDR_W-1:IC_SET_W]);
+      assign bank_hit[bank][way] = valid_r[bank][row][way] && (tag_r[bank][row][way] == tag);
     end
   end
 
@@ -246,9 +263,30 @@ module gsi_icache
       lane_defer[0]    = !lane_alloc[0] && !i_lookup_drop[0];
     end
     if (lane_new[1]) begin
-      lane_alloc[1]    = lane_new[0] ? (fb_free[0] && fb_free[1]) : (fb_free[0] || fb_free[1]);
-      lane_alloc_id[1] = (lane_new[0] || !fb_free[0]) ? xid_t'(1) : xid_t'(0);
+      lane_alloc[1]    = i_lookup[0] ? (fb_free[0] && fb_free[1]) : (fb_free[0] || fb_free[1]);
+      lane_alloc_id[1] = (i_lookup[0] || !fb_free[0]) ? xid_t'(1) : xid_t'(0);
       lane_defer[1]    = !lane_alloc[1] && !i_lookup_drop[1];
+    end
+  end
+
+  // A free demand buffer loads the read of the lane it would serve before the lookup result is
+  // known, which keeps the tag compare off its enables: the first free buffer serves lane 0 and
+  // the second lane 1. Lane 1 therefore defers when lane 0 holds the only free one. Without a
+  // lookup, the free buffers load the deferred entries in the same order.
+  always_comb begin
+    for (int id = 0; id < DEMAND; id++) begin
+      logic first;
+      first = (id == 0) || !fb_free[0];
+      load_read[id] = i_lookup[0] && first ? lane_read[0] : lane_read[1];
+      if (i_lookup == 2'b00) begin
+        load_read[id] = (defer_valid_r[0] && first) ? defer_read_r[0] : defer_read_r[1];
+      end
+      load_read[id].id = xid_t'(id);
+    end
+    for (int id = DEMAND; id < XREADS; id++) begin
+      load_read[id]      = i_pf;
+      load_read[id].id   = xid_t'(id);
+      load_read[id].beat = '0;
     end
   end
 
@@ -274,14 +312,12 @@ module gsi_icache
   // Deferred entries take the first demand buffers that free. A redirect or a correction drops
   // them together with their packets.
   always_comb begin
-    defer_alloc       = 2'b00;
     defer_alloc_id[0] = fb_free[0] ? xid_t'(0) : xid_t'(1);
     defer_alloc_id[1] = (defer_valid_r[0] || !fb_free[0]) ? xid_t'(1) : xid_t'(0);
-    if (!i_restart) begin
-      defer_alloc[0] = defer_valid_r[0] && (fb_free[0] || fb_free[1]);
-      defer_alloc[1] = defer_valid_r[1] &&
-                       (defer_valid_r[0] ? (fb_free[0] && fb_free[1]) : (fb_free[0] || fb_free[1]));
-    end
+    defer_grant[0]    = defer_valid_r[0] && (fb_free[0] || fb_free[1]);
+    defer_grant[1] = defer_valid_r[1] &&
+        (defer_valid_r[0] ? (fb_free[0] && fb_free[1]) : (fb_free[0] || fb_free[1]));
+    defer_alloc       = defer_grant & {2{!i_restart}};
   end
 
   always_comb begin
@@ -299,7 +335,7 @@ module gsi_icache
       if (lane_defer[entry]) begin
         defer_valid_nxt[entry]   = 1'b1;
         defer_covered_nxt[entry] = 1'b0;
-        defer_killed_nxt[entry]  = lane_read[entry].encrypted && zeroize_r[lane_read[entry].key_slot];
+        defer_killed_nxt[entry]  = 1'b0;
       end
     end
   end
@@ -318,19 +354,20 @@ module gsi_icache
 
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < 2; entry++) begin
-      if (lane_defer[entry]) defer_read_r[entry] <= lane_read[entry];
+      if (i_lookup[entry]) defer_read_r[entry] <= lane_read[entry];
     end
   end
 
-  assign o_lookup_ok  = defer_valid_r == 2'b00;
+  assign o_lookup_ok = defer_valid_r == 2'b00;
   assign o_defer_done = defer_alloc;
-  assign o_defer_id   = defer_alloc_id;
+  assign o_defer_id = defer_alloc_id;
 
   // prefetch: present, dropped for a same-cycle miss, or allocated
-  assign pf_hit[0] = valid_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][0] &&
-                     (tag_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][0] == i_pf.line[LINE_ADDR_W-1:IC_SET_W]);
-  assign pf_hit[1] = valid_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][1] &&
-                     (tag_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][1] == i_pf.line[LINE_ADDR_W-1:IC_SET_W]);
+  for (genvar way = 0; way < IC_WAYS; way++) begin : g_pf_way
+    assign pf_hit[way] =
+        valid_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][way] &&
+        (tag_r[i_pf.line[0]][i_pf.line[IC_SET_W-1:1]][way] == i_pf.line[LINE_ADDR_W-1:IC_SET_W]);
+  end
 
   always_comb begin
     pf_present = |pf_hit;
@@ -363,27 +400,14 @@ module gsi_icache
       fb_kill_now[id] = fb_busy_r[id] && fb_read_r[id].encrypted &&
                         zeroize_r[fb_read_r[id].key_slot];
       fb_alloc[id] = 1'b0;
-      fb_alloc_read[id] = lane_read[0];
     end
     for (int lane = 0; lane < 2; lane++) begin
-      if (lane_alloc[lane]) begin
-        fb_alloc[lane_alloc_id[lane]] = 1'b1;
-        fb_alloc_read[lane_alloc_id[lane]] = lane_read[lane];
-      end
+      if (lane_alloc[lane]) fb_alloc[lane_alloc_id[lane]] = 1'b1;
     end
     for (int entry = 0; entry < 2; entry++) begin
-      if (defer_alloc[entry]) begin
-        fb_alloc[defer_alloc_id[entry]] = 1'b1;
-        fb_alloc_read[defer_alloc_id[entry]] = defer_read_r[entry];
-        fb_alloc_read[defer_alloc_id[entry]].id = defer_alloc_id[entry];
-      end
+      if (defer_alloc[entry]) fb_alloc[defer_alloc_id[entry]] = 1'b1;
     end
-    if (pf_alloc) begin
-      fb_alloc[pf_id] = 1'b1;
-      fb_alloc_read[pf_id] = i_pf;
-      fb_alloc_read[pf_id].id = pf_id;
-      fb_alloc_read[pf_id].beat = '0;
-    end
+    if (pf_alloc) fb_alloc[pf_id] = 1'b1;
   end
 
 
@@ -424,7 +448,7 @@ module gsi_icache
     end
   end
 
-  assign wr_half    = {2{wr_active_r}} & ~wr_done_r & ~read_half;
+  assign wr_half = {2{wr_active_r}} & ~wr_done_r & ~read_half;
   assign wr_abort   = wr_active_r && (!fb_clean[wr_id_r] || fb_cover_now[wr_id_r] ||
                                       fb_kill_now[wr_id_r]);
   assign wr_install = wr_active_r && !wr_abort && (wr_done_r == 2'b11);
@@ -476,7 +500,8 @@ module gsi_icache
   // invalidate by line
   assign inv_line = inv_r.line;
   for (genvar way = 0; way < IC_WAYS; way++) begin : g_inv
-    assign inv_hit[way] = tag_r[inv_line[0]][inv_line[IC_SET_W-1:1]][way] == inv_line[LINE_ADDR_W-1:IC_SET_W];
+    assign inv_hit[way] =
+        tag_r[inv_line[0]][inv_line[IC_SET_W-1:1]][way] == inv_line[LINE_ADDR_W-1:IC_SET_W];
   end
 
   // tag store update
@@ -484,11 +509,9 @@ module gsi_icache
     valid_nxt = valid_r;
     lru_nxt   = lru_r;
 
+    // Hits update the LRU bit a cycle later, off the tag compare path.
     for (int bank = 0; bank < 2; bank++) begin
-      if (|bank_hit[bank] && ((i_lookup[0] && (lane_line[0][0] == 1'(bank))) ||
-                              (i_lookup[1] && (lane_line[1][0] == 1'(bank))))) begin
-        lru_nxt[bank][bank_line[bank][IC_SET_W-1:1]] = !bank_hit[bank][1];
-      end
+      if (lru_hit_r[bank]) lru_nxt[bank][lru_row_r[bank]] = !lru_way_r[bank];
     end
 
     // The victim stops hitting before its first data write, so no lookup sees half a new line.
@@ -521,11 +544,24 @@ module gsi_icache
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-      lru_r   <= '0;
+      valid_r   <= '0;
+      lru_r     <= '0;
+      lru_hit_r <= '0;
     end else begin
       valid_r <= valid_nxt;
       lru_r   <= lru_nxt;
+      for (int bank = 0; bank < 2; bank++) begin
+        lru_hit_r[bank] <= |bank_hit[bank] &&
+                           ((i_lookup[0] && (lane_line[0][0] == 1'(bank))) ||
+                            (i_lookup[1] && (lane_line[1][0] == 1'(bank))));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      lru_row_r[bank] <= bank_line[bank][IC_SET_W-1:1];
+      lru_way_r[bank] <= bank_hit[bank][1];
     end
   end
 
@@ -565,13 +601,15 @@ module gsi_icache
                             !(&fb_bvalid_nxt[id]);
 
       if (fb_alloc[id]) begin
-        fb_busy_nxt[id]    = 1'b1;
-        fb_id_busy_nxt[id] = 1'b1;
-        fb_req_nxt[id]     = 1'b1;
-        fb_covered_nxt[id] = 1'b0;
-        fb_killed_nxt[id]  = fb_alloc_read[id].encrypted && zeroize_r[fb_alloc_read[id].key_slot];
+        fb_busy_nxt[id]     = 1'b1;
+        fb_id_busy_nxt[id]  = 1'b1;
+        fb_req_nxt[id]      = 1'b1;
+        fb_covered_nxt[id]  = 1'b0;
+        // A read allocated after a zeroize issues with its slot cleared, so the external port
+        // kills its beats and the line is never installed.
+        fb_killed_nxt[id]   = 1'b0;
         fb_inv_wait_nxt[id] = 1'b0;
-        fb_bvalid_nxt[id]  = '0;
+        fb_bvalid_nxt[id]   = '0;
       end
     end
 
@@ -582,43 +620,67 @@ module gsi_icache
         fb_killed_nxt[defer_alloc_id[entry]]  = defer_killed_nxt[entry];
       end
     end
+
+    // A killed read that the external port cannot be presenting (a hidden request, or a deferred
+    // miss just given its buffer) never goes on the bus. Its beats complete here with the key
+    // fault, so the bundles waiting for it see the fault and no read appears under an empty slot.
+    for (int id = 0; id < XREADS; id++) begin
+      if (fb_cancel[id]) begin
+        fb_req_nxt[id]     = 1'b0;
+        fb_id_busy_nxt[id] = 1'b0;
+        fb_killed_nxt[id]  = 1'b1;
+        fb_bvalid_nxt[id]  = '1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      fb_cancel[id] = fb_req_r[id] && !o_req_valid[id] && (fb_killed_r[id] || fb_kill_now[id]);
+    end
+    for (int entry = 0; entry < 2; entry++) begin
+      // Taken without the restart, which is late. A buffer that a restart leaves free only gets
+      // fault bits it never uses.
+      if (defer_grant[entry] && defer_killed_nxt[entry]) fb_cancel[defer_alloc_id[entry]] = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fb_busy_r    <= '0;
-      fb_id_busy_r <= '0;
-      fb_req_r     <= '0;
-      fb_covered_r <= '0;
-      fb_killed_r  <= '0;
+      fb_busy_r     <= '0;
+      fb_id_busy_r  <= '0;
+      fb_req_r      <= '0;
+      fb_covered_r  <= '0;
+      fb_killed_r   <= '0;
       fb_inv_wait_r <= '0;
-      fb_bvalid_r  <= '0;
-      wr_active_r  <= 1'b0;
-      wr_id_r      <= '0;
-      wr_way_r     <= 1'b0;
-      wr_done_r    <= '0;
+      fb_bvalid_r   <= '0;
+      wr_active_r   <= 1'b0;
+      wr_id_r       <= '0;
+      wr_way_r      <= 1'b0;
+      wr_done_r     <= '0;
     end else begin
-      fb_busy_r    <= fb_busy_nxt;
-      fb_id_busy_r <= fb_id_busy_nxt;
-      fb_req_r     <= fb_req_nxt;
-      fb_covered_r <= fb_covered_nxt;
-      fb_killed_r  <= fb_killed_nxt;
+      fb_busy_r     <= fb_busy_nxt;
+      fb_id_busy_r  <= fb_id_busy_nxt;
+      fb_req_r      <= fb_req_nxt;
+      fb_covered_r  <= fb_covered_nxt;
+      fb_killed_r   <= fb_killed_nxt;
       fb_inv_wait_r <= fb_inv_wait_nxt;
-      fb_bvalid_r  <= fb_bvalid_nxt;
-      wr_active_r  <= wr_active_nxt;
-      wr_id_r      <= wr_id_nxt;
-      wr_way_r     <= wr_way_nxt;
-      wr_done_r    <= wr_done_nxt;
+      fb_bvalid_r   <= fb_bvalid_nxt;
+      wr_active_r   <= wr_active_nxt;
+      wr_id_r       <= wr_id_nxt;
+      wr_way_r      <= wr_way_nxt;
+      wr_done_r     <= wr_done_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int id = 0; id < XREADS; id++) begin
-      if (fb_alloc[id]) fb_read_r[id] <= fb_alloc_read[id];
+      if (fb_free[id]) fb_read_r[id] <= load_read[id];
       if (i_beat_valid && (i_beat.id == xid_t'(id))) begin
         fb_data_r[id][i_beat.beat]   <= i_beat.data;
         fb_bfault_r[id][i_beat.beat] <= i_beat.fault;
       end
+      if (fb_cancel[id]) fb_bfault_r[id] <= {LINE_BEATS{FAULT_KEY}};
     end
   end
 
@@ -664,7 +726,9 @@ module gsi_icache
         o_l_beat_valid[lane] = 2'b00;
       end else if (l_kind_r[lane] == LANE_WAIT) begin
         for (int beat = 0; beat < 2; beat++) begin
-          o_l_data[lane][AXI_DATA_W*beat+:AXI_DATA_W] = o_fwd_data[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
+          o_l_data[lane][AXI_DATA_W*beat+:AXI_DATA_W] = o_fwd_data[l_id_r[lane]][{
+            l_half_r[lane], 1'(beat)
+          }];
           o_l_beat_valid[lane][beat] = o_fwd_valid[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
           o_l_beat_fault[lane][beat] = o_fwd_fault[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
         end
@@ -672,15 +736,36 @@ module gsi_icache
     end
   end
 
-  // requests to the external port
+  // Requests to the external port. The port takes the lower ID first, so of two waiting reads of
+  // one kind only the older one is shown, to keep the reads in fetch order.
   always_comb begin
+    for (int kind = 0; kind < XREADS / 2; kind++) begin
+      older_nxt[kind] = older_r[kind];
+      if (fb_alloc[2*kind] && fb_alloc[2*kind+1]) begin
+        older_nxt[kind] = 1'b0;
+      end else if (fb_alloc[2*kind]) begin
+        older_nxt[kind] = fb_req_r[2*kind+1] && !i_req_issued[2*kind+1];
+      end else if (fb_alloc[2*kind+1]) begin
+        older_nxt[kind] = !(fb_req_r[2*kind] && !i_req_issued[2*kind]);
+      end
+      o_req_valid[2*kind]   = fb_req_r[2*kind] && !(fb_req_r[2*kind+1] && older_r[kind]);
+      o_req_valid[2*kind+1] = fb_req_r[2*kind+1] && !(fb_req_r[2*kind] && !older_r[kind]);
+    end
     for (int id = 0; id < XREADS; id++) begin
-      o_req_valid[id] = fb_req_r[id];
-      o_req[id]       = fb_read_r[id];
+      o_req[id] = fb_read_r[id];
     end
   end
 
-  assign o_demand_waiting = |fb_req_r[DEMAND-1:0] && !i_run;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_r <= '0;
+    end else begin
+      older_r <= older_nxt;
+    end
+  end
+
+  // A deferred miss will need the channel as well, so it counts as waiting.
+  assign o_demand_waiting = (|fb_req_r[DEMAND-1:0] || |defer_valid_r) && !i_run;
 
   assign o_inv_busy = |fb_inv_wait_r || |(fb_cover_now & ~fb_req_nxt);
 
@@ -689,10 +774,11 @@ module gsi_icache
   for (genvar id = 0; id < XREADS; id++) begin : g_read_checks
     a_req_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_req_valid[id] && !i_req_issued[id]) |=> (o_req_valid[id] && $stable(o_req[id])));
+      (o_req_valid[id] && !i_req_issued[id]) |=> (o_req_valid[id] && $stable(
+        o_req[id]
+    )));
     a_issue_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_issued[id] |-> o_req_valid[id]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_issued[id] |-> o_req_valid[id]);
     a_alloc_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) fb_alloc[id] |-> fb_free[id]);
     a_beat_expected :

@@ -11,22 +11,23 @@ module gsi_prefetch
     parameter int unsigned        TCM_BANK_BYTES = 65536,
     parameter logic        [31:0] TCM_BASE       = 32'h0000_0000
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  region_cfg_t [     REGIONS-1:0] i_region_cfg,
-    input  logic                           i_enable,
-    input  logic                           i_run,
-    input  logic        [   KEY_SLOTS-1:0] i_key_loaded,
-    input  logic                           i_flush,
-    input  logic                           i_park,
-    input  logic                           i_parked,
-    input  logic                           i_wake,
-    input  logic        [             1:0] i_lookup,
-    input  pkt_addr_t                      i_lookup_pkt,
-    input  pkt_attr_t   [             1:0] i_lookup_attr,
-    output logic                           o_pf_valid,
-    output xread_t                         o_pf,
-    input  logic                           i_pf_done
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  region_cfg_t [  REGIONS-1:0] i_region_cfg,
+    input  logic                        i_enable,
+    input  logic                        i_run,
+    input  logic        [KEY_SLOTS-1:0] i_key_loaded,
+    input  logic                        i_flush,
+    input  logic                        i_park,
+    input  logic                        i_parked,
+    input  logic                        i_wake,
+    input  logic        [          1:0] i_lookup,
+    input  pkt_addr_t                   i_lookup_pkt,
+    input  pkt_addr_t                   i_lookup_next,
+    input  pkt_attr_t   [          1:0] i_lookup_attr,
+    output logic                        o_pf_valid,
+    output xread_t                      o_pf,
+    input  logic                        i_pf_done
 );
 
   localparam int unsigned TCM_LSB = $clog2(2 * TCM_BANK_BYTES);
@@ -34,29 +35,29 @@ module gsi_prefetch
   localparam int unsigned LINE_LSB = 5;
 
   // demand line, registered
-  logic                    demand_valid;
-  line_addr_t              demand_line;
-  logic [REGION_IDX_W-1:0] demand_region;
-  logic                    demand_valid_r;
-  line_addr_t              demand_line_r;
-  logic [REGION_IDX_W-1:0] demand_region_r;
+  logic                          demand_valid;
+  line_addr_t                    demand_line;
+  logic       [REGION_IDX_W-1:0] demand_region;
+  logic                          demand_valid_r;
+  line_addr_t                    demand_line_r;
+  logic       [REGION_IDX_W-1:0] demand_region_r;
 
   // tracked line and its two candidates
-  logic                    new_line;
-  logic                    cur_valid_r;
-  line_addr_t              cur_line_r;
-  logic [1:0]              cand_ok;
-  xread_t [1:0]            cand;
-  logic [1:0]              cand_ok_r;
-  xread_t [1:0]            cand_r;
-  logic                    step_r;
-  logic                    step_nxt;
-  logic                    done_r;
-  logic                    done_nxt;
+  logic                          new_line;
+  logic                          cur_valid_r;
+  line_addr_t                    cur_line_r;
+  logic       [             1:0] cand_ok;
+  xread_t     [             1:0] cand;
+  logic       [             1:0] cand_ok_r;
+  xread_t     [             1:0] cand_r;
+  logic                          step_r;
+  logic                          step_nxt;
+  logic                          done_r;
+  logic                          done_nxt;
 
   // sleep stop
-  logic                    stop_r;
-  logic                    stop_nxt;
+  logic                          stop_r;
+  logic                          stop_nxt;
 
   // latest external line looked up, lane 1 being the later one
   always_comb begin
@@ -68,10 +69,14 @@ module gsi_prefetch
     end
     if (i_lookup[1] && i_lookup_attr[1].hit) begin
       demand_valid  = 1'b1;
-      demand_line   = line_addr_t'((i_lookup_pkt + 1'b1) >> 1);
+      demand_line   = i_lookup_next[PKT_W-1:1];
       demand_region = i_lookup_attr[1].region;
     end
   end
+
+  // only lines matter here
+  logic unused_halves;
+  assign unused_halves = i_lookup_pkt[0] ^ i_lookup_next[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,9 +94,9 @@ module gsi_prefetch
   // candidates L+1 and L+2: the lowest enabled region that holds the page must be L's
   always_comb begin
     for (int step = 0; step < 2; step++) begin
-      addr_t                   addr;
-      logic                    match;
-      logic [REGION_IDX_W-1:0] region;
+      addr_t                    addr;
+      logic                     match;
+      logic  [REGION_IDX_W-1:0] region;
       cand[step]      = '0;
       cand[step].line = demand_line_r + line_addr_t'(step + 1);
       addr            = {cand[step].line, {LINE_LSB{1'b0}}};
@@ -106,8 +111,8 @@ module gsi_prefetch
         end
       end
       cand[step].encrypted = i_region_cfg[region].encrypted;
-      cand[step].key_slot  = i_region_cfg[region].key_slot;
-      cand[step].nonce     = i_region_cfg[region].nonce;
+      cand[step].key_slot = i_region_cfg[region].key_slot;
+      cand[step].nonce = i_region_cfg[region].nonce;
       cand_ok[step] = match && (region == demand_region_r) &&
                       ((addr >> TCM_LSB) != (TCM_BASE >> TCM_LSB)) &&
                       (cand[step].line > demand_line_r);
@@ -159,7 +164,7 @@ module gsi_prefetch
   end
 
   // offer
-  assign o_pf       = cand_r[step_r];
+  assign o_pf = cand_r[step_r];
   assign o_pf_valid = cur_valid_r && !done_r && cand_ok_r[step_r] && i_enable && i_run &&
                       !stop_r && !i_park && (!o_pf.encrypted || i_key_loaded[o_pf.key_slot]);
 

@@ -93,6 +93,7 @@ module tb_aligner;
       .i_tcm_data       (tcm_data),
       .o_xip_lookup     (),
       .o_xip_pkt        (),
+      .o_xip_next       (),
       .o_xip_attr       (),
       .o_xip_entry      (),
       .o_xip_drop       (),

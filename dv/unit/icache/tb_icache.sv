@@ -13,8 +13,8 @@ module tb_icache;
   // clock, reset and watchdog
   logic clk;
   logic rst_n;
-  int   cycle;
-  int   errors;
+  int cycle;
+  int errors;
   string test_name;
 
   initial begin
@@ -32,47 +32,48 @@ module tb_icache;
   end
 
   // DUT ports
-  logic        [       1:0]                   lookup;
-  pkt_addr_t                                  lookup_pkt;
-  pkt_attr_t   [       1:0]                   lookup_attr;
-  parcel_idx_t [       1:0]                   lookup_entry;
-  region_cfg_t [ REGIONS-1:0]                 region_cfg;
-  logic        [KEY_SLOTS-1:0]                key_loaded;
-  logic        [       1:0]                   lookup_drop;
-  logic                                       restart;
-  logic                                       lookup_ok;
-  packet_t     [       1:0]                   l_data;
-  logic        [       1:0][           1:0]   l_beat_valid;
-  fault_e      [       1:0][           1:0]   l_beat_fault;
-  xid_t        [       1:0]                   l_id;
-  logic        [       1:0]                   l_defer;
-  logic        [       1:0]                   defer_done;
-  xid_t        [       1:0]                   defer_id;
-  beat_t       [  XREADS-1:0][LINE_BEATS-1:0] fwd_data;
-  logic        [  XREADS-1:0][LINE_BEATS-1:0] fwd_valid;
-  fault_e      [  XREADS-1:0][LINE_BEATS-1:0] fwd_fault;
-  logic                                       pf_valid;
-  xread_t                                     pf;
-  logic                                       pf_done;
-  logic        [ IC_WAYS-1:0]                 lock;
-  logic                                       inv_valid;
-  cache_inv_t                                 inv;
-  logic                                       inv_busy;
-  logic        [KEY_SLOTS-1:0]                zeroize;
-  logic        [  XREADS-1:0]                 req_valid;
-  xread_t      [  XREADS-1:0]                 req;
-  logic        [  XREADS-1:0]                 req_issued;
-  logic        [  XREADS-1:0]                 read_free;
-  logic                                       beat_valid;
-  xbeat_t                                     beat;
-  logic                                       run;
-  logic                                       demand_waiting;
+  logic        [          1:0]                 lookup;
+  pkt_addr_t                                   lookup_pkt;
+  pkt_attr_t   [          1:0]                 lookup_attr;
+  parcel_idx_t [          1:0]                 lookup_entry;
+  region_cfg_t [  REGIONS-1:0]                 region_cfg;
+  logic        [KEY_SLOTS-1:0]                 key_loaded;
+  logic        [          1:0]                 lookup_drop;
+  logic                                        restart;
+  logic                                        lookup_ok;
+  packet_t     [          1:0]                 l_data;
+  logic        [          1:0][           1:0] l_beat_valid;
+  fault_e      [          1:0][           1:0] l_beat_fault;
+  xid_t        [          1:0]                 l_id;
+  logic        [          1:0]                 l_defer;
+  logic        [          1:0]                 defer_done;
+  xid_t        [          1:0]                 defer_id;
+  beat_t       [   XREADS-1:0][LINE_BEATS-1:0] fwd_data;
+  logic        [   XREADS-1:0][LINE_BEATS-1:0] fwd_valid;
+  fault_e      [   XREADS-1:0][LINE_BEATS-1:0] fwd_fault;
+  logic                                        pf_valid;
+  xread_t                                      pf;
+  logic                                        pf_done;
+  logic        [  IC_WAYS-1:0]                 lock;
+  logic                                        inv_valid;
+  cache_inv_t                                  inv;
+  logic                                        inv_busy;
+  logic        [KEY_SLOTS-1:0]                 zeroize;
+  logic        [   XREADS-1:0]                 req_valid;
+  xread_t      [   XREADS-1:0]                 req;
+  logic        [   XREADS-1:0]                 req_issued;
+  logic        [   XREADS-1:0]                 read_free;
+  logic                                        beat_valid;
+  xbeat_t                                      beat;
+  logic                                        run;
+  logic                                        demand_waiting;
 
   gsi_icache u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_lookup        (lookup),
       .i_lookup_pkt    (lookup_pkt),
+      .i_lookup_next   (lookup_pkt + 1'b1),
       .i_lookup_attr   (lookup_attr),
       .i_lookup_entry  (lookup_entry),
       .i_lookup_drop   (lookup_drop),
@@ -149,23 +150,23 @@ module tb_icache;
     logic        covered;
   } read_model_t;
 
-  read_model_t reads[XREADS];
+  read_model_t reads             [     XREADS];
   int          latency_min;
   int          latency_max;
   int          issue_percent;
-  int          read_count[line_addr_t];
+  int          read_count        [line_addr_t];
   int          total_reads;
   int          last_beat_cycle;
   int          last_inv_cycle;
-  int          last_zeroize_cycle[KEY_SLOTS];
-  int          defer_start[2];
-  logic        cover_on_sight[XREADS];
-  logic        kill_on_sight[XREADS];
+  int          last_zeroize_cycle[  KEY_SLOTS];
+  int          defer_start       [          2];
+  logic        cover_on_sight    [     XREADS];
+  logic        kill_on_sight     [     XREADS];
 
   task automatic reset_reads();
     for (int id = 0; id < XREADS; id++) begin
-      reads[id].state   = READ_IDLE;
-      reads[id].killed  = 1'b0;
+      reads[id].state = READ_IDLE;
+      reads[id].killed = 1'b0;
       reads[id].covered = 1'b0;
       cover_on_sight[id] = 1'b0;
       kill_on_sight[id] = 1'b0;
@@ -205,8 +206,9 @@ module tb_icache;
 
       // one address handshake a cycle, demand first
       for (int id = 0; id < XREADS; id++) begin
-        if ((reads[id].state == READ_REQUESTED) && run &&
-            ($urandom_range(99) < issue_percent)) begin
+        if ((reads[id].state == READ_REQUESTED) && run && ($urandom_range(
+                99
+            ) < issue_percent)) begin
           req_issued[id] <= 1'b1;
           reads[id].state = READ_ISSUED;
           reads[id].due   = cycle + $urandom_range(latency_max, latency_min);
@@ -222,7 +224,7 @@ module tb_icache;
       if (candidates.size() != 0) begin
         int id;
         int index;
-        id = candidates[$urandom_range(candidates.size() - 1)];
+        id = candidates[$urandom_range(candidates.size()-1)];
         index = (int'(reads[id].read.beat) + reads[id].sent) % LINE_BEATS;
         beat_valid <= 1'b1;
         beat.id    <= xid_t'(id);
@@ -261,9 +263,9 @@ module tb_icache;
 
   // The cache acts on an invalidate or zeroize one cycle after the write. It covers the reads
   // allocated before that cycle, including those whose request the model has not seen yet.
-  logic                 inv_valid_q;
-  cache_inv_t           inv_q;
-  logic [KEY_SLOTS-1:0] zeroize_q;
+  logic                       inv_valid_q;
+  cache_inv_t                 inv_q;
+  logic       [KEY_SLOTS-1:0] zeroize_q;
 
   always @(posedge clk) begin
     if (rst_n && inv_valid_q) last_inv_cycle = cycle;
@@ -276,22 +278,25 @@ module tb_icache;
     for (int entry = 0; entry < 2; entry++) begin
       if (rst_n && defer_done[entry]) begin
         xid_t id;
+        int   start;
         id = defer_id[entry];
-        if (last_inv_cycle >= defer_start[entry]) cover_on_sight[id] = 1'b1;
-        if (last_zeroize_cycle[0] >= defer_start[entry] ||
-            last_zeroize_cycle[1] >= defer_start[entry]) begin
-          kill_on_sight[id] = 1'b1;
+        start = defer_start[entry];
+        // a miss deferred in the cycle before is still in L here
+        for (int lane = 0; lane < 2; lane++) begin
+          if (in_l_valid[lane] && l_defer[lane] && (l_id[lane][0] == entry[0])) start = cycle - 1;
         end
+        // A deferred miss killed by a zeroize never reaches the bus, so only the cover carries.
+        if (last_inv_cycle >= start) cover_on_sight[id] = 1'b1;
       end
     end
 
     if (rst_n && (inv_valid_q || (zeroize_q != '0))) begin
       for (int id = 0; id < XREADS; id++) begin
         xread_t read;
-        logic active;
-        logic hit;
+        logic   active;
+        logic   hit;
         active = reads[id].state inside {READ_REQUESTED, READ_ISSUED};
-        read = active ? reads[id].read : req[id];
+        read   = active ? reads[id].read : req[id];
         if (active || req_valid[id]) begin
           hit = inv_valid_q && (inv_q.inv_all || (read.line == inv_q.line));
           if (read.encrypted && zeroize_q[read.key_slot]) begin
@@ -348,13 +353,13 @@ module tb_icache;
     int         issued;
   } packet_check_t;
 
-  packet_check_t waiting[$];
-  packet_check_t in_l[2];
-  logic [1:0]    in_l_valid;
-  logic          loose_slot[KEY_SLOTS];
-  int            packets_checked;
-  int            hits_seen;
-  int            deferred_seen;
+  packet_check_t       waiting         [        $];
+  packet_check_t       in_l            [        2];
+  logic          [1:0] in_l_valid;
+  logic                loose_slot      [KEY_SLOTS];
+  int                  packets_checked;
+  int                  hits_seen;
+  int                  deferred_seen;
 
   function automatic void check_beat(packet_check_t check, int half_beat, beat_t data,
                                      fault_e fault);
@@ -402,9 +407,9 @@ module tb_icache;
         for (int half_beat = 0; half_beat < 2; half_beat++) begin
           if (!waiting[index].got[half_beat] &&
               fwd_valid[waiting[index].id][{waiting[index].pkt[0], 1'(half_beat)}]) begin
-            check_beat(waiting[index], half_beat,
-                       fwd_data[waiting[index].id][{waiting[index].pkt[0], 1'(half_beat)}],
-                       fwd_fault[waiting[index].id][{waiting[index].pkt[0], 1'(half_beat)}]);
+            check_beat(waiting[index], half_beat, fwd_data[waiting[index].id][{
+                       waiting[index].pkt[0], 1'(half_beat)}], fwd_fault[waiting[index].id][{
+                       waiting[index].pkt[0], 1'(half_beat)}]);
             waiting[index].got[half_beat] = 1'b1;
           end
         end
@@ -436,9 +441,9 @@ module tb_icache;
           for (int half_beat = 0; half_beat < 2; half_beat++) begin
             if (l_beat_valid[lane][half_beat]) begin
               if (!l_defer[lane]) begin
-              check_beat(check, half_beat, l_data[lane][64*half_beat+:64],
-                         l_beat_fault[lane][half_beat]);
-            end
+                check_beat(check, half_beat, l_data[lane][64*half_beat+:64],
+                           l_beat_fault[lane][half_beat]);
+              end
             end
           end
           if (check.got == 2'b11) begin
@@ -608,7 +613,7 @@ module tb_icache;
   // xfetch_3: a prefetch of the line the lookup misses in the same cycle is dropped
   task automatic test_same_cycle_prefetch();
     line_addr_t line;
-    line = pool_line(8, 0);
+    line         = pool_line(8, 0);
     pf_valid     = 1'b1;
     pf.line      = line;
     pf.encrypted = 1'b0;
@@ -655,15 +660,15 @@ module tb_icache;
     line_x    = pool_line(12, 1);
     line_w    = pool_line(12, 2);
     fill(keep_line);
-    latency_min = 5;
-    latency_max = 5;
-    issue_percent = 100;
-    lookup          = 2'b01;
-    lookup_pkt      = {line_x, 1'b0};
-    lookup_attr[0]  = plain_attr(0);
-    lookup_entry    = '0;
+    latency_min    = 5;
+    latency_max    = 5;
+    issue_percent  = 100;
+    lookup         = 2'b01;
+    lookup_pkt     = {line_x, 1'b0};
+    lookup_attr[0] = plain_attr(0);
+    lookup_entry   = '0;
     @(negedge clk);
-    lookup_pkt      = {line_w, 1'b0};
+    lookup_pkt = {line_w, 1'b0};
     @(negedge clk);
     lookup = '0;
     wait_quiet();
@@ -672,8 +677,8 @@ module tb_icache;
     wait_quiet();
     expect_reads(line_x, 1, "two fills");
     expect_reads(line_w, 1, "two fills");
-    latency_min = 2;
-    latency_max = 12;
+    latency_min   = 2;
+    latency_max   = 12;
     issue_percent = 60;
   endtask
 
@@ -685,7 +690,7 @@ module tb_icache;
     line_a = pool_line(20, 0);
     line_b = pool_line(20, 1);
     line_c = pool_line(20, 2);
-    lock = 2'b11;
+    lock   = 2'b11;
     fill(line_a);
     fill(line_a);
     expect_reads(line_a, 2, "both ways locked");
@@ -758,10 +763,10 @@ module tb_icache;
     line = pool_line(32, 0);
     key_loaded = 2'b01;
     do_lookup({line, 1'b0}, 1'b1, 2);
-    lookup          = 2'b11;
-    lookup_pkt      = {line, 1'b1};
-    lookup_attr[0]  = '0;
-    lookup_attr[1]  = '0;
+    lookup         = 2'b11;
+    lookup_pkt     = {line, 1'b1};
+    lookup_attr[0] = '0;
+    lookup_attr[1] = '0;
     @(negedge clk);
     lookup = '0;
     wait_quiet();
@@ -811,7 +816,7 @@ module tb_icache;
   task automatic test_quiesce();
     line_addr_t line;
     line = pool_line(50, 0);
-    run = 1'b0;
+    run  = 1'b0;
     do_lookup({line, 1'b0}, 1'b1);
     idle(1);
     if (!demand_waiting) begin
@@ -880,8 +885,8 @@ module tb_icache;
     wait_quiet();
     expect_reads(line_d, 0, "deferred miss dropped by a restart");
     expect_reads(line_a, 1, "hit behind busy buffers");
-    latency_min = 2;
-    latency_max = 12;
+    latency_min   = 2;
+    latency_max   = 12;
     issue_percent = 60;
   endtask
 
@@ -900,8 +905,10 @@ module tb_icache;
         pkt_addr_t pkt;
         logic two;
         int region;
-        pkt = {pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1)),
-               1'($urandom_range(1))};
+        pkt = {
+          pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1)),
+          1'($urandom_range(1))
+        };
         two = $urandom_range(1);
         region = ($urandom_range(19) == 0) ? -1 : ($urandom_range(9) == 0) ? 2 : 0;
         if (lookup_ok) begin
@@ -937,16 +944,219 @@ module tb_icache;
       if ($urandom_range(999) < 3) lock = 2'($urandom_range(3));
       restart = $urandom_range(99) < restart_percent;
       lookup_drop = {2{restart}};
+      // With restarts, slot 1 is zeroized now and then as well. The model keeps it loaded, so the
+      // cache keeps missing and filling under it.
+      zeroize[1] = (restart_percent != 0) && ($urandom_range(1999) == 0);
+      if (zeroize[1]) loose_slot[1] = 1'b1;
       @(negedge clk);
       inv_valid = 1'b0;
       restart = 1'b0;
       lookup_drop = '0;
+      zeroize = '0;
     end
     lookup   = '0;
     pf_valid = 1'b0;
     lock     = '0;
     wait_quiet();
     bad_beats.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // prefetcher, on its own: what it offers after a lookup, and when it offers nothing
+
+  localparam logic [31:0] PF_TCM_BASE = 32'h0800_4000;
+
+  logic        pf_enable;
+  logic        pf_run;
+  logic [1:0]  pf_key_loaded;
+  logic        pf_flush;
+  logic        pf_park;
+  logic        pf_parked;
+  logic        pf_wake;
+  logic [1:0]  pf_lookup;
+  pkt_addr_t   pf_lookup_pkt;
+  pkt_attr_t [1:0] pf_lookup_attr;
+  logic        pf_offer_valid;
+  xread_t      pf_offer;
+  logic        pf_accept;
+  region_cfg_t [REGIONS-1:0] pf_region_cfg;
+
+  gsi_prefetch #(
+      .TCM_BANK_BYTES(8192),
+      .TCM_BASE      (PF_TCM_BASE)
+  ) u_prefetch (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_region_cfg (pf_region_cfg),
+      .i_enable     (pf_enable),
+      .i_run        (pf_run),
+      .i_key_loaded (pf_key_loaded),
+      .i_flush      (pf_flush),
+      .i_park       (pf_park),
+      .i_parked     (pf_parked),
+      .i_wake       (pf_wake),
+      .i_lookup     (pf_lookup),
+      .i_lookup_pkt (pf_lookup_pkt),
+      .i_lookup_next(pf_lookup_pkt + 1'b1),
+      .i_lookup_attr(pf_lookup_attr),
+      .o_pf_valid   (pf_offer_valid),
+      .o_pf         (pf_offer),
+      .i_pf_done    (pf_accept)
+  );
+
+  // offers taken at once, and every offer recorded
+  line_addr_t pf_offered[$];
+
+  assign pf_accept = pf_offer_valid;
+
+  always @(posedge clk) begin
+    if (pf_offer_valid) begin
+      pf_offered.push_back(pf_offer.line);
+      if ((pf_offer.line[LINE_ADDR_W-1:7] == 20'h08002) !=
+          (pf_offer.encrypted && pf_offer.key_slot && (pf_offer.nonce == 32'hCAFE_0001))) begin
+        errors++;
+        $error("prefetch: line %h offered with attributes %p", pf_offer.line, pf_offer);
+      end
+    end
+  end
+
+  // regions: 0 plaintext over pages 0x08000-0x08001, 1 encrypted under slot 1 over page 0x08002,
+  // 2 over page 0x08003 and the TCM that starts at 0x0800_4000
+  task automatic pf_setup();
+    pf_region_cfg = '0;
+    pf_region_cfg[0].enable = 1'b1;
+    pf_region_cfg[0].base   = 20'h08000;
+    pf_region_cfg[0].limit  = 20'h08001;
+    pf_region_cfg[1].enable = 1'b1;
+    pf_region_cfg[1].base   = 20'h08002;
+    pf_region_cfg[1].limit  = 20'h08002;
+    pf_region_cfg[1].encrypted = 1'b1;
+    pf_region_cfg[1].key_slot  = 1'b1;
+    pf_region_cfg[1].nonce  = 32'hCAFE_0001;
+    pf_region_cfg[2].enable = 1'b1;
+    pf_region_cfg[2].base   = 20'h08003;
+    pf_region_cfg[2].limit  = 20'h08005;
+    pf_enable     = 1'b1;
+    pf_run        = 1'b1;
+    pf_key_loaded = 2'b11;
+    pf_flush      = 1'b0;
+    pf_park       = 1'b0;
+    pf_parked     = 1'b0;
+    pf_wake       = 1'b0;
+    pf_lookup     = '0;
+    pf_lookup_pkt = '0;
+    pf_lookup_attr = '0;
+  endtask
+
+  function automatic line_addr_t line_at(logic [31:0] addr);
+    return addr[31:5];
+  endfunction
+
+  // one lookup of the packet at addr in region, then the offers seen within a few cycles
+  task automatic pf_look(logic [31:0] addr, int region, int wait_cycles = 8);
+    pf_offered.delete();
+    pf_lookup = 2'b01;
+    pf_lookup_pkt = addr[31:4];
+    pf_lookup_attr[0] = '0;
+    pf_lookup_attr[0].hit = 1'b1;
+    pf_lookup_attr[0].region = REGION_IDX_W'(region);
+    pf_lookup_attr[0].encrypted = pf_region_cfg[region].encrypted;
+    pf_lookup_attr[0].key_slot = pf_region_cfg[region].key_slot;
+    @(negedge clk);
+    pf_lookup = '0;
+    repeat (wait_cycles) @(negedge clk);
+  endtask
+
+  task automatic pf_expect(string what, line_addr_t expected[$]);
+    if (pf_offered != expected) begin
+      errors++;
+      $error("prefetch %s: offered %p, expected %p", what, pf_offered, expected);
+    end
+  endtask
+
+  task automatic test_prefetch();
+    line_addr_t none[$];
+    pf_setup();
+    @(negedge clk);
+
+    // L+1 then L+2, each once
+    pf_look(32'h0800_0100, 0);
+    pf_expect("in a region", '{line_at(32'h0800_0120), line_at(32'h0800_0140)});
+    pf_look(32'h0800_0110, 0);
+    pf_expect("same line again", none);
+
+    // region ends: the last line of region 0, then the line before it
+    pf_look(32'h0800_1FE0, 0);
+    pf_expect("at the region end", none);
+    pf_look(32'h0800_1FC0, 0);
+    pf_expect("one line before the region end", '{line_at(32'h0800_1FE0)});
+
+    // encrypted region: nothing while its slot is empty, then L+1 and L+2 with its attributes
+    pf_key_loaded = 2'b01;
+    pf_look(32'h0800_2000, 1);
+    pf_expect("empty key slot", none);
+    pf_key_loaded = 2'b11;
+    repeat (4) @(negedge clk);
+    pf_expect("slot loaded", '{line_at(32'h0800_2020), line_at(32'h0800_2040)});
+    pf_look(32'h0800_2100, 1);
+    pf_expect("encrypted region", '{line_at(32'h0800_2120), line_at(32'h0800_2140)});
+
+    // the lines before the TCM are offered, the TCM itself never
+    pf_look(32'h0800_3FC0, 2);
+    pf_expect("before the TCM", '{line_at(32'h0800_3FE0)});
+
+    // nothing while disabled or out of run, offers resume afterwards
+    pf_enable = 1'b0;
+    pf_look(32'h0800_0400, 0);
+    pf_expect("disabled", none);
+    pf_enable = 1'b1;
+    repeat (4) @(negedge clk);
+    pf_expect("enabled again", '{line_at(32'h0800_0420), line_at(32'h0800_0440)});
+    pf_run = 1'b0;
+    pf_look(32'h0800_0600, 0);
+    pf_expect("not in run", none);
+    pf_run = 1'b1;
+    repeat (4) @(negedge clk);
+    pf_expect("in run again", '{line_at(32'h0800_0620), line_at(32'h0800_0640)});
+
+    // park correction: stopped until the wake releases the park
+    pf_park = 1'b1;
+    @(negedge clk);
+    pf_park = 1'b0;
+    pf_parked = 1'b1;
+    pf_look(32'h0800_0800, 0, 10);
+    pf_expect("parked", none);
+    pf_wake = 1'b1;
+    @(negedge clk);
+    pf_wake = 1'b0;
+    pf_parked = 1'b0;
+    repeat (4) @(negedge clk);
+    pf_expect("after the wake", '{line_at(32'h0800_0820), line_at(32'h0800_0840)});
+
+    // park correction, then a redirect instead of a wake
+    pf_park = 1'b1;
+    @(negedge clk);
+    pf_park = 1'b0;
+    pf_parked = 1'b1;
+    pf_look(32'h0800_0A00, 0);
+    pf_expect("parked again", none);
+    pf_flush = 1'b1;
+    pf_parked = 1'b0;
+    @(negedge clk);
+    pf_flush = 1'b0;
+    repeat (4) @(negedge clk);
+    pf_expect("after the redirect", '{line_at(32'h0800_0A20), line_at(32'h0800_0A40)});
+
+    // a park whose release comes from a latched wake: the front end leaves the park by itself
+    pf_park = 1'b1;
+    @(negedge clk);
+    pf_park = 1'b0;
+    pf_parked = 1'b1;
+    @(negedge clk);
+    pf_parked = 1'b0;
+    pf_look(32'h0800_0C00, 0);
+    pf_expect("after a latched wake", '{line_at(32'h0800_0C20), line_at(32'h0800_0C40)});
+    packets_checked++;
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -992,6 +1202,7 @@ module tb_icache;
       end
       "zeroize": test_zeroize();
       "defer": test_defer();
+      "prefetch": test_prefetch();
       "random": test_random(20000);
       "random_restart": test_random(20000, 3);
       "reset": begin
