@@ -130,6 +130,11 @@ module gsi_regs
   select_e                          select_r;
   logic                             removed_r;
   logic                             key_slot_r;
+  logic                             write_r;
+  logic                             full_strobe_r;
+  logic                             config_write_r;
+  logic                             dict_write_r;
+  logic                             inv_request_r;
   logic          [            31:0] read_data_r;
 
   // response
@@ -254,14 +259,21 @@ module gsi_regs
     end
   end
 
-  // The address is stable from the setup phase, so we decode it there and register the result.
-  // This keeps the address decode and the dictionary read mux off the PRDATA output path, and the
-  // address off the strobes, which reach the cache tags and the dictionary in the same cycle.
+  // The address, direction, strobes and write data are stable from the setup phase, so we decode
+  // them there and register the result. This keeps the address decode and the dictionary read mux
+  // off the PRDATA output path, and leaves the strobes a few gates from PENABLE. The configuration
+  // strobe in particular restarts the front end in the same cycle.
   always_ff @(posedge i_clk) begin
     if (setup) begin
-      select_r    <= select;
-      removed_r   <= removed;
-      key_slot_r  <= key_slot;
+      select_r <= select;
+      removed_r <= removed;
+      key_slot_r <= key_slot;
+      write_r <= i_pwrite;
+      full_strobe_r <= (i_pstrb == 4'hF);
+      config_write_r <= i_pwrite && (i_pstrb == 4'hF) && !removed
+          && ((select == SEL_REGION) || (select == SEL_DICT));
+      dict_write_r <= i_pwrite && (i_pstrb == 4'hF) && !removed && (select == SEL_DICT);
+      inv_request_r <= (i_pwdata[1:0] != 2'b00);
       read_data_r <= read_data;
     end
   end
@@ -274,15 +286,15 @@ module gsi_regs
     case (select_r)
       SEL_NONE:      write_error = 1'b1;
       SEL_READ_ONLY: write_error = 1'b1;
-      SEL_REGION:    write_error = (i_pstrb != 4'hF) || !i_cfg_write_ok;
-      SEL_DICT:      write_error = (i_pstrb != 4'hF) || (!removed_r && !i_cfg_write_ok);
-      SEL_KEY_WORD:  write_error = (i_pstrb != 4'hF) || (!removed_r && key_locked[key_slot_r]);
-      default:       write_error = (i_pstrb != 4'hF);
+      SEL_REGION:    write_error = !full_strobe_r || !i_cfg_write_ok;
+      SEL_DICT:      write_error = !full_strobe_r || (!removed_r && !i_cfg_write_ok);
+      SEL_KEY_WORD:  write_error = !full_strobe_r || (!removed_r && key_locked[key_slot_r]);
+      default:       write_error = !full_strobe_r;
     endcase
   end
 
-  assign error    = i_pwrite ? write_error : (select_r == SEL_NONE);
-  assign write_en = access && i_pwrite && !write_error && !removed_r;
+  assign error    = write_r ? write_error : (select_r == SEL_NONE);
+  assign write_en = access && write_r && !write_error && !removed_r;
 
   assign o_prdata  = access ? read_data_r : '0;
   assign o_pslverr = access && error;
@@ -352,12 +364,12 @@ module gsi_regs
   end
 
   // dictionary port
-  assign o_dict_we = write_en && (select_r == SEL_DICT);
+  assign o_dict_we = access && dict_write_r && i_cfg_write_ok;
   assign o_dict_addr = i_paddr[DICT_IDX_W+1:2];
   assign o_dict_wdata = i_pwdata;
 
   // cache maintenance
-  assign o_cache_inv_valid = write_en && (select_r == SEL_CACHE_INV) && (i_pwdata[1:0] != 2'b00);
+  assign o_cache_inv_valid = write_en && (select_r == SEL_CACHE_INV) && inv_request_r;
   assign o_cache_inv = '{inv_line: i_pwdata[0], inv_all: i_pwdata[1], line: i_pwdata[31:5]};
 
   // key slots
@@ -376,7 +388,7 @@ module gsi_regs
   assign o_prefetch_en = ctrl_r.prefetch_en;
   assign o_lbuf_en = ctrl_r.lbuf_en;
   assign o_cache_lock = cache_lock_r;
-  assign o_cfg_write = write_en && ((select_r == SEL_REGION) || (select_r == SEL_DICT));
+  assign o_cfg_write = access && config_write_r && i_cfg_write_ok;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_pprot, TCM_BASE};
@@ -414,6 +426,9 @@ module gsi_regs
 
   a_dict_write_is_config : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dict_we |-> o_cfg_write);
+
+  a_config_write_decoded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cfg_write == (write_en && ((select_r == SEL_REGION) || (select_r == SEL_DICT))));
 
   a_region_write_allowed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rst_n && !i_cfg_write_ok) |=> $stable(region_r));
