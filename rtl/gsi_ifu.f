@@ -6,6 +6,7 @@ gsi_ram_1r1w.sv
 gsi_btb.sv
 gsi_gshare.sv
 gsi_lpred.sv
+gsi_ras.sv
 gsi_ftg.sv
 gsi_inflight.sv
 gsi_ftq.sv

@@ -169,6 +169,7 @@ module gsi_ifu
   logic                      replay_hold;
   logic [1:0]                xip_lookup;
   pkt_addr_t                 xip_pkt;
+  pkt_addr_t                 xip_next;
   pkt_attr_t [1:0]           xip_attr;
   parcel_idx_t [1:0]         xip_entry;
   logic [1:0]                xip_drop;
@@ -356,6 +357,7 @@ module gsi_ifu
     .i_tcm_data       (tcm_data),
     .o_xip_lookup     (xip_lookup),
     .o_xip_pkt        (xip_pkt),
+    .o_xip_next       (xip_next),
     .o_xip_attr       (xip_attr),
     .o_xip_entry      (xip_entry),
     .o_xip_drop       (xip_drop),
@@ -431,7 +433,6 @@ module gsi_ifu
   logic                      d_load;
   bundle_t                   d_load_bundle;
   loop_stack_t               deliver_lstack;
-  logic                      deliver_replayed;
   loop_stack_t               inflight_next_lstack;
   logic                      inflight_next_valid;
   logic [1:0]                inflight_loop_pop;
@@ -456,7 +457,6 @@ module gsi_ifu
     .o_bundle          (out_bundle),
     .i_deliver         (deliver),
     .o_lstack          (deliver_lstack),
-    .o_replayed        (deliver_replayed),
     .i_exe_redirect    (i_exe_redirect),
     .i_exe_valid       (i_exe_valid),
     .i_exe_taken       (i_exe_taken),
@@ -522,7 +522,6 @@ module gsi_ifu
     .i_deliver          (deliver),
     .i_deliver_bundle   (out_bundle),
     .i_deliver_lstack   (deliver_lstack),
-    .i_deliver_replayed (deliver_replayed),
     .o_full             (inflight_full),
     .i_exe_valid        (i_exe_valid),
     .i_exe_redirect     (i_exe_redirect),
@@ -582,6 +581,7 @@ module gsi_ifu
       .i_wake           (i_wake),
       .i_lookup         (xip_lookup),
       .i_lookup_pkt     (xip_pkt),
+      .i_lookup_next    (xip_next),
       .i_lookup_attr    (xip_attr),
       .i_lookup_entry   (xip_entry),
       .i_lookup_drop    (xip_drop),
@@ -642,7 +642,8 @@ module gsi_ifu
 
     logic unused_xip;
     assign unused_xip = ^{prefetch_en, cache_lock, cache_inv_valid, cache_inv, key_write_valid,
-                          key_write, zeroize, xip_run, xip_lookup, xip_pkt, xip_attr, xip_entry,
+                          key_write, zeroize, xip_run, xip_lookup, xip_pkt, xip_next, xip_attr,
+                          xip_entry,
                           xip_drop, xip_restart,
                           i_m_arready, i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast, i_m_rvalid,
                           KEYSTREAM_EN};
