@@ -25,6 +25,7 @@ HEADER = [
     "# The random source is random.Random(1).randbytes(65536) of Python. A row whose fault no test can",
     "# see is either proved equivalent (scripts/mutants.py prove ID, with dv/mutants/ID.eqy) or waived",
     "# with its reason, at most two.",
+    "# A row whose line was later rewritten keeps its operator at the same place in the rewritten line.",
 ]
 WRAPPERS = ("gsi_pkg.sv", "gsi_ifu.sv", "gsi_sync.sv", "gsi_ram_sp.sv", "gsi_ram_1r1w.sv")
 SKIP = re.compile(r"\b(assert|assume|cover|property|import|parameter|localparam|input|output|"
@@ -313,20 +314,19 @@ def run(args):
 
 
 def relocate(args):
-    """Moves each row to the current number of its line after edits; rows whose line is gone leave."""
+    """Moves each row to the current number of its line after edits, and lists rows whose line is gone."""
     table = Path(args.table)
-    rows, kept = read_table(table), []
+    rows, gone = read_table(table), 0
     for row in rows:
         index = find_line(row, ROOT)
         if index is None:
-            print(f"{row['id']}  line gone from {row['file']}, row removed")
-            continue
-        if str(index + 1) != row["line"]:
+            print(f"{row['id']}  line gone from {row['file']}: give the row its rewritten line by hand")
+            gone += 1
+        elif str(index + 1) != row["line"]:
             print(f"{row['id']}  {row['file']}:{row['line']} -> {index + 1}")
             row["line"] = str(index + 1)
-        kept.append(row)
-    write_table(table, kept)
-    return 0
+    write_table(table, rows)
+    return 1 if gone else 0
 
 
 def prove(args):
