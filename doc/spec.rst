@@ -514,7 +514,7 @@ The setup or transfer bundle is delivered with the loop fault in these cases:
 * a count of zero,
 * a body length of zero,
 * a fourth nested level,
-* a ``loop_pop`` larger than the current depth,
+* a ``loop_pop`` larger than the current depth, whatever the transfer's direction,
 * a control transfer or loop setup whose last parcel is the last body parcel of an
   active loop.
 
@@ -572,10 +572,12 @@ expanded bundles, and each bundle of the first iteration is written into it as i
 enters D. The replay sequencer reads the buffer one cycle ahead of delivery, so replay
 delivers one bundle a cycle. The FTG predicts fall-through at the end of every level
 that the loop buffer takes, so when replay starts the fall-through bundle is already
-in D and the bundles after it wait in X and the fetch buffer. During replay the FTG,
-the fetch side, the TCM, the cache and the decompressor are idle, and quiesce does not
-stop the replay. Neither the first loop-back nor the exit costs a cycle, so N bundles
-run M times take exactly N x M cycles, for N up to 64 and M up to 65,535.
+in D and the bundles after it wait in the fetch buffer. The aligner cuts the next one
+in the last replay cycle, so that its corrections and taken exits count from there.
+During replay the FTG, the fetch side, the TCM, the cache and the decompressor are
+idle, and quiesce does not stop the replay. Neither the first loop-back nor the exit
+costs a cycle, so N bundles run M times take exactly N x M cycles, for N up to 64 and
+M up to 65,535.
 
 In cycle terms, from the last bundle of the first iteration to the fall-through
 bundle, every bundle is presented in the cycle after its predecessor is accepted, and
@@ -687,17 +689,23 @@ these outcomes:
      - The packet waits for that read.
    * - Any other
      - Miss. A demand fill buffer is allocated, and its read is presented in the next
-       cycle.
+       cycle, or the miss is deferred (see below).
 
 There are four line buffers, one for each read ID: IDs 0 and 1 are the demand fill
 buffers and IDs 2 and 3 hold the prefetches. A buffer is busy from its allocation until
 its line is installed or dropped, and it takes a new read only once the external port
 has also freed its ID. Two packets of one line that miss together share one buffer, and
-a block whose two lines both miss takes both demand buffers.
+a block whose two lines both miss takes both demand buffers. Of two waiting reads of one
+kind, the cache shows the external port only the older one, so the reads of each kind
+are presented in the order of their misses even when the four-cycle spacing of
+encrypted reads holds them back.
 
-A miss that finds no free demand buffer is deferred. Each lane of the lookup has one
-deferred entry, which takes the first demand buffer that frees, lowest ID first, and
-its read is then presented in the next cycle. While a miss is deferred, the fetch reads
+A miss that finds no free demand buffer is deferred. A free buffer is set up for its
+lane before the lookup result is known, the first free buffer for the first packet and
+the second for the second packet, so a miss of the second packet is also deferred when
+the first packet holds the only free buffer. Each lane has one deferred entry, which
+takes the first demand buffer that frees, lowest ID first, and its read is then
+presented in the next cycle. While a miss is deferred, the fetch reads
 no packet outside the TCM, so hits are never held back by busy buffers, only by a
 deferred miss. TCM fetch and delivery of what is already fetched go on. A redirect or a
 front-end correction drops the deferred misses with their packets, and a deferred miss
@@ -735,15 +743,17 @@ The line is written in two halves, the even packet and the odd packet. A half is
 written in a cycle in which the fetch does not read that half's macros, so both halves
 can go in one cycle, and a fetch never waits for a line write.
 
-The victim way is chosen at the first write. It is an invalid unlocked way (way 0
-before way 1), else the LRU way if it is unlocked, else the other way if that one is
-unlocked. With both ways locked, the line is not installed, so every later lookup that
-finds no read of the line in progress reads it again. A line that two fetch blocks
-touch can then be read twice in one pass over the code. The victim stops hitting
-at the first write, and the new line becomes valid at the last write (rule 4 under
-`Reads, fills and lookups that meet`_). Its buffer stays busy until then, so a lookup
-of the line in between waits for the buffer. The LRU bit of a set points at the way
-that was not used last, and hits and installs update it.
+The victim way is chosen when the line's writing starts, one cycle before its first
+data write. It is an invalid unlocked way (way 0 before way 1), else the LRU way if it
+is unlocked, else the other way if that one is unlocked. With both ways locked, the
+line is not installed, so every later lookup that finds no read of the line in progress
+reads it again. A line that two fetch blocks touch can then be read twice in one pass
+over the code. The victim stops hitting from the cycle after the start, so before the
+first data write, and the new line becomes valid in the cycle after its last data
+write (rule 4 under `Reads, fills and lookups that meet`_). Its buffer stays busy until
+then, so a lookup of the line in between waits for the buffer. The LRU bit of a set
+points at the way that was not used last. Installs update it at once and hits one
+cycle later.
 
 Invalidate and zeroize
 ----------------------
@@ -751,13 +761,13 @@ Invalidate and zeroize
 Invalidate by line clears the line that holds a given address, and invalidate all
 clears every line, locked ways included. The cache registers the request, so the lines
 are cleared at the end of the cycle after the register write, and a lookup in that
-cycle can still hit. A fill
-in flight that the invalidate covers completes on the bus, keeps serving the bundles
-waiting for it, and is not installed. ``CACHE_STATUS.INV_BUSY`` is set from the cycle
-after the write until the last beat of every covered read that had issued on the bus
-by the cycle of the write has reached the cache. A covered read that still waits to
-issue, for example for the Q-Channel, does not hold ``INV_BUSY``. A lookup after the
-write misses and issues a new read. An invalidate covers every read allocated up to
+cycle can still hit. A fill in flight that the invalidate covers completes on the bus,
+keeps serving the bundles waiting for it, and is not installed.
+``CACHE_STATUS.INV_BUSY`` is set from the cycle after the write until the last beat of
+every covered read that had issued on the bus by then has reached the cache. A covered
+read that still waits to issue, for example for the Q-Channel, does not hold
+``INV_BUSY``. A lookup from the second cycle after the write misses and issues a new
+read. An invalidate covers every read allocated up to
 and including the cycle of the write, also one that has not issued yet because the
 Q-Channel is not in run. Such a read carries the region attributes of its lookup, which
 software may have changed before invalidating. A read allocated in the cycle after the
@@ -766,7 +776,10 @@ write is not covered.
 Every line keeps whether it came from an encrypted region and its key slot. A zeroize
 of a slot clears every encrypted line of that slot at the end of the cycle after the
 write, and no read under that slot that is in flight or allocated by then is
-installed.
+installed. A killed read that the external port cannot be presenting yet, either a
+deferred miss or a read held back behind an older one of its kind, never goes on the
+bus. Its four beats complete in the cache with the key fault, so the bundles waiting
+for it are delivered with the key fault.
 
 The cache does not track region writes, so software invalidates it after changing a
 region that covers cached code.
@@ -895,14 +908,17 @@ Prefetch
 
 The prefetcher follows L, the line of the latest packet that the fetch looked up
 outside the TCM in an enabled region, and offers the cache lines L+1 and L+2 in that
-order, one a cycle. The cache takes an offered line as done when the line is valid,
-held by a line buffer or a deferred miss, or allocated to a free prefetch ID, whose read
-starts at beat 0.
-When L changes, the prefetcher starts again at the new L+1, and prefetches already
-requested go on. A line is offered only when it lies outside the TCM, its lowest
-matching region is the region of L, and ``CTRL.PREFETCH_EN`` is set. For example, with
-a region that ends at 0x8000_0FFF and L at 0x8000_0FC0, only the line at 0x8000_0FE0
-is prefetched.
+order, one a cycle, from the second cycle after the lookup. The cache takes an offered
+line as done when the line is valid, held by a line buffer or a deferred miss, or
+allocated to a free prefetch ID, whose read starts at beat 0. When L changes, the
+prefetcher starts again at the new L+1, and prefetches already requested go on. A line
+is offered only when it lies outside the TCM, its lowest matching region is the region
+of L, and ``CTRL.PREFETCH_EN`` is set. For example, with a region that ends at
+0x8000_0FFF and L at 0x8000_0FC0, only the line at 0x8000_0FE0 is prefetched.
+
+A prefetch buffer stays busy until its line is installed, so in straight code that runs
+at one bundle a cycle the two prefetch IDs cannot stay two lines ahead, and some lines
+are still demand misses.
 
 The prefetcher offers nothing:
 

@@ -45,7 +45,7 @@ module axi_mem_slave #(
   int unsigned line_gate[int unsigned];     // beats a read of the line sends before it holds
   int unsigned line_latency[int unsigned];  // first-beat latency of the next read of the line
 
-  // statistics, all cleared by clear_stats()
+  // statistics (clear_stats() restarts the counts of reads and beats and the log)
   int unsigned reads;
   int unsigned beats_sent;
   int unsigned error_beats;

@@ -124,6 +124,16 @@ module decode_bfm
   logic              next_exe_loop_save;
   logic              next_exe_loop_restore;
 
+  // random interrupt entries with a loop save into a handler, and the return with the saved stack
+  // once the handler's last bundle is delivered
+  int unsigned       loop_interrupt_permille;
+  int unsigned       loop_handler;
+  int unsigned       loop_handler_end;
+  int unsigned       loop_returns;
+  bit                in_handler;
+  bit                return_request;
+  int unsigned       handler_resume;
+
   initial trace = $test$plusargs("TRACE");
 
   // Ready can be withheld from one address, so a test can keep a chosen bundle in D. Only this
@@ -324,6 +334,13 @@ module decode_bfm
       end
     end
 
+    if (in_handler && exp.addr == loop_handler_end) begin
+      string diff;
+      diff = loop_stack_diff(i_loop_stack, saved_loops);
+      if (diff != "") fail($sformatf("o_loop_stack in the handler (seen/expected):%s", diff));
+      return_request = 1'b1;
+    end
+
     if (exp.wait_kind != WAIT_KIND_NONE && auto_wake) begin
       wake_at.push_back(cycle + longint'(rng_range(int'(wake_min), int'(wake_max))));
     end
@@ -385,6 +402,28 @@ module decode_bfm
       return;
     end
     if (!active) return;
+
+    // interrupt return with the stack the entry saved
+    if (return_request) begin
+      return_request = 1'b0;
+      in_handler = 1'b0;
+      loop_returns++;
+      loop_restore_request = 1'b1;
+      loop_restore_value = loop_stack_to_port(saved_loops);
+      plan_interrupt(handler_resume);
+      return;
+    end
+
+    // interrupt entry that saves the loop stack
+    if (loop_interrupt_permille != 0 && !in_handler && !after_fault
+        && rng_range(0, 999) < int'(loop_interrupt_permille)) begin
+      handler_resume = (pending.size() != 0) ? pending[0].addr : model.pc();
+      in_handler = 1'b1;
+      interrupts++;
+      loop_save_request = 1'b1;
+      plan_interrupt(loop_handler);
+      return;
+    end
 
     // random interrupt: resume at the oldest unresolved bundle, or where we are
     if (interrupt_permille != 0 && rng_range(0, 999) < int'(interrupt_permille) && !after_fault) begin
@@ -509,6 +548,8 @@ module decode_bfm
       wrong_path = 1'b0;
       after_fault = 1'b0;
       presenting = 1'b0;
+      in_handler = 1'b0;
+      return_request = 1'b0;
       last_delivery = cycle;
       ready_r <= 1'b0;
     end else begin
@@ -610,6 +651,7 @@ module decode_bfm
     max_pending = 0;
     loop_saves = 0;
     loop_mispredicts = 0;
+    loop_returns = 0;
   endfunction
 
 endmodule

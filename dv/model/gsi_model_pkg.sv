@@ -356,6 +356,13 @@ package gsi_model_pkg;
       return key_loaded[slot] && !key_zeroized[slot];
     endfunction
 
+    // the key slot of the encrypted region that holds addr can decrypt now
+    function bit key_ready_at(bit [31:0] addr);
+      int n;
+      n = region_of(addr);
+      return (n >= 0) && regions[n].encrypted && key_usable(regions[n].key_slot);
+    endfunction
+
     // a reset of the IFU leaves both key slots empty and unlocked
     function void reset_keys();
       foreach (keys[slot]) begin
@@ -706,7 +713,6 @@ package gsi_model_pkg;
     protected bit fetch_ended;
     protected bit parked;
     protected longint unsigned park_start;
-    protected bit park_on_present;  // a replayed wait bundle parks from its first presented cycle
     protected bit wake_latch;
 
     // Every cut bundle gets a serial number. We keep the serials of the wait bundles whose
@@ -762,7 +768,6 @@ package gsi_model_pkg;
       fetch_ended = 0;
       parked = 0;
       park_start = 0;
-      park_on_present = 0;
       wake_latch = 0;
       next_serial = 0;
       park_serial = 0;
@@ -966,9 +971,7 @@ package gsi_model_pkg;
       exp_bundle_t bundle;
       bit [31:0] next;
       int unsigned gap;
-      bit replayed;
       bundle = model.decode(fetch_pc);
-      replayed = model.loops_enabled && replaying();
       if (model.loops_enabled && (model.loop_fault_in(bundle, fstack_as_model()) != FAULT_CODE_NONE)) begin
         bundle = model.faulted_bundle(fetch_pc, FAULT_CODE_LOOP);
       end
@@ -992,12 +995,11 @@ package gsi_model_pkg;
         fetch_pc = bundle.seq_next;
         earliest_cut = cycle + 1;
       end else if ((bundle.wait_kind == WAIT_KIND_SLEEP) || (bundle.wait_kind == WAIT_KIND_FRAME)) begin
-        // the correction with park is raised in X (cycle + 1), parked from the cycle after, on
-        // the predicted successor
+        // The correction with park is raised in X (cycle + 1), parked from the cycle after, on
+        // the predicted successor. A replayed wait bundle parks the replay in the same cycle.
         fetch_pc = next;
         parked = 1;
-        park_start = replayed ? '1 : cycle + 2;
-        park_on_present = replayed;
+        park_start = cycle + 2;
         park_serial = x_serial;
         earliest_cut = cycle + 3;
       end else if (kind_is_direct(bundle.kind) && bundle.hint) begin
@@ -1107,11 +1109,6 @@ package gsi_model_pkg;
         if (model.loops_enabled) fstack_from_model();
         cycle = cycle + 1;
         return;
-      end
-
-      if (parked && park_on_present && presented && (d_serial == park_serial)) begin
-        park_start = cycle;
-        park_on_present = 0;
       end
 
       // delivery and resolve

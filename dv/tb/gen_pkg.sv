@@ -214,8 +214,6 @@ package gen_pkg;
     function automatic void build(gen_cfg cfg, int unsigned start);
       bundle_desc b;
       int choice;
-      int count;
-      int first;
       int jump_end;
       int call_end;
       int indirect_end;
@@ -287,7 +285,17 @@ package gen_pkg;
         end
       end
 
-      // functions call only higher-numbered functions, so there is no recursion
+      emit_functions(cfg, 1'b1);
+      place(start);
+    endfunction
+
+    // Functions after the main body. With nested calls a function calls only higher-numbered
+    // functions, so there is no recursion.
+    function automatic void emit_functions(gen_cfg cfg, bit nested_calls);
+      bundle_desc b;
+      int first;
+      int count;
+      int choice;
       for (int f = 0; f < cfg.functions; f++) begin
         first = bundles.size();
         function_start.push_back(first);
@@ -301,7 +309,7 @@ package gen_pkg;
             b = new_bundle(cfg, 1'b1);
             set_branch(b, cfg, 1'b0);
             b.target_index = first + rng_range(j + 1, count - 1);
-          end else if (choice < cfg.pct_branch + cfg.pct_call && f < cfg.functions - 1) begin
+          end else if (nested_calls && choice < cfg.pct_branch + cfg.pct_call && f < cfg.functions - 1) begin
             b = new_bundle(cfg, 1'b1);
             b.ctrl = CTRL_CALL;
             b.hint = !rng_chance(cfg.pct_hint_wrong);
@@ -318,8 +326,6 @@ package gen_pkg;
           bundles[i].target_index = function_start[-2 - bundles[i].target_index];
         end
       end
-
-      place(start);
     endfunction
 
     // straight-line code only, ending in a jump to the first bundle
@@ -476,39 +482,13 @@ package gen_pkg;
     function automatic void build_loops(gen_cfg cfg, int unsigned start);
       bundle_desc b;
       int         exits[$];
-      int         first;
-      int         count;
-      int         choice;
       void'(emit_body(cfg, cfg.main_bundles, 0, exits));
       b = new_bundle(cfg, 1'b1);
       b.ctrl = CTRL_JUMP;
       b.hint = 1'b1;
       b.target_index = 0;
       main_count = bundles.size();
-
-      for (int f = 0; f < cfg.functions; f++) begin
-        first = bundles.size();
-        function_start.push_back(first);
-        count = (cfg.function_bundles < 2) ? 2 : cfg.function_bundles;
-        for (int j = 0; j < count; j++) begin
-          choice = rng_range(0, 99);
-          if (j == count - 1) begin
-            b = new_bundle(cfg, 1'b1);
-            b.ctrl = CTRL_RETURN;
-          end else if (choice < cfg.pct_branch && j < count - 2) begin
-            b = new_bundle(cfg, 1'b1);
-            set_branch(b, cfg, 1'b0);
-            b.target_index = first + rng_range(j + 1, count - 1);
-          end else begin
-            b = new_bundle(cfg, 1'b0);
-          end
-        end
-      end
-      foreach (bundles[i]) begin
-        if (bundles[i].target_index <= -2) begin
-          bundles[i].target_index = function_start[-2 - bundles[i].target_index];
-        end
-      end
+      emit_functions(cfg, 1'b0);
       place(start);
     endfunction
 

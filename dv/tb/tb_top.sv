@@ -549,8 +549,8 @@ module tb_top
     return $sformatf("%0.4f", real'(bundles) / real'(cycles));
   endfunction
 
-  `include "loop_tests.svh"
   `include "xip_tests.svh"
+  `include "loop_tests.svh"
   `include "reg_tests.svh"
   `include "top_tests.svh"
 

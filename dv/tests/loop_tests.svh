@@ -256,6 +256,7 @@ task automatic test_loop_zero_overhead();
   longint unsigned spans[$];
   int              failures;
   int              total_failures;
+  int              straddles;
   loop_shape       longest;
 
   // one level, N from 1 to 64 with counts 1, 2 and random, then the largest count
@@ -265,6 +266,14 @@ task automatic test_loop_zero_overhead();
   shapes.push_back(longest);
   shapes.push_back(make_loop(rng_range(100, 400), 64));
   build_loop_program(cfg, shapes, TCM_BASE + 32'h400 + 2 * rng_range(0, 7));
+
+  // fall-through bundles that straddle two packets
+  straddles = 0;
+  foreach (shapes[k]) begin
+    if ((loop_fall_addr(shapes[k]) & 32'hF) + 2 * prog.bundles[shapes[k].last_index + 1].len() > 16) straddles++;
+  end
+  tb_measure("loop_zero_overhead_straddling_fall_throughs", $sformatf("%0d", straddles));
+  if (straddles < 5) tb_fail($sformatf("only %0d loops exit into a bundle that straddles two packets", straddles));
   use_core_defaults();
   u_core.watchdog_limit = 400;
   loop_bring_up(1'b0);
@@ -288,7 +297,60 @@ task automatic test_loop_zero_overhead();
     tb_measure($sformatf("loop_zero_overhead_depth%0d_loops", depth), $sformatf("%0d", shapes.size()));
     tb_measure($sformatf("loop_zero_overhead_depth%0d_extra_cycles_max", depth), $sformatf("%0d", worst));
   end
+  if (XIP_EN) loop_cache_phase(total_failures);
   if (total_failures != 0) tb_fail($sformatf("%0d buffered loops did not take N x M cycles", total_failures));
+endtask
+
+// The same from the instruction cache: the first pass fills it, the second is measured
+task automatic loop_cache_phase(inout int total_failures);
+  gen_cfg          cfg;
+  loop_shape       shapes[$];
+  int              from;
+  longint unsigned cycles;
+  longint unsigned bundles;
+  int unsigned     bad_gaps;
+  longint unsigned worst;
+  int              failures;
+  cfg = default_cfg();
+  shapes.push_back(make_loop(3, 1));
+  shapes.push_back(make_loop(2, 7));
+  shapes.push_back(make_loop(rng_range(3, 9), 16));
+  shapes.push_back(make_loop(2, 64));
+  shapes.push_back(random_nest(2, 1'b1));
+  shapes.push_back(random_nest(3, 1'b1));
+  shapes.push_back(make_loop(3, rng_range(2, 20), 1'b0));
+  build_loop_program(cfg, shapes, XIP_BASE + 32'h200 + 2 * rng_range(0, 7));
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + 32'h3FFF, 1'b1, 1'b0, 1'b0, 1'b0, 32'd0);
+  xip_ext_images = {prog};
+  use_core_defaults();
+  u_core.watchdog_limit = 2000;
+  xip_setup(prog, 32'd0);
+  model.loops_enabled = 1'b1;
+  u_core.prog = prog;
+  u_core.redirect(prog.entry);
+  wait_delivered_count(loop_fall_addr(shapes[shapes.size()-1]), 1);
+  from = u_core.present_log.size();
+  wait_delivered_count(loop_fall_addr(shapes[shapes.size()-1]), 1);
+  repeat (4) @(posedge clk);
+  stop_core();
+  worst = 0;
+  failures = 0;
+  foreach (shapes[k]) begin
+    bit from_fetch;
+    from_fetch = k == shapes.size() - 1;
+    measure_loop($sformatf("cache loop %0d", k), shapes[k], from_fetch ? 2 : 1, from, cycles, bundles, bad_gaps);
+    if (cycles != loop_bundles(shapes[k]) + (from_fetch ? loop_backs(shapes[k]) : 0) || bad_gaps != 0) begin
+      failures++;
+      $display("cache loop %0d: %0d cycles for %0d bundles (%0d odd gaps)", k, cycles, bundles, bad_gaps);
+    end
+    if (!from_fetch && cycles - bundles > worst) worst = cycles - bundles;
+  end
+  tb_measure("loop_zero_overhead_cache_loops", $sformatf("%0d", shapes.size()));
+  tb_measure("loop_zero_overhead_cache_extra_cycles_max", $sformatf("%0d", worst));
+  tb_measure("loop_zero_overhead_cache_external_reads", $sformatf("%0d", u_xmem.reads));
+  check_loop_predictions("loop_zero_overhead_cache");
+  total_failures += failures;
 endtask
 
 // loops run from fetch: one bubble at every loop-back
@@ -344,10 +406,53 @@ task automatic test_loop_from_fetch();
   total_failures += failures;
   if (total_failures != 0) tb_fail($sformatf("%0d loops from fetch did not take one bubble per loop-back", total_failures));
   loop_dropped_phase();
+  loop_lbuf_toggle_phase();
 endtask
 
-// buffered loops whose capture is dropped (over 64 bundles, or a branch in the body): one loop
-// restart at the first loop-back, then one bubble at every loop-back, in static mode
+// CTRL.LBUF_EN written while parked between loops, in static mode: a buffered loop replays or
+// runs from fetch as the bit was when its setup was delivered
+task automatic loop_lbuf_toggle_phase();
+  gen_cfg      cfg;
+  loop_shape   shapes[$];
+  bit          lbuf;
+  int          gaps[$];
+  int unsigned wait_addr;
+  cfg = default_cfg();
+  for (int k = 0; k < 6; k++) shapes.push_back(make_loop(rng_range(3, 5), rng_range(2, 10)));
+  build_loop_program(cfg, shapes, TCM_BASE + 32'h3C00 + 2 * rng_range(0, 7));
+  foreach (shapes[k]) prog.bundles[shapes[k].last_index + 1].wait_kind = WAIT_FRAME;
+  prog.place(prog.base);
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.watchdog_limit = 2000;
+  loop_bring_up(1'b1);
+  lbuf = 1'b1;
+  foreach (shapes[k]) begin
+    wait_addr = loop_fall_addr(shapes[k]);
+    wait_delivered_count(wait_addr, 1);
+    u_core.drain();
+    lbuf = !lbuf;
+    u_apb.write_expect(REG_CTRL, {29'd0, lbuf, 1'b1, 1'b1}, 1'b0);
+    model.set_lbuf_en(lbuf);
+    check_apb("CTRL.LBUF_EN while parked");
+    u_core.pulse_wake();
+  end
+  repeat (20) @(posedge clk);
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+  foreach (shapes[k]) gaps.push_back(loop_back_gap(prog.bundles[shapes[k].last_index].addr, loop_first_addr(shapes[k]), 0, 1));
+  tb_measure("loop_from_fetch_lbuf_toggle_loop_back_cycles",
+             $sformatf("%0d,%0d,%0d,%0d,%0d,%0d", gaps[0], gaps[1], gaps[2], gaps[3], gaps[4], gaps[5]));
+  foreach (gaps[k]) begin
+    if (gaps[k] != ((k % 2 == 0) ? 1 : 2)) tb_fail($sformatf("loop %0d: first loop-back %0d cycles with CTRL.LBUF_EN %0d", k, gaps[k], k % 2 == 0));
+  end
+  check_loop_predictions("loop_from_fetch_lbuf_toggle");
+endtask
+
+// buffered loops whose capture is dropped (over 64 bundles, a branch or a setup without the
+// buffered flag in the body): one loop restart at the first loop-back, then one bubble at every
+// loop-back, in static mode
 task automatic loop_dropped_phase();
   gen_cfg     cfg;
   loop_shape  shapes[$];
@@ -357,6 +462,7 @@ task automatic loop_dropped_phase();
   int unsigned start_addr;
   cfg = default_cfg();
   for (int k = 0; k < 6; k++) shapes.push_back(make_loop(rng_range(3, 5), (k < 3) ? rng_range(65, 80) : rng_range(3, 20)));
+  for (int k = 6; k < 8; k++) shapes.push_back(wrap_loop(rng_range(3, 5), make_loop(rng_range(1, 3), rng_range(1, 4), 1'b0), 1, 1));
   build_loop_program(cfg, shapes, TCM_BASE + 32'h3400 + 2 * rng_range(0, 7));
   for (int k = 3; k < 6; k++) begin
     b = prog.bundles[shapes[k].first_index + 1];
@@ -380,9 +486,11 @@ task automatic loop_dropped_phase();
     gaps.push_back(loop_back_gap(end_addr, start_addr, 0, 2));
   end
   tb_measure("loop_from_fetch_dropped_first_loop_back_cycles",
-             $sformatf("%0d,%0d,%0d,%0d,%0d,%0d", gaps[0], gaps[2], gaps[4], gaps[6], gaps[8], gaps[10]));
+             $sformatf("%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", gaps[0], gaps[2], gaps[4], gaps[6], gaps[8], gaps[10],
+                       gaps[12], gaps[14]));
   tb_measure("loop_from_fetch_dropped_second_loop_back_cycles",
-             $sformatf("%0d,%0d,%0d,%0d,%0d,%0d", gaps[1], gaps[3], gaps[5], gaps[7], gaps[9], gaps[11]));
+             $sformatf("%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", gaps[1], gaps[3], gaps[5], gaps[7], gaps[9], gaps[11],
+                       gaps[13], gaps[15]));
   tb_measure("loop_from_fetch_dropped_captures", $sformatf("%0d", timing.captures_dropped));
   check_loop_predictions("loop_from_fetch_dropped");
 endtask
@@ -475,35 +583,113 @@ endfunction
 
 // random programs with nested loops, dynamic mode
 
+// An interrupt handler with a loop of its own, ending in a bundle whose delivery makes the core
+// return, then a jump to itself
+function automatic void add_loop_handler(input gen_cfg cfg, output int first, output int last);
+  bundle_desc b;
+  loop_shape  shape;
+  first = prog.bundles.size();
+  void'(prog.plain_bundle(cfg));
+  shape = make_loop(rng_range(1, 3), rng_range(1, 4), rng_chance(70));
+  emit_loop(cfg, shape);
+  void'(prog.plain_bundle(cfg));
+  last = prog.bundles.size();
+  void'(prog.plain_bundle(cfg));
+  b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+  b.target_index = b.index;
+endfunction
+
 task automatic test_loop_random();
   gen_cfg      cfg;
   int unsigned start;
+  int          handler_first;
+  int          handler_last;
   cfg = loop_random_cfg(1'b1);
   prog = new();
   start = rng_chance(50) ? TCM_BASE + 32'h400 : BANK1 - 32'h400;
   prog.build(cfg, start + 2 * rng_range(0, 7));
+  add_loop_handler(cfg, handler_first, handler_last);
+  prog.place(prog.base);
   use_core_defaults();
   loop_core_random(5, 3);
   u_core.train_percent = rng_range(70, 100);
+  u_core.loop_interrupt_permille = 2;
+  u_core.loop_handler = prog.bundles[handler_first].addr;
+  u_core.loop_handler_end = prog.bundles[handler_last].addr;
   loop_bring_up(1'b0, !rng_chance(15));
   run_until_checked(5000);
   stop_core();
   loop_run_measures("loop_random");
+  tb_measure("loop_random_loop_saves", $sformatf("%0d", u_core.loop_saves));
+  tb_measure("loop_random_loop_returns", $sformatf("%0d", u_core.loop_returns));
   check_loop_predictions("loop_random");
+  if (XIP_EN) loop_random_external_phase();
+endtask
+
+// the same in external code through the cache, encrypted where the build decrypts, with misses
+// during captures and from-fetch loops
+task automatic loop_random_external_phase();
+  gen_cfg cfg;
+  bit     encrypted;
+  cfg = loop_random_cfg(1'b1);
+  prog = new();
+  prog.build(cfg, XIP_BASE + 32'h200 + 2 * rng_range(0, 7));
+  encrypted = KEYSTREAM_EN;
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + 32'hFFFF, 1'b1, 1'b0, encrypted, 1'b0, rng32());
+  if (encrypted) xip_set_key(0, xip_random_key());
+  xip_ext_images = {prog};
+  use_core_defaults();
+  loop_core_random(30, 2);
+  u_xmem.latency_min = 2;
+  u_xmem.latency_max = 30;
+  xip_setup(prog, 32'd0);
+  model.loops_enabled = 1'b1;
+  u_core.prog = prog;
+  u_core.redirect(prog.entry);
+
+  // invalidates in the background keep misses coming while loops are captured and replayed
+  xip_background_stop = 1'b0;
+  fork
+    xip_background_invalidates(20, 120, prog);
+  join_none
+  run_until_checked(u_core.checked + 3000);
+  xip_background_stop = 1'b1;
+  stop_core();
+  repeat (50) @(posedge clk);
+  loop_run_measures("loop_random_external");
+  tb_measure("loop_random_external_reads", $sformatf("%0d", u_xmem.reads));
+  check_loop_predictions("loop_random_external");
 endtask
 
 // random loop programs in static mode: every bundle on the timing model's cycle, with
 // backpressure, interrupts, re-executes and completed redirects in capture and replay
 
 task automatic loop_static_phase(input string label, input bit branches, input int ready_low,
-                                 input int redirect_permille, input int bundles, input bit lbuf_en = 1'b1);
+                                 input int redirect_permille, input int bundles, input bit lbuf_en = 1'b1,
+                                 input int save_permille = 0, input int resolve_min = 0);
   gen_cfg cfg;
+  int     handler_first;
+  int     handler_last;
   cfg = loop_random_cfg(branches);
   prog = new();
   prog.build(cfg, TCM_BASE + 32'h800 + 2 * rng_range(0, 7));
+  if (save_permille != 0) begin
+    add_loop_handler(cfg, handler_first, handler_last);
+    prog.place(prog.base);
+  end
   use_core_defaults();
   loop_core_random(ready_low, redirect_permille);
   if (redirect_permille == 0) u_core.spurious_wake_permille = 0;
+  u_core.loop_interrupt_permille = save_permille;
+  if (resolve_min != 0) begin
+    u_core.resolve_min = resolve_min;
+    u_core.resolve_max = 2 * resolve_min;
+  end
+  if (save_permille != 0) begin
+    u_core.loop_handler = prog.bundles[handler_first].addr;
+    u_core.loop_handler_end = prog.bundles[handler_last].addr;
+  end
   loop_bring_up(1'b1, lbuf_en);
   run_until_checked(bundles);
   stop_core();
@@ -522,6 +708,13 @@ task automatic test_loop_static();
   loop_static_phase("backpressure_redirects", 1'b0, 20, 4, 3000);
   loop_static_phase("branches_redirects", 1'b1, 20, 4, 3000);
   loop_static_phase("lbuf_off", 1'b1, 50, 2, 2000, 1'b0);
+  loop_static_phase("interrupt_saves", 1'b1, 30, 3, 3000, 1'b1, 2);
+  tb_measure("loop_static_interrupt_saves_returns", $sformatf("%0d", u_core.loop_returns));
+
+  // slow resolves, so replay and fetch stop at 16 unresolved bundles
+  loop_static_phase("inflight_limit", 1'b0, 100, 0, 2000, 1'b1, 0, 20);
+  tb_measure("loop_static_inflight_limit_max_unresolved", $sformatf("%0d", u_core.max_pending));
+  if (u_core.max_pending != INFLIGHT_LIMIT) tb_fail($sformatf("%0d bundles unresolved at most, not %0d", u_core.max_pending, INFLIGHT_LIMIT));
 endtask
 
 // loops from fetch with mispredicted branches inside and short bodies whose end is fetched
@@ -1124,7 +1317,7 @@ task automatic interrupt_round(input string label, input int unsigned hold_at, i
   wait_parked(park_addr);
   diff = loop_stack_diff(loop_stack, u_core.saved_loops);
   if (diff != "") tb_fail($sformatf("%s: o_loop_stack changed in the handler:%s", label, diff));
-  u_core.loop_restore_value = loop_stack;
+  u_core.loop_restore_value = loop_stack_to_port(u_core.saved_loops);
   u_core.loop_restore_request = 1'b1;
   u_core.redirect(hold_at);
 endtask
@@ -1280,9 +1473,16 @@ task automatic test_loop_dict_write();
           if (!done) tb_fail("Q-Channel request not accepted while parked");
           u_apb.read_expect(REG_STATUS, 32'h0000_0007, 1'b0, 32'h0000_0007);
           check_apb("held, stopped and parked in replay");
-          // the dictionary word, a region, or both
+          // the dictionary word, a region, or both; once with the wake in the cycle of the write
           if (k != 1) begin
             word = prog.dict[index] ^ (rng32() | 32'h0000_0100);
+            // The core takes a wake request at the next edge, so one set just after this edge
+            // lands in the access phase of a write whose setup phase starts at the next falling edge.
+            if (phase == 0 && k == 0) begin
+              @(posedge clk);
+              #1;
+              u_core.wake_request = 1'b1;
+            end
             u_apb.write_expect(REG_DICT + 12'(4 * index), word, 1'b0);
             model.write_dict(index, word);
             prog.dict[index] = word;
@@ -1291,8 +1491,10 @@ task automatic test_loop_dict_write();
           timing.drop_capture();
           check_apb("configuration write in replay");
         end
-        if (present_after(delivered) >= 0) tb_fail("a bundle was presented while parked");
-        u_core.pulse_wake();
+        if (!(n == 2 && phase == 0 && k == 0)) begin
+          if (present_after(delivered) >= 0) tb_fail("a bundle was presented while parked");
+          u_core.pulse_wake();
+        end
         repeat (6) @(posedge clk);
         first = present_after(delivered);
         if (first < 0 || u_core.present_log[first].addr != successor) begin
@@ -1321,7 +1523,9 @@ task automatic test_loop_dict_write();
   tb_measure("loop_dict_write_wake_cycles", $sformatf("%0d,%0d,%0d,%0d,%0d,%0d", latency[0], latency[1], latency[2],
                                                         latency[3], latency[4], latency[5]));
   tb_measure("loop_dict_write_body_bundles_after_writes", $sformatf("%0d", new_words));
-  foreach (latency[i]) if (latency[i] != 3) tb_fail("wake after a dictionary write in replay not 3 cycles");
+  foreach (latency[i]) begin
+    if (latency[i] != ((i == 0) ? 4 : 3)) tb_fail($sformatf("wake %0d after a write in replay: %0d cycles", i, latency[i]));
+  end
 endtask
 
 // redirects into and out of buffered loops: a new capture starts at the next loop-back, and

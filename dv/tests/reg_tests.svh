@@ -1128,7 +1128,7 @@ function automatic int reg_delivered_count(input int unsigned addr);
   return count;
 endfunction
 
-// straddling jumps on the architectural path: how often each was predicted to its target
+// straddling branches on the architectural path: how often each was predicted taken
 bit          reg_straddle_monitor_en;
 int unsigned reg_straddle_target[int unsigned];
 int unsigned reg_straddle_seen[int unsigned];

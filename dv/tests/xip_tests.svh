@@ -46,7 +46,14 @@ longint unsigned xip_cover_cycle;
 longint unsigned xip_alloc_bound;
 longint unsigned xip_ar_busy_start;
 longint unsigned xip_redirect_cycle;
+
+// Checks against the model's regions and keys, on in tests that set them up through xip_setup
+bit              xip_model_checks;
+longint unsigned xip_encrypted_issue;
 bit              xip_arvalid_before;
+bit              xip_ar_waiting_before;
+logic            xip_qactive_before;
+logic            xip_qaccept_before;
 
 always @(posedge clk) begin
   xip_cycle++;
@@ -54,6 +61,7 @@ always @(posedge clk) begin
     xip_outstanding = 0;
     xip_line_busy.delete();
     xip_line_issue.delete();
+    xip_encrypted_issue = 0;
     xip_ar_waiting = 1'b0;
     xip_arvalid_before = 1'b0;
     xip_qreq_low = 1'b0;
@@ -67,6 +75,7 @@ always @(posedge clk) begin
     xip_qaccept_low = qaccept_n === 1'b0;
 
     // a read presented once the synchronized request is low
+    xip_ar_waiting_before = xip_ar_waiting;
     if (m_arvalid === 1'b1 && !xip_arvalid_before) xip_ar_busy_start = xip_cycle;
     xip_arvalid_before = m_arvalid === 1'b1;
     if (m_arvalid === 1'b1 && !xip_ar_waiting) begin
@@ -82,6 +91,22 @@ always @(posedge clk) begin
     if (psel && penable && pwrite && (paddr == REG_CACHE_INV || paddr == REG_KEY_ZEROIZE)) begin
       xip_cover_cycle = xip_cycle;
     end
+    // Encrypted reads issue at least four cycles apart, and a miss under an empty key slot reads
+    // nothing. A read whose miss came before a zeroize may still be presented after it.
+    xip_alloc_bound = xip_ar_busy_start - 12;
+    if (xip_redirect_cycle < xip_alloc_bound) xip_alloc_bound = xip_redirect_cycle;
+    if (xip_model_checks && m_arvalid === 1'b1 && !xip_ar_waiting_before && model.encrypted_at(m_araddr)
+        && !model.key_ready_at(m_araddr) && xip_zeroize_cycle < xip_alloc_bound) begin
+      tb_fail($sformatf("cycle %0d: read at 0x%08h presented under an empty key slot", xip_cycle, m_araddr));
+    end
+    if (xip_model_checks && m_arvalid === 1'b1 && m_arready === 1'b1 && model.encrypted_at(m_araddr)) begin
+      if (xip_encrypted_issue != 0 && xip_cycle < xip_encrypted_issue + 4) begin
+        tb_fail($sformatf("cycle %0d: encrypted read at 0x%08h issued %0d cycles after the one before", xip_cycle,
+                          m_araddr, xip_cycle - xip_encrypted_issue));
+      end
+      xip_encrypted_issue = xip_cycle;
+    end
+
     if (m_arvalid === 1'b1 && m_arready === 1'b1) begin
       xip_outstanding++;
       xip_ar_cycle = xip_cycle;
@@ -105,6 +130,12 @@ always @(posedge clk) begin
         xip_line_busy[xip_id_line[m_rid]]--;
       end
     end
+
+    if (u_core.trace && (qactive !== xip_qactive_before || qaccept_n !== xip_qaccept_before)) begin
+      $display("xip %0d: qreq_n %b qaccept_n %b qactive %b", xip_cycle, qreq_n, qaccept_n, qactive);
+    end
+    xip_qactive_before = qactive;
+    xip_qaccept_before = qaccept_n;
 
     // QACTIVE means a miss waits for the master, which never happens in the run state
     if (qactive === 1'b1 && qreq_n === 1'b1 && qaccept_n === 1'b1 && xip_cycle > xip_qaccept_rise_cycle + 2
@@ -245,6 +276,7 @@ task automatic xip_setup(input code_image p, input int unsigned entry);
   reset_dut(8);
   new_model();
   model.xip_built = 1;
+  xip_model_checks = 1'b1;
   xip_traffic_expected = XIP_EN;
   u_xmem.clear_stats();
   u_core.prog = p;
@@ -421,10 +453,13 @@ task automatic xip_check_line_reads(input string label, input logic [31:0] first
   end
 endtask
 
-// Reads of a straight program start at beat 0, except the read of the line that holds a redirect
-// target, which starts at the beat that holds the target.
-task automatic xip_check_critical_beats(input string label, input logic [31:0] target);
+// Reads of a straight program start at beat 0, except the demand read of the line that holds a
+// redirect target or the target of the program's closing jump, which starts at the beat that
+// holds that target.
+task automatic xip_check_critical_beats(input string label, input logic [31:0] target,
+                                        input logic [31:0] jump_target);
   foreach (u_xmem.log[i]) begin
+    if (u_xmem.log[i].id < 2 && u_xmem.log[i].addr == {jump_target[31:3], 3'b000}) continue;
     if (xip_line(u_xmem.log[i].addr) == xip_line(target) && u_xmem.log[i].id < 2) begin
       if (u_xmem.log[i].addr != {target[31:3], 3'b000}) begin
         tb_fail($sformatf("%s: read of the target line at 0x%08h, critical beat is 0x%08h", label,
@@ -505,7 +540,7 @@ task automatic test_xip_fetch();
       if (xip_reads_expected(b.addr)) begin
         if (u_xmem.reads_of_line(b.addr) != 0) tb_fail({label, ": the cached first line was read"});
         if (u_xmem.reads_of_line(next_line) != 1) tb_fail({label, ": the missing line was not read once"});
-        xip_check_critical_beats(label, b.addr);
+        xip_check_critical_beats(label, b.addr, images[k].entry);
       end
       count++;
       straddlers++;
@@ -533,7 +568,7 @@ task automatic test_xip_fetch();
         if (offset >= 8 && u_xmem.reads_of_line(xip_line(target) + 32) != 1) begin
           tb_fail({label, ": next line of the block not read once"});
         end
-        xip_check_critical_beats(label, target);
+        xip_check_critical_beats(label, target, images[k].entry);
         xip_expect_no_prefetch(label);
       end
     end
@@ -1202,7 +1237,12 @@ task automatic test_xip_decrypt_latency();
           break;
         end
       end
-      tb_measure($sformatf("xip_decrypt_latency_%s_most_cycles_later", label), $sformatf("%0d", worst_added));
+      if (mode == 2) begin
+        tb_measure($sformatf("xip_decrypt_latency_%s_later_bundles_added_cycles_measured_only", label),
+                   $sformatf("%0d", worst_added));
+      end else begin
+        tb_measure($sformatf("xip_decrypt_latency_%s_added_cycles_checked", label), $sformatf("%0d", worst_added));
+      end
     end
   end
   stop_core();
@@ -1627,15 +1667,15 @@ task automatic test_xip_keys();
     u_apb.read_expect(REG_KEY_STATUS, 32'd0, 1'b0);
     u_apb.write_expect(REG_KEY0, zero_key[31:0], 1'b0);
     u_apb.write_expect(REG_KEY0 + 12'h8, {16'hFFFF, zero_key[79:64]}, 1'b0);
-    u_apb.read_expect(REG_KEY_STATUS, xip_key_status(2'b01, 2'b00), 1'b0);
     model.set_key(0, zero_key);
+    u_apb.read_expect(REG_KEY_STATUS, xip_key_status(2'b01, 2'b00), 1'b0);
     // slot 1 in another word order; bits 31:16 of W2 are ignored
     u_apb.write_expect(REG_KEY1 + 12'h8, {16'h0000, ones_key[79:64]}, 1'b0);
     u_apb.write_expect(REG_KEY1, ones_key[31:0], 1'b0);
     u_apb.read_expect(REG_KEY_STATUS, xip_key_status(2'b01, 2'b00), 1'b0);
     u_apb.write_expect(REG_KEY1 + 12'h4, ones_key[63:32], 1'b0);
-    u_apb.read_expect(REG_KEY_STATUS, xip_key_status(2'b11, 2'b00), 1'b0);
     model.set_key(1, ones_key);
+    u_apb.read_expect(REG_KEY_STATUS, xip_key_status(2'b11, 2'b00), 1'b0);
 
     // loaded slots are locked and read zero
     u_apb.write_expect(REG_KEY0 + 12'h4, rng32(), KEYSTREAM_EN);
@@ -2207,6 +2247,59 @@ task automatic test_xip_xfetch_5();
   stop_core();
 endtask
 
+// code that runs from the end of the TCM into the external window
+
+task automatic test_xip_tcm_boundary();
+  gen_cfg      cfg;
+  code_image   p;
+  logic [31:0] tcm_end;
+  bundle_desc  b;
+  int          redirects;
+
+  tcm_end = TCM_BASE + TCM_BYTES;
+  cfg = default_cfg();
+  p = new();
+  p.build_straight(cfg, tcm_end - 32'h120, 80);
+  xip_place_straddling(p, tcm_end - 32'h120, tcm_end);
+  xip_clear_env();
+  xip_set_region(0, tcm_end, tcm_end + XIP_PAGE - 1, 1'b1, rng_chance(30), KEYSTREAM_EN && rng_chance(50), 1'b0,
+                 rng32());
+  xip_set_key(0, xip_random_key());
+  xip_ext_images = {p};
+  use_core_defaults();
+  u_core.watchdog_limit = 2000;
+  u_xmem.latency_min = 2;
+  u_xmem.latency_max = 20;
+  xip_setup(p, 32'd0);
+  u_core.prog = p;
+
+  // laps from cold, then redirects to every bundle that starts in the last 32 bytes of the TCM
+  for (int prefetch = 0; prefetch < 2; prefetch++) begin
+    xip_set_prefetch(prefetch);
+    xip_invalidate_all();
+    u_xmem.clear_stats();
+    xip_redirect(p.entry);
+    xip_run(2 * p.bundles.size());
+    xip_park();
+    xip_check_line_reads($sformatf("prefetch %0d laps", prefetch), tcm_end, p.limit - 1, 1);
+    redirects = 0;
+    for (int cold = 0; cold < 2; cold++) begin
+      foreach (p.bundles[i]) begin
+        b = p.bundles[i];
+        if (b.addr < tcm_end - 32 || b.addr >= tcm_end) continue;
+        if (cold) xip_invalidate_all();
+        xip_redirect(b.addr);
+        xip_run(6);
+        xip_park();
+        redirects++;
+      end
+    end
+    tb_measure($sformatf("xip_tcm_boundary_prefetch%0d_redirects", prefetch), $sformatf("%0d", redirects));
+    if (redirects == 0) tb_fail("no bundle starts in the last 32 bytes of the TCM");
+  end
+  stop_core();
+endtask
+
 // dispatch
 task automatic run_xip_test(input string test, output bit found);
   found = 1'b1;
@@ -2231,6 +2324,7 @@ task automatic run_xip_test(input string test, output bit found);
     "xip_xfetch_3":       test_xip_xfetch_3();
     "xip_xfetch_4":       test_xip_xfetch_4();
     "xip_xfetch_5":       test_xip_xfetch_5();
+    "xip_tcm_boundary":   test_xip_tcm_boundary();
     default: found = 1'b0;
   endcase
 endtask
