@@ -118,6 +118,8 @@ module gsi_icache
   logic       [  XREADS-1:0]                               fb_kill_now;
   logic       [  XREADS-1:0]                               fb_alloc;
   logic       [  XREADS-1:0]                               fb_cancel;
+  logic       [  XREADS-1:0]                               fb_wanted_r;
+  logic       [  XREADS-1:0]                               fb_wanted_nxt;
   xread_t     [  XREADS-1:0]                               load_read;
 
   // lookup in A
@@ -764,8 +766,27 @@ module gsi_icache
     end
   end
 
-  // A deferred miss will need the channel as well, so it counts as waiting.
-  assign o_demand_waiting = (|fb_req_r[DEMAND-1:0] || |defer_valid_r) && !i_run;
+  // A prefetch that a lookup joined and a deferred miss hold up the fetch just like a demand read,
+  // so they count as waiting too.
+  always_comb begin
+    fb_wanted_nxt = fb_wanted_r;
+    for (int id = 0; id < XREADS; id++) begin
+      if (fb_alloc[id]) fb_wanted_nxt[id] = (id < DEMAND);
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (i_lookup[lane] && lane_join[lane]) fb_wanted_nxt[lane_join_id[lane]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fb_wanted_r <= '0;
+    end else begin
+      fb_wanted_r <= fb_wanted_nxt;
+    end
+  end
+
+  assign o_demand_waiting = (|(fb_req_r & fb_wanted_r) || |defer_valid_r) && !i_run;
 
   assign o_inv_busy = |fb_inv_wait_r || |(fb_cover_now & ~fb_req_nxt);
 
