@@ -133,6 +133,7 @@ module gsi_regs
   logic                             write_r;
   logic                             full_strobe_r;
   logic                             config_write_r;
+  logic                             access_due_r;
   logic                             dict_write_r;
   logic                             inv_request_r;
   logic          [            31:0] read_data_r;
@@ -294,7 +295,7 @@ module gsi_regs
   end
 
   assign error    = write_r ? write_error : (select_r == SEL_NONE);
-  assign write_en = access && write_r && !write_error && !removed_r;
+  assign write_en = access && access_due_r && write_r && !write_error && !removed_r;
 
   assign o_prdata  = access ? read_data_r : '0;
   assign o_pslverr = access && error;
@@ -364,7 +365,7 @@ module gsi_regs
   end
 
   // dictionary port
-  assign o_dict_we = access && dict_write_r && i_cfg_write_ok;
+  assign o_dict_we = access && access_due_r && dict_write_r && i_cfg_write_ok;
   assign o_dict_addr = i_paddr[DICT_IDX_W+1:2];
   assign o_dict_wdata = i_pwdata;
 
@@ -382,13 +383,26 @@ module gsi_regs
   assign o_zeroize = (write_en && (select_r == SEL_KEY_ZEROIZE)) ?
       (i_pwdata[KEY_SLOTS-1:0] & ~i_key_zeroized) : '0;
 
+  // The configuration strobe restarts the front end in the cycle of the write, so it comes from
+  // flops alone. APB puts the access phase in the cycle after the setup phase, and PREADY is high
+  // outside reset, so a transfer completes exactly when access_due_r is set. In a reset cycle the
+  // strobe can still rise, which is harmless because every state it restarts is being reset.
+  assign o_cfg_write = access_due_r && config_write_r && i_cfg_write_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      access_due_r <= 1'b0;
+    end else begin
+      access_due_r <= setup;
+    end
+  end
+
   // configuration outputs
-  assign o_region_cfg = region_r;
-  assign o_static_all = ctrl_r.static_all;
+  assign o_region_cfg  = region_r;
+  assign o_static_all  = ctrl_r.static_all;
   assign o_prefetch_en = ctrl_r.prefetch_en;
-  assign o_lbuf_en = ctrl_r.lbuf_en;
-  assign o_cache_lock = cache_lock_r;
-  assign o_cfg_write = access && config_write_r && i_cfg_write_ok;
+  assign o_lbuf_en     = ctrl_r.lbuf_en;
+  assign o_cache_lock  = cache_lock_r;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_pprot, TCM_BASE};
@@ -397,10 +411,10 @@ module gsi_regs
 `ifndef SYNTHESIS
   logic [APB_ADDR_W+39:0] request;
   logic [1:0] response;
-  logic [4:0] strobes;
+  logic [3:0] strobes;
   assign request  = {i_paddr, i_pwrite, i_pwdata, i_pstrb, i_pprot};
   assign response = {o_pready, o_pslverr};
-  assign strobes  = {o_dict_we, o_cache_inv_valid, o_key_write_valid, |o_zeroize, o_cfg_write};
+  assign strobes  = {o_dict_we, o_cache_inv_valid, o_key_write_valid, |o_zeroize};
 
   // verilog_format: off
   a_no_ready_in_reset : assert property (@(posedge i_clk)
@@ -428,7 +442,11 @@ module gsi_regs
     o_dict_we |-> o_cfg_write);
 
   a_config_write_decoded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cfg_write == (write_en && ((select_r == SEL_REGION) || (select_r == SEL_DICT))));
+    (i_rst_n && access_due_r) |->
+    (o_cfg_write == (write_en && ((select_r == SEL_REGION) || (select_r == SEL_DICT)))));
+
+  a_config_write_in_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cfg_write |-> (i_psel && i_penable));
 
   a_region_write_allowed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rst_n && !i_cfg_write_ok) |=> $stable(region_r));

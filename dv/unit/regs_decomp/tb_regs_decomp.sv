@@ -442,7 +442,9 @@ module tb_regs_decomp;
     if (seen.zeroize != '0) strobe_count["zeroize"]++;
   endtask
 
-  // Outside an access phase, and in every reset cycle, no build gives a strobe.
+  // Outside an access phase, and in every reset cycle, no build gives a strobe. The configuration
+  // strobe is the exception: it may rise in the access phase of a transfer that a reset cuts off,
+  // because what it restarts is reset in the same cycle.
   initial begin
     strobes_t none;
     none = '{default: '0};
@@ -450,7 +452,10 @@ module tb_regs_decomp;
       @(negedge clk);
       #2;
       if (!(psel && penable && rst_n)) begin
-        for (int b = 0; b < BUILDS; b++) check_strobes("outside an access phase", b, none);
+        for (int b = 0; b < BUILDS; b++) begin
+          none.cfg_write = (psel && penable && !rst_n) ? cfg_write[b] : 1'b0;
+          check_strobes("outside an access phase", b, none);
+        end
       end
     end
   end
@@ -902,9 +907,12 @@ module tb_regs_decomp;
     apb_read(ID);
   endtask
 
-  // A transfer whose access phase waits through the end of reset completes in the first cycle
-  // after it, and a transfer started in that cycle completes in the next.
-  task automatic first_cycle_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+  // A master that keeps a transfer through the reset breaks the reset rule of APB. The block
+  // answers it in the first cycle after reset, because PREADY follows the reset, but takes no
+  // write whose setup phase it did not see.
+  task automatic write_through_reset(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+    strobes_t none;
+    none    = '{default: '0};
     rst_n   = 1'b0;
     psel    = 1'b1;
     penable = 1'b0;
@@ -918,41 +926,44 @@ module tb_regs_decomp;
     inputs_after_reset();
     #1;
     for (int b = 0; b < BUILDS; b++) begin
-      if (pready[b] !== 1'b1 || pslverr[b] !== model_write_error(b, addr, 4'hF)) begin
-        $error("build %0d: first cycle after reset at 0x%03h: PREADY %b PSLVERR %b", b, addr,
-               pready[b], pslverr[b]);
+      if (pready[b] !== 1'b1) begin
+        $error("build %0d: first cycle after reset at 0x%03h: PREADY %b", b, addr, pready[b]);
         errors++;
       end
-      check_strobes("first cycle after reset", b, model_strobes(b, 1'b1, addr, data, 4'hF));
+      check_strobes("transfer kept through reset", b, none);
     end
-    model_apply(addr, data, 4'hF);
     @(negedge clk);
     apb_idle();
   endtask
 
+  // A transfer whose setup phase is the first cycle after reset completes in the second.
+  task automatic first_cycle_write(input int cycles, input logic [APB_ADDR_W-1:0] addr,
+                                   input logic [31:0] data);
+    reset_for(cycles);
+    inputs_after_reset();
+    apb_write(addr, data);
+  endtask
+
   task automatic test_first_cycle_after_reset();
-    first_cycle_write(CTRL, 32'h0000_0005);
+    write_through_reset(CTRL, 32'h0000_0005);
     apb_read(CTRL);
-    first_cycle_write(KEY1_W0, 32'h0BAD_CAFE);
-    apb_read(KEY_STATUS);
-    first_cycle_write(CACHE_INV, 32'h0000_0002);
-    first_cycle_write(12'h024, 32'h0000_3000);
+    write_through_reset(12'h024, 32'h0000_3000);
     apb_read(12'h024);
 
-    // a transfer whose setup phase is the first cycle after reset
+    first_cycle_write(1, CTRL, 32'h0000_0005);
+    apb_read(CTRL);
+    first_cycle_write(2, KEY1_W0, 32'h0BAD_CAFE);
+    apb_read(KEY_STATUS);
+    first_cycle_write(1, CACHE_INV, 32'h0000_0002);
+    first_cycle_write(3, 12'h024, 32'h0000_3000);
+    apb_read(12'h024);
+    first_cycle_write(1, 12'h420, 32'h1357_9BDF);
+    apb_read(12'h420);
+    first_cycle_write(1, KEY_ZEROIZE, 32'h0000_0002);
+    first_cycle_write(1, CACHE_LOCK, 32'h0000_0001);
+    apb_read(CACHE_LOCK);
     reset_for(3);
     apb_read(BUILD);
-    reset_for(1);
-    inputs_after_reset();
-    apb_write(12'h020, 32'h0000_1000);
-    apb_read(12'h020);
-    reset_for(1);
-    inputs_after_reset();
-    apb_write(KEY_ZEROIZE, 32'h0000_0002);
-    reset_for(1);
-    inputs_after_reset();
-    apb_write(CACHE_LOCK, 32'h0000_0001);
-    apb_read(CACHE_LOCK);
   endtask
 
   // random transfers against the model
