@@ -542,8 +542,10 @@ module gsi_ifu
 
   // bundle port
   // Valid and ready outputs are gated with the reset so that no transfer is offered in any reset cycle
+  // Only the port is gated with the reset. A delivery seen inside in a reset cycle only reaches
+  // state that the same reset clears, and it keeps the reset off the paths into fetch.
   assign o_bundle_valid      = out_valid && !inflight_full && i_rst_n;
-  assign deliver             = o_bundle_valid && i_bundle_ready && !i_exe_redirect;
+  assign deliver             = out_valid && !inflight_full && i_bundle_ready && !i_exe_redirect;
   assign o_bundle_addr       = {out_bundle.pc, 1'b0};
   assign o_bundle_len        = out_bundle.len;
   assign o_bundle_header     = out_bundle.header;
