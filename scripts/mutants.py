@@ -167,7 +167,7 @@ def draw(args):
     rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
     control, other = candidates(ROOT, taken, args.units)
-    half = args.count // 2
+    half = args.count if args.control_only else args.count // 2
     picked = [(key, "control") for key in shuffle(control, half)]
     picked += [(key, "other") for key in shuffle(other, args.count - len(picked))]
     tests = run_tests.all_tests(ROOT)
@@ -330,12 +330,14 @@ def relocate(args):
 
 
 def prove(args):
-    """Runs the equivalence proof of one row (dv/mutants/<id>.eqy) between rtl/ and a faulty copy."""
+    """Runs the equivalence proof of one row between rtl/ and a faulty copy: dv/mutants/<id>.eqy by
+    partitions, or dv/mutants/<id>.sby as one miter."""
     rows = {row["id"]: row for row in read_table(Path(args.table))}
     row = rows.get(args.id)
-    config = ROOT / "dv/mutants" / f"{args.id}.eqy"
-    if row is None or not config.exists():
-        print(f"no row {args.id} or no proof {config.relative_to(ROOT)}")
+    configs = [ROOT / "dv/mutants" / f"{args.id}.{kind}" for kind in ("eqy", "sby")]
+    config = next((path for path in configs if path.exists()), None)
+    if row is None or config is None:
+        print(f"no row {args.id} or no proof dv/mutants/{args.id}.eqy or .sby")
         return 1
     out = Path(args.out).resolve() / args.id
     work = make_copy(out / "tree")
@@ -343,9 +345,12 @@ def prove(args):
         print(f"{args.id}: line gone")
         return 1
     text = config.read_text().replace("@GOLD@", str(ROOT / "rtl")).replace("@GATE@", str(work / "rtl"))
-    (out / "proof.eqy").write_text(text)
-    result = subprocess.run(["eqy", "-f", "-d", str(out / "eqy"), "-j", str(args.jobs),
-                             str(out / "proof.eqy")], cwd=out)
+    (out / f"proof{config.suffix}").write_text(text)
+    if config.suffix == ".eqy":
+        command = ["eqy", "-f", "-d", str(out / "eqy"), "-j", str(args.jobs), str(out / "proof.eqy")]
+    else:
+        command = ["sby", "-f", "-d", str(out / "sby"), str(out / "proof.sby")]
+    result = subprocess.run(command, cwd=out)
     print(f"{args.id}: {'proved equivalent' if result.returncode == 0 else 'not proved'}")
     return result.returncode
 
@@ -357,6 +362,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--table", default=str(TABLE))
     draw_parser.add_argument("--units", nargs="*", help="draw only from these units (file names without gsi_)")
+    draw_parser.add_argument("--control-only", action="store_true",
+                             help="draw only control lines, to bring a table back to half control")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--table", default=str(TABLE))
