@@ -5,11 +5,11 @@ Design review
 The architecture was reviewed before design work began by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second review covered the loop, interrupt and sleep rules
-that the specification adds. Each fault below is fixed in the specification.
+that the specification adds, and a third covered the built main fetch path. Each
+fault below is fixed in the specification.
 
-The covering column names the test in the test list, or says that it is planned and
-not yet written. The status column records what was run with ``make test``,
-``make elab`` and ``make synth``.
+The covering column names the test in the test list. The status column records what
+was run with ``make test``, ``make elab`` and ``make synth``.
 
 First review
 ============
@@ -32,9 +32,9 @@ First review
      - high
      - Region attributes are looked up per packet. A bundle takes the mode of
        its first parcel, and a fill takes the attributes of its own line.
-     - planned, not yet written (``xip_region_boundary``)
-     - Region lookup per packet runs in ``unit/ftg``, including blocks across
-       the TCM edge. The external path is not built, so no fill or key is tested.
+     - ``xip_region_boundary``, and the page-boundary phases of
+       ``static_timing`` and ``random_dynamic``
+     - All pass (``make test``).
    * - DR-2
      - A zeroize killed the keystream of a fill while ``RREADY`` held its beat,
        so the R channel hung and quiesce was never accepted. A prefetch beat
@@ -43,9 +43,9 @@ First review
      - ``RREADY`` stays high, beats wait in per-read ciphertext buffers, and
        keystream entries are pending, ready or killed. Killed beats are
        accepted, dropped and faulted, and their line is not installed.
-     - planned, not yet written (``keystream_zeroize``,
-       ``xip_decrypt_latency``)
-     - not built, not run
+     - ``xip_zeroize``, ``xip_decrypt_latency``, ``unit/xfetch``
+       (zeroize at every cycle around a read, then quiesce)
+     - All pass (``make test``).
    * - DR-3
      - A wait-for-frame bundle at the end of a loop parked on the fall-through
        block, so the wake resumed after the loop with iterations lost.
@@ -53,9 +53,8 @@ First review
      - The front end parks on the wait bundle's predicted successor, and in
        replay the replay sequencer holds. Wake to bundle is three cycles in
        both cases.
-     - ``wake`` for waits outside loops. Waits at loop ends planned, not yet
-       written (``loop_wait``).
-     - ``wake`` passes for waits outside loops. Loops are not built.
+     - ``wake``, ``loop_wait``
+     - Both pass with three cycles from fetch and from replay (``make test``).
    * - DR-4
      - The FTG loop predictor was not restored on a redirect or partial flush,
        so it predicted an exit too early after a mispredicted branch inside a
@@ -66,8 +65,10 @@ First review
        and restored on every flush and redirect. Levels left by a dropped
        capture are loaded into it, and an assertion compares it with the loop
        stack at every delivered loop end.
-     - planned, not yet written (``loop_fetch``, ``loop_redirect``)
-     - not built, not run
+     - ``loop_fetch_restore``, ``loop_static``, ``loop_redirect``
+     - All pass (``make test``). A setup of a from-fetch loop raises a
+       correction to the loop start, so the FTG never has to be caught up
+       behind a loop end it has passed.
    * - DR-5
      - A faulted bundle at a loop end counted the loop down, and its retry
        counted it again. A redirect with nothing unresolved, as during sleep,
@@ -77,10 +78,10 @@ First review
        before their bundle, a redirect says whether its bundle runs again, and
        a redirect with nothing unresolved keeps the live state.
      - ``wake_interrupt`` (interrupt while parked, with and without bundles
-       unresolved), ``random_dynamic`` (re-execute redirects). Loop faults planned,
-       not yet written (``loop_fault``).
-     - ``wake_interrupt`` and ``random_dynamic`` pass. The loop part is not
-       built.
+       unresolved), ``random_dynamic`` (re-execute redirects),
+       ``loop_fault_retry``
+     - All pass (``make test``). A redirect with nothing unresolved now
+       restores the oldest undelivered checkpoint (see the third table).
    * - DR-6
      - A taken bundle whose target lay in the second packet of an aligned
        32-byte block and ran into the next block cost two bubbles, because the
@@ -99,8 +100,8 @@ First review
      - All three levels are checked in one cycle. Matching levels at count one
        pop from the innermost outward, and the first matching level above one
        loops back.
-     - planned, not yet written (``loop_shared_end``)
-     - not built, not run
+     - ``loop_shared_end``
+     - Passes (``make test``).
    * - DR-8
      - A taken branch from the TCM into a cache hit cost two bubbles with an
        empty FTQ and one with a full one, because a cache hit took a cycle
@@ -108,8 +109,9 @@ First review
      - high
      - Both ways' data macros are read in A while the flop tags are compared,
        and the way is selected in L.
-     - planned, not yet written (``cache_timing``)
-     - not built, not run
+     - ``xip_cache_timing``
+     - Passes with four cycles to the first bundle and one bubble per taken
+       branch, FTQ empty and full (``make test``).
    * - DR-9
      - After a wait bundle the whole IFU was quiesced, so a wake had to wait
        for the Q-Channel exit through the synchronizer and took six cycles or
@@ -118,10 +120,9 @@ First review
      - The Q-Channel covers the AXI master only. Dictionary and region writes
        need the stopped state and held delivery.
      - ``wake`` (Q-Channel running), ``quiesce_wake`` (stopped, after dictionary
-       and region writes). Quiesce during replay planned, not yet written
-       (``quiesce_replay``).
-     - ``wake`` and ``quiesce_wake`` pass with three cycles. Replay is not
-       built.
+       and region writes), ``xip_quiesce_wake`` (fills outstanding at the
+       request), ``quiesce_replay``
+     - All pass with three cycles (``make test``).
    * - DR-10
      - With four packets and a credit from registered state, 18-byte bundles
        arrived at 16 bytes a cycle, a bubble every nine cycles. A credit using
@@ -163,8 +164,8 @@ Second review
      - high
      - A taken transfer pops ``loop_pop`` levels (header bits 13:12). A
        mispredicted transfer is recomputed from its resolved direction.
-     - planned, not yet written (``loop_pop``)
-     - not built, not run
+     - ``loop_pop``
+     - Passes (``make test``).
    * - R2-2
      - A branch whose bundle ends a loop body asks for both the loop-back and
        its own target, and the loop stack, replay and FTG disagreed on which
@@ -172,8 +173,8 @@ Second review
      - medium
      - A control transfer or loop setup whose last parcel is the last body
        parcel of an active loop is a loop fault.
-     - planned, not yet written (``loop_fault``)
-     - not built, not run
+     - ``loop_fault``
+     - Passes (``make test``).
    * - R2-3
      - An interrupt inside a loop left the loop stack live, so the handler
        matched the interrupted loop's end or ran out of levels, and the
@@ -182,8 +183,8 @@ Second review
      - An interrupt entry saves the loop stack on ``o_loop_stack`` and clears
        it. An interrupt return loads ``i_exe_loop_stack`` and drops the
        capture.
-     - planned, not yet written (``loop_interrupt``)
-     - not built, not run
+     - ``loop_interrupt``
+     - Passes (``make test``).
    * - R2-4
      - A wake that arrived before the wait bundle reached predecode was lost,
        and the core slept until the next frame. A wait bundle dropped by a
@@ -202,8 +203,8 @@ Second review
      - A dictionary or region write while a capture is held drops it. The
        successor block is loaded into T so the wake still takes three cycles,
        and the loop is captured again from fetch.
-     - planned, not yet written (``loop_dict_write``)
-     - not built, not run
+     - ``loop_dict_write``
+     - Passes (``make test``).
    * - R2-6
      - After a redirect inside a buffered loop the capture was gone and the
        loop ran from fetch to its end, so a loop that resumed after an
@@ -212,5 +213,63 @@ Second review
      - The buffered flag stays in the loop stack. After a redirect a buffered
        level starts a new capture at its next loop-back and replays from the
        iteration after.
-     - planned, not yet written (``loop_redirect``)
-     - not built, not run
+     - ``loop_redirect``
+     - Passes (``make test``).
+
+Review of the main fetch path
+=============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R3-1
+     - Code calls a routine, and the call's block has been predicted but its
+       bundles still wait in the front end. With every delivered bundle
+       resolved the core takes an interrupt, and the redirect kept the FTG's
+       live return stack and history, so returns after the handler were
+       mispredicted on every such interrupt.
+     - medium
+     - A redirect with nothing unresolved restores the checkpoint of the
+       oldest bundle not yet delivered (D, else X, else the oldest block in the
+       fetch buffer or FTQ), and keeps the live state only when the front end
+       holds nothing. The FTG also keeps a copy of the return stack as
+       resolved and restores it on every execute redirect, because a
+       run-ahead pop, pop, push overwrites the entry below the checkpointed
+       top.
+     - ``interrupt_returns``
+     - Passes with no mispredicted return (``make test``).
+   * - R3-2
+     - The specification gave a bundle the mode of its first parcel, but the
+       RTL applied static mode to BTB candidates by the exit parcel's packet,
+       so a bundle crossing from a static page into a dynamic one could be
+       predicted by the BTB.
+     - medium
+     - The RTL follows the first-parcel rule. A BTB entry records whether its
+       bundle starts in the packet before its exit parcel, and the mode of
+       that packet decides.
+     - page-boundary phases of ``static_timing`` and ``random_dynamic``
+     - All rows pass (``make test``).
+   * - R3-3
+     - The loop rules of the second review were written into the
+       specification before loop control existed.
+     - high
+     - Loop control, the loop buffer and the FTG loop predictor implement
+       them.
+     - ``loop_pop``, ``loop_fault``, ``loop_interrupt``, ``loop_dict_write``,
+       ``loop_redirect``
+     - All pass (``make test``).
+   * - R3-4
+     - The layout configuration with 8 KiB TCM banks ran only in the TCM's own
+       testbench.
+     - low
+     - The top-level tests run it as the build list ``full8k``.
+     - ``smoke``, ``throughput``, ``redirect_latency``, ``static_timing``,
+       ``random_dynamic``, ``regs`` on ``full8k``
+     - All pass (``make test``).

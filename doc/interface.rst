@@ -1024,12 +1024,13 @@ CACHE_LOCK, CACHE_INV, CACHE_STATUS
      - 0
      - Fills that an invalidate covered are still in flight.
 
-An invalidate clears its lines in the cycle of the write. ``INV_BUSY`` is set from
-the cycle after that write until every covered fill that had been issued on the bus by
-the write has received its last beat. A covered fill that has not been issued yet (for
-example while the Q-Channel is not in its run state) does not hold ``INV_BUSY``. A
-write to ``CACHE_INV`` while ``INV_BUSY`` is set is accepted and applied in the same
-way. Locked lines still hit and are still invalidated.
+An invalidate clears its lines at the end of the cycle after the write, so a lookup in
+that cycle can still hit. ``INV_BUSY`` is set from the cycle after the write until
+every covered fill that had been issued on the bus by then has received its last beat.
+A covered fill that has not been issued yet (for example while the Q-Channel is not in
+its run state) does not hold ``INV_BUSY``. A write to ``CACHE_INV`` while ``INV_BUSY``
+is set is accepted and applied in the same way. Locked lines still hit and are still
+invalidated.
 
 KEY_STATUS, KEY_ZEROIZE and the key words
 -----------------------------------------
@@ -1078,7 +1079,9 @@ A slot becomes loaded, and locked until reset, in the cycle after the last of it
 three words has been written since reset. Before that a word can be written again,
 and the last write counts. A zeroize clears the key and any words written so far, sets
 ``ZEROIZED`` and clears ``LOADED``, and the slot stays locked until reset. A zeroize of
-a slot that is already zeroized changes nothing. The key cannot be read back.
+a slot that is already zeroized changes nothing. The key cannot be read back. The
+keystream engine sees a zeroize in the cycle of the write, and the cache clears the
+lines filled under the slot at the end of the cycle after it.
 
 DICT
 ----

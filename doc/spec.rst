@@ -710,7 +710,10 @@ no packet outside the TCM, so hits are never held back by busy buffers, only by 
 deferred miss. TCM fetch and delivery of what is already fetched go on. A redirect or a
 front-end correction drops the deferred misses with their packets, and a deferred miss
 counts as allocated at its lookup for the invalidate and zeroize rules below. A packet
-outside the TCM that is followed by a TCM packet is read alone.
+outside the TCM that is followed by a TCM packet is read alone. While the Q-Channel is
+not in run, ``o_qactive`` is high for a waiting demand read, a deferred miss, and a
+waiting prefetch read that a lookup has joined, because the fetch waits for each of
+them.
 
 Misses
 ------

@@ -29,6 +29,7 @@ module axi_mem_slave #(
   int unsigned gap_percent = 0;    // chance of an idle R cycle before a beat
   int unsigned arready_percent = 100;
   bit          arready_block;
+  longint unsigned arready_open_cycle;  // ARREADY high in the cycle after this one, even when blocked
   bit          r_block;
   bit          reorder;            // answer any ready read, not the oldest
   bit          youngest_first;     // answer the newest ready read, a fixed reordering
@@ -268,7 +269,7 @@ module axi_mem_slave #(
       reset_cycles = 0;
       if (i_rready !== 1'b1) protocol_error("RREADY low out of reset");
       take_address();
-      o_arready <= !arready_block && (outstanding < max_outstanding)
+      o_arready <= (!arready_block || cycle == arready_open_cycle) && (outstanding < max_outstanding)
                    && gen_pkg::rng_chance(int'(arready_percent));
 
       // data channel

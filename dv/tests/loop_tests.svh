@@ -769,18 +769,20 @@ task automatic test_loop_redirect_exit();
     exit_addr = prog.bundles[inner.last_index].addr;
     kind = k % 3;
 
-    // the first exit from fetch, later ones from replay
-    wait_delivered_count(loop_first_addr(shapes[k]), 1);
-    if (k >= 3) wait_delivered_count(exit_addr, 1 + k % 4);
+    // the first exit from fetch, later ones from replay; slow resolves keep bundles unresolved
+    // for a redirect tied to one of them
     if (kind != 0) begin
       u_core.resolve_min = 40;
       u_core.resolve_max = 40;
     end
+    wait_delivered_count(loop_first_addr(shapes[k]), 1);
+    if (k >= 3) wait_delivered_count(exit_addr, 1 + k % 4);
     u_core.hold_addr = exit_addr;
     u_core.hold_en = 1'b1;
     while (u_core.present_log[u_core.present_log.size() - 1].addr != exit_addr) @(posedge clk);
     presented_at = u_core.present_log[u_core.present_log.size() - 1].cycle;
     repeat (rng_range(0, 3)) @(posedge clk);
+    if (kind != 0 && u_core.pending.size() == 0) tb_fail($sformatf("loop %0d: nothing unresolved for a tied redirect", k));
     case (kind)
       0: begin
         // not tied to a bundle, nothing unresolved: resume at the exit bundle
@@ -1586,10 +1588,14 @@ task automatic test_loop_redirect();
     end_addr = prog.bundles[shapes[k].last_index].addr;
     start_addr = loop_first_addr(shapes[k]);
     hold_at = prog.bundles[shapes[k].first_index + 1].addr;
-    wait_delivered_count(start_addr, (k == 0) ? 1 : 3);
     if (k == 3) begin
+      // slow resolves from the second run on, so the oldest unresolved bundle is in the loop
+      wait_delivered_count(start_addr, 2);
       u_core.resolve_min = 30;
       u_core.resolve_max = 30;
+      wait_delivered_count(start_addr, 1);
+    end else begin
+      wait_delivered_count(start_addr, (k == 0) ? 1 : 3);
     end
     u_core.hold_addr = hold_at;
     u_core.hold_en = 1'b1;

@@ -1272,6 +1272,7 @@ endtask
 task automatic xip_exit(input string label);
   bit done;
   u_q.exit(done);
+  @(negedge clk);
   if (!done) tb_fail({label, ": Q-Channel exit not acknowledged"});
   if (u_q.last_cycles - 1 != 3) begin
     tb_fail($sformatf("%s: o_qaccept_n rose %0d cycles after i_qreq_n, not 3", label, u_q.last_cycles - 1));
@@ -1556,13 +1557,13 @@ task automatic xip_zeroize_case(input int kind);
   // zeroize
   faults = u_core.faults;
   if (kind == 6) begin
-    fork
-      u_apb.write_expect(REG_KEY_ZEROIZE, 32'h1, 1'b0);
-      begin
-        @(negedge clk);
-        u_xmem.arready_block = 1'b0;
-      end
-    join
+    // Called at a falling edge, the APB write starts its setup phase at the next one, so its access
+    // phase ends three rising edges on. ARREADY is raised for exactly that cycle.
+    @(negedge clk);
+    u_xmem.arready_open_cycle = u_xmem.cycle + 2;
+    u_apb.write_expect(REG_KEY_ZEROIZE, 32'h1, 1'b0);
+    u_xmem.arready_block = 1'b0;
+    @(negedge clk);
     tb_measure("xip_zeroize_issue_minus_zeroize_cycles", $sformatf("%0d", xip_ar_cycle - xip_zeroize_cycle));
     if (xip_ar_cycle != xip_zeroize_cycle) tb_fail({label, ": the read did not issue in the zeroize cycle"});
   end else begin
