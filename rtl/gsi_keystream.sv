@@ -224,7 +224,10 @@ module gsi_keystream
           work.state = work.state ^ work.key[KEY_BITS-1:KEY_BITS-BLOCK_W];
         end
       end
-      work.killed = stage_in[stage].killed || i_zeroize[stage_in[stage].slot];
+      // The last stage goes out before its entry is written, and a zeroize in this cycle only
+      // reaches the entry, so the port sees it from the next cycle like every other entry.
+      work.killed = stage_in[stage].killed
+                    || ((stage < KS_STAGES - 1) && i_zeroize[stage_in[stage].slot]);
       if (work.killed) begin
         work.state = '0;
         work.key   = '0;
@@ -266,7 +269,7 @@ module gsi_keystream
   assign last = stage_out[KS_STAGES-1];
 
   logic unused_last;
-  assign unused_last = ^{last.slot, last.key};
+  assign unused_last = ^last.key;
 
   always_comb begin
     done_nxt       = done_r;
@@ -290,9 +293,10 @@ module gsi_keystream
     end
 
     if (last.valid) begin
-      done_nxt[last.id][last.pos]   = 1'b1;
-      killed_nxt[last.id][last.pos] = killed_nxt[last.id][last.pos] || last.killed;
-      data_nxt[last.id][last.pos]   = last.state;
+      done_nxt[last.id][last.pos] = 1'b1;
+      killed_nxt[last.id][last.pos] = killed_nxt[last.id][last.pos] || last.killed
+                                      || i_zeroize[last.slot];
+      data_nxt[last.id][last.pos] = (last.killed || i_zeroize[last.slot]) ? '0 : last.state;
     end
   end
 
@@ -312,16 +316,14 @@ module gsi_keystream
     data_r <= data_nxt;
   end
 
-  // The last stage is seen in the cycle it computes, a cycle before its entry is written, and a
-  // zeroize is seen at once.
+  // The last stage is seen in the cycle it computes, a cycle before its entry is written.
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
       for (int pos = 0; pos < LINE_BEATS; pos++) begin
         logic hit;
         hit = last.valid && (last.id == xid_t'(id)) && (last.pos == pos_t'(pos));
         o_entry_done[id][pos] = done_r[id][pos] || hit;
-        o_entry_killed[id][pos] = killed_r[id][pos] || i_zeroize[entry_slot_r[id]]
-                                  || (hit && last.killed);
+        o_entry_killed[id][pos] = killed_r[id][pos] || (hit && last.killed);
         o_entry_data[id][pos] = o_entry_killed[id][pos] ? '0 : (hit ? last.state : data_r[id][pos]);
       end
     end

@@ -98,7 +98,7 @@ module gsi_xfetch
     end
   end
 
-  assign ar_valid = (hold_r || pick_valid) && i_rst_n;
+  assign ar_valid = hold_r || pick_valid;
   assign ar_id    = hold_r ? hold_id_r : pick_id;
   assign ar_req   = i_req[ar_id];
   assign issue    = ar_valid && i_m_arready;
@@ -119,7 +119,7 @@ module gsi_xfetch
     end
   end
 
-  assign o_m_arvalid   = ar_valid;
+  assign o_m_arvalid   = ar_valid && i_rst_n;
   assign o_m_arid      = ar_id;
   assign o_m_araddr    = {ar_req.line, ar_req.beat, 3'b000};
   assign o_m_arlen     = AXI_LEN;
@@ -142,7 +142,9 @@ module gsi_xfetch
   logic beat_in;
   pos_t beat_in_pos;
 
-  assign beat_in     = i_m_rvalid && i_rst_n;
+  // RREADY is low only in reset, when every register here is reset anyway, so the reset stays off
+  // this path.
+  assign beat_in     = i_m_rvalid;
   assign beat_in_pos = pos_t'(received_r[i_m_rid]);
 
   always_ff @(posedge i_clk) begin
@@ -226,7 +228,7 @@ module gsi_xfetch
     end
   end
 
-  assign o_beat_valid = beat_valid_r && i_rst_n;
+  assign o_beat_valid = beat_valid_r;
   assign o_beat       = beat_r;
 
   // Release. An ID is free once its four beats have left and, for an encrypted read, its last

@@ -109,13 +109,6 @@ module tb_keystream;
             "slot %0d zeroized %0b, expected %0b", slot, key_zeroized[slot], model_zeroized[slot]));
       end
 
-      // a zeroize kills every read of its slot in its own cycle
-      for (int slot = 0; slot < KEY_SLOTS; slot++) begin
-        if (zeroize[slot]) begin
-          foreach (reads[id]) if (reads[id].active && reads[id].slot == slot) reads[id].killed = 1;
-        end
-      end
-
       // entries of the reads in flight
       for (int id = 0; id < XREADS; id++) begin
         if (reads[id].active) begin
@@ -164,6 +157,13 @@ module tb_keystream;
       expect_true(new_done <= 1, "more than one block finished in a cycle");
       if (new_done == 1) busy_cycles++;
 
+
+      // a zeroize kills every read of its slot from the next cycle
+      for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+        if (zeroize[slot]) begin
+          foreach (reads[id]) if (reads[id].active && reads[id].slot == slot) reads[id].killed = 1;
+        end
+      end
 
       // new read
       if (issue_valid && issue.encrypted && !untracked) begin

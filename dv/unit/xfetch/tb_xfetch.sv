@@ -172,6 +172,7 @@ module tb_xfetch;
 
   read_t reads[XREADS];
   logic  qaccept_n_d;
+  bit    reset_seen;
   logic [XREADS-1:0] issued_seen;
   logic [XREADS-1:0] freed_seen;
   int    zeroize_cycle[KEY_SLOTS];
@@ -205,14 +206,14 @@ module tb_xfetch;
     qreq_rose  = -100;
   endfunction
 
-  // Is a beat on o_beat in cycle now killed? A zeroize in cycle z kills the entries in that
-  // cycle, and the beat left its buffer a cycle before it shows.
+  // Is a beat on o_beat in cycle now killed? A zeroize in cycle z kills the entries from cycle
+  // z+1, and the beat left its buffer a cycle before it shows.
   function automatic bit beat_killed(int id, int now);
     int z;
     if (!reads[id].encrypted) return 1'b0;
     if (reads[id].killed_at_issue) return 1'b1;
     z = zeroize_cycle[reads[id].slot];
-    return z >= reads[id].issued && z <= now - 1;
+    return z >= reads[id].issued && z <= now - 2;
   endfunction
 
   // Could the next beat of a read leave in cycle now? Counts are those before the current edge.
@@ -228,7 +229,10 @@ module tb_xfetch;
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
     if (!rst_n) begin
-      expect_true(!arvalid && !rready && !beat_valid, "valid or ready high in reset");
+      // The beat output is internal and only reset by the first edge of the reset.
+      expect_true(!arvalid && !rready, "ARVALID or RREADY high in reset");
+      expect_true(!beat_valid || !reset_seen, "beat out after the first reset edge");
+      reset_seen = 1'b1;
     end else begin
       // address channel
       expect_true(rready, "RREADY low out of reset");
@@ -387,6 +391,7 @@ module tb_xfetch;
       end
     end
     qaccept_n_d = rst_n ? qaccept_n : 1'b0;
+    if (rst_n) reset_seen = 1'b0;
     cycle++;
   end
 
