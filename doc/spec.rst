@@ -638,7 +638,9 @@ which a replay would start turns that loop-back into a loop restart.
 
 A fetched wait bundle at the end of the first iteration parks the front end on the
 fall-through bundle as usual. The wake then releases the front end, and the replay
-presents the loop start in cycle w+3.
+presents the loop start in cycle w+3. A wait bundle whose delivery in cycle d takes a
+loop restart parks on the loop start, which is then presented in cycle w+3 or d+4,
+whichever is later.
 
 Interrupts
 ----------
@@ -859,7 +861,7 @@ a bundle that uses its bytes is delivered with the key fault. A beat that is kil
 and also has a bus error carries the key fault. A fetch into an encrypted region whose
 key slot is not loaded also delivers the key fault and issues nothing.
 
-The engine sees a zeroize in the cycle of the ``KEY_ZEROIZE`` write, and from that
+The engine sees a zeroize in the cycle of the ``KEY_ZEROIZE`` write, and from the next
 cycle on it hands out no keystream of that slot. A beat decrypted before then is not
 taken back, so bytes that already reached the aligner are delivered as they are, but
 their line is never installed. A read that issues while its slot is not loaded, as in
