@@ -855,7 +855,8 @@ a sequential miss whose first beat returns eight or more cycles after the read i
 
 Each keystream entry is pending, ready or killed. A zeroize of a key slot clears the
 key, kills every pipeline stage and keystream entry that used it (a read issued in
-the same cycle included) and invalidates every cache line filled under it. A killed
+the same cycle included), clears the keystream those entries hold, and invalidates
+every cache line filled under it. A killed
 beat is accepted and dropped, its read completes on the bus and is not installed, and
 a bundle that uses its bytes is delivered with the key fault. A beat that is killed
 and also has a bus error carries the key fault. A fetch into an encrypted region whose

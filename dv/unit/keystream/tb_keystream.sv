@@ -70,6 +70,8 @@ module tb_keystream;
     bit        slot;
     bit [79:0] key;
     bit        killed;
+    bit        cleared;  // killed by a zeroize while in flight, so it holds no keystream
+    bit        after_clear;  // issued on an ID whose last read was cleared
   } read_t;
 
   read_t reads[XREADS];
@@ -86,7 +88,10 @@ module tb_keystream;
       model_zeroized[slot] = 1'b0;
       model_loaded[slot]   = 1'b0;
     end
-    foreach (reads[id]) reads[id].active = 1'b0;
+    foreach (reads[id]) begin
+      reads[id].active  = 1'b0;
+      reads[id].cleared = 1'b0;
+    end
     last_encrypted = -100;
   endfunction
 
@@ -124,6 +129,12 @@ module tb_keystream;
                         entry_killed[id][pos],
                         reads[id].killed
                         ));
+            // no keystream of a zeroized key stays in an entry, done or not, also after the
+            // entry is issued again and before its new block is done
+            if (reads[id].cleared || (reads[id].after_clear && !entry_done[id][pos])) begin
+              expect_true(entry_data[id][pos] == '0, $sformatf(
+                          "id %0d position %0d keeps keystream after a zeroize", id, pos));
+            end
             if (cycle < ready_at) begin
               expect_true(!entry_done[id][pos], $sformatf(
                           "id %0d position %0d done before cycle %0d", id, pos, ready_at));
@@ -161,7 +172,12 @@ module tb_keystream;
       // a zeroize kills every read of its slot from the next cycle
       for (int slot = 0; slot < KEY_SLOTS; slot++) begin
         if (zeroize[slot]) begin
-          foreach (reads[id]) if (reads[id].active && reads[id].slot == slot) reads[id].killed = 1;
+          foreach (reads[id]) begin
+            if (reads[id].active && reads[id].slot == slot) begin
+              reads[id].killed  = 1;
+              reads[id].cleared = 1;
+            end
+          end
         end
       end
 
@@ -174,6 +190,8 @@ module tb_keystream;
         reads[issue.id].slot   = issue.key_slot;
         reads[issue.id].key    = model_key[issue.key_slot];
         reads[issue.id].killed = !model_loaded[issue.key_slot] || zeroize[issue.key_slot];
+        reads[issue.id].after_clear = reads[issue.id].cleared;
+        reads[issue.id].cleared = 1'b0;
       end
 
       // key slots
