@@ -118,6 +118,8 @@ module gsi_icache
   logic       [  XREADS-1:0]                               fb_kill_now;
   logic       [  XREADS-1:0]                               fb_alloc;
   logic       [  XREADS-1:0]                               fb_cancel;
+  logic       [  XREADS-1:0]                               fb_cancel_own;
+  logic       [  XREADS-1:0]                               fb_req_kept;
   logic       [  XREADS-1:0]                               fb_wanted_r;
   logic       [  XREADS-1:0]                               fb_wanted_nxt;
   xread_t     [  XREADS-1:0]                               load_read;
@@ -150,6 +152,8 @@ module gsi_icache
   logic       [         1:0]                               defer_covered_nxt;
   logic       [         1:0]                               defer_killed_r;
   logic       [         1:0]                               defer_killed_nxt;
+  logic       [         1:0]                               defer_covered_now;
+  logic       [         1:0]                               defer_killed_now;
   logic       [         1:0]                               defer_grant;
   logic       [         1:0]                               defer_alloc;
   xid_t       [         1:0]                               defer_alloc_id;
@@ -322,18 +326,27 @@ module gsi_icache
     defer_alloc       = defer_grant & {2{!i_restart}};
   end
 
+  // A lookup only comes with both entries empty, so an entry that is granted a buffer never
+  // reloads in that cycle. The grant side therefore takes the state without the lookup.
   always_comb begin
-    defer_valid_nxt   = (defer_valid_r & ~defer_alloc) & {2{!i_restart}};
-    defer_covered_nxt = defer_covered_r;
-    defer_killed_nxt  = defer_killed_r;
+    defer_covered_now = defer_covered_r;
+    defer_killed_now  = defer_killed_r;
     for (int entry = 0; entry < 2; entry++) begin
       if (inv_valid_r && (inv_r.inv_all ||
                           (inv_r.inv_line && (defer_read_r[entry].line == inv_r.line)))) begin
-        defer_covered_nxt[entry] = 1'b1;
+        defer_covered_now[entry] = 1'b1;
       end
       if (defer_read_r[entry].encrypted && zeroize_r[defer_read_r[entry].key_slot]) begin
-        defer_killed_nxt[entry] = 1'b1;
+        defer_killed_now[entry] = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    defer_valid_nxt   = (defer_valid_r & ~defer_alloc) & {2{!i_restart}};
+    defer_covered_nxt = defer_covered_now;
+    defer_killed_nxt  = defer_killed_now;
+    for (int entry = 0; entry < 2; entry++) begin
       if (lane_defer[entry]) begin
         defer_valid_nxt[entry]   = 1'b1;
         defer_covered_nxt[entry] = 1'b0;
@@ -381,8 +394,10 @@ module gsi_icache
     end
   end
 
-  assign pf_drop = (lane_miss[0] && (lane_line[0] == i_pf.line)) ||
-                   (lane_miss[1] && (lane_line[1] == i_pf.line));
+  // A lookup of the prefetch line that hits or joins a read also makes it present, so the drop
+  // needs no tag compare and only a miss can be what it acts on.
+  assign pf_drop = (i_lookup[0] && !lane_fault[0] && (lane_line[0] == i_pf.line)) ||
+                   (i_lookup[1] && !lane_fault[1] && (lane_line[1] == i_pf.line));
   assign pf_id = fb_free[2] ? xid_t'(2) : xid_t'(3);
   assign pf_alloc = i_pf_valid && !pf_present && !pf_drop && (fb_free[2] || fb_free[3]);
   assign o_pf_done = i_pf_valid && (pf_present || pf_alloc);
@@ -618,8 +633,8 @@ module gsi_icache
     // A deferred miss counts as allocated at its lookup, so what covered it carries over.
     for (int entry = 0; entry < 2; entry++) begin
       if (defer_alloc[entry]) begin
-        fb_covered_nxt[defer_alloc_id[entry]] = defer_covered_nxt[entry];
-        fb_killed_nxt[defer_alloc_id[entry]]  = defer_killed_nxt[entry];
+        fb_covered_nxt[defer_alloc_id[entry]] = defer_covered_now[entry];
+        fb_killed_nxt[defer_alloc_id[entry]]  = defer_killed_now[entry];
       end
     end
 
@@ -638,12 +653,14 @@ module gsi_icache
 
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
-      fb_cancel[id] = fb_req_r[id] && !o_req_valid[id] && (fb_killed_r[id] || fb_kill_now[id]);
+      fb_cancel_own[id] = fb_req_r[id] && !o_req_valid[id] && (fb_killed_r[id] || fb_kill_now[id]);
+      fb_req_kept[id]   = fb_req_r[id] && !i_req_issued[id] && !fb_cancel_own[id];
+      fb_cancel[id]     = fb_cancel_own[id];
     end
     for (int entry = 0; entry < 2; entry++) begin
       // Taken without the restart, which is late. A buffer that a restart leaves free only gets
       // fault bits it never uses.
-      if (defer_grant[entry] && defer_killed_nxt[entry]) fb_cancel[defer_alloc_id[entry]] = 1'b1;
+      if (defer_grant[entry] && defer_killed_now[entry]) fb_cancel[defer_alloc_id[entry]] = 1'b1;
     end
   end
 
@@ -788,7 +805,9 @@ module gsi_icache
 
   assign o_demand_waiting = (|(fb_req_r & fb_wanted_r) || |defer_valid_r) && !i_run;
 
-  assign o_inv_busy = |fb_inv_wait_r || |(fb_cover_now & ~fb_req_nxt);
+  // Only a busy buffer is covered, and a busy one is never allocated or given a deferred miss, so
+  // its request bit needs no lookup result. This keeps the tag compare off the register read data.
+  assign o_inv_busy = |fb_inv_wait_r || |(fb_cover_now & ~fb_req_kept);
 
   // assertions
 `ifndef SYNTHESIS
@@ -822,6 +841,16 @@ module gsi_icache
     wr_active_r |-> (fb_busy_r[wr_id_r] && fb_full[wr_id_r]));
   a_write_never_meets_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(wr_half & read_half)));
+  a_prefetch_dropped_for_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_pf_valid && pf_drop && !pf_present) |->
+    ((lane_miss[0] && (lane_line[0] == i_pf.line)) ||
+     (lane_miss[1] && (lane_line[1] == i_pf.line))));
+  a_granted_entry_not_reloaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(defer_grant & lane_defer)));
+  a_inv_busy_matches_next_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_inv_busy == (|fb_inv_wait_r || |(fb_cover_now & ~fb_req_nxt)));
 `endif
 
 endmodule
