@@ -392,10 +392,30 @@ module gsi_loop
   logic                              shown_before_r;
   logic                              wait_window;
   logic       [                 1:0] pre_rel_r;
+  logic       [     LOOP_LEVELS-1:0] start_wait;
+  logic                              next_wait;
+  idx_t                              rep_next_idx;
+
+  // Every candidate successor reads its wait flag from a registered index and the loop-end match
+  // only picks one of them, which keeps the match off the 64-way read on the way to the wake.
+  assign rep_next_idx = rep_idx_r + 1'b1;
+
+  always_comb begin
+    for (int level = 0; level < LOOP_LEVELS; level++) begin
+      start_wait[level] = wait_at_r[start_idx_r[level]];
+    end
+    next_wait = wait_at_r[rep_next_idx];
+    if (in_capture) begin
+      next_wait = wait_at_r[0];
+      for (int level = 0; level < LOOP_LEVELS; level++) begin
+        if (back_mask[level]) next_wait = start_wait[level];
+      end
+    end
+  end
 
   assign ftg_fell = parked_prev_r && !i_parked;
   assign wait_window = (gate_r == GATE_NONE) && !stop_r &&
-      ((rep_r && is_wait) || (shown_before_r && next_buf && wait_at_r[next_idx]));
+      ((rep_r && is_wait) || (shown_before_r && next_buf && next_wait));
   assign wake_mine = ((gate_r == GATE_WAKE) || (wait_window && (pre_rel_r == 2'd0))) && !cfg_drop;
   assign rel_now = wake_mine && (i_wake || i_wake_pending);
 
@@ -724,6 +744,9 @@ module gsi_loop
 
   a_no_read_and_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(rd_now && wr_now));
+
+  a_next_wait_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    next_wait == wait_at_r[next_idx]);
 
   a_one_pending_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(pend_r && load_write));
