@@ -133,7 +133,7 @@ First review
        packets are always held or in flight.
      - ``throughput``. The timing of the credit path from ``make synth``.
      - ``throughput`` passes at one bundle a cycle. ``make synth`` meets the
-       clock with the credit from registered state.
+       clock (+68.1 ps worst slack) with the credit from registered state.
    * - DR-11
      - The in-flight queue, cache tags and dictionary are over 4,096 bits and
        need several accesses a cycle, which a single-port macro cannot give.
@@ -141,8 +141,9 @@ First review
      - Only single-port arrays over 4,096 bits map to macros. Multi-port
        arrays stay in flops, and the BTB is 1R1W.
      - ``make elab``, memory mapping report of ``make synth``
-     - ``make elab`` passes. ``make synth`` maps the TCM to 32 macros and keeps
-       the in-flight queue, dictionary and BTB in flops.
+     - ``make elab`` passes. ``make synth`` maps the TCM to 32 macros, the cache
+       data to 4 and the loop buffer to 1, and keeps the in-flight queue,
+       dictionary, cache tags and BTB in flops.
 
 Second review
 =============
