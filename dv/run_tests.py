@@ -181,11 +181,16 @@ def run(test, sim, out, cwd, timeout=None, compile_only=False):
 
 
 def run_all(tests, sim, out, cwd, jobs, report=print):
-    """Runs the first test of each compile group first, so the rest reuse its compile."""
+    """Runs the first test of each compile group first, so the rest reuse its compile. The Verilator
+    test shares no compile and takes longest to build, so it starts the second round instead of
+    holding up the first."""
     results = {}
     seen = set()
     first, rest = [], []
     for test in tests:
+        if test.verilator:
+            rest.insert(0, test)
+            continue
         (rest if test.group in seen else first).append(test)
         seen.add(test.group)
 
