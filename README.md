@@ -113,7 +113,7 @@ reports the synthesis figures.
 | Fetch while the loader writes the other bank or the same bank | no fetch cycle lost | 1.0000 bundle a cycle in both cases | `make test` (`loader_other_bank`, `loader_same_bank`) |
 | Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | +68.1 ps, no failing path | `make synth` |
 | Cells, area and memories of the full build | | 244,674 cells, 85,228 um2, 32 x fakeram_256x128 for the TCM, 4 x fakeram_256x128 for the cache data and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue (9,104 bits), dictionary, cache tags and BTB stay in flops | `make synth` |
-| Planted faults (64 rows of `dv/mutants/mutants.tsv`) | every row killed or proved equivalent, at most two waived | 60 killed, 2 proved equivalent (M24 with eqy, M47 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
+| Planted faults (64 rows of `dv/mutants/mutants.tsv`) | every row killed or proved equivalent, at most two waived | 59 killed, 3 proved equivalent (M24 and M57 with eqy, M47 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
 | Protocol models | each under 5 minutes | 902,907 and 15,284 states, no error, about 40 s in all (not run again here) | `make model` |
 
 ## Known issues
