@@ -278,8 +278,7 @@ module gsi_ifu
   assign oldest_valid = out_valid || x_held || front_valid;
   assign oldest_ckpt  = out_valid ? out_bundle.ckpt : x_held ? raw.ckpt : front_ckpt;
 
-  // the loop block takes over the wake latch while it replays
-
+  // fetch target generator
   gsi_ftg #(
     .XIP_EN        (XIP_EN),
     .TCM_BANK_BYTES(TCM_BANK_BYTES),
