@@ -23,8 +23,8 @@ HEADER = [
     "# rtl/, never to the product, and runs against the test named in the row. Lines were drawn with",
     "# shuf --random-source=dv/mutants/random_source, half in control logic. Later draws only add rows.",
     "# The random source is random.Random(1).randbytes(65536) of Python. A row whose fault no test can",
-    "# see is either proved equivalent (scripts/mutants.py prove ID, with dv/mutants/ID.eqy) or waived",
-    "# with its reason, at most two.",
+    "# see is either proved equivalent (scripts/mutants.py prove ID, with dv/mutants/ID.eqy or ID.sby)",
+    "# or waived with its reason, at most two.",
     "# A row whose line was later rewritten keeps its operator at the same place in the rewritten line.",
 ]
 WRAPPERS = ("gsi_pkg.sv", "gsi_ifu.sv", "gsi_sync.sv", "gsi_ram_sp.sv", "gsi_ram_1r1w.sv")
