@@ -34,3 +34,10 @@ SYNTH = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THRE
 # An SDC line that can't be run is only a warning (SDC-002), and a clock out of reach only a note
 # (FLOW-042), so the log is searched for both.
 SYNTH_LOG_ERRORS = SDC-002|FLOW-042
+
+# Gate-level simulation with the kit's functional cell models. The netlist starts unknown, because
+# no register is given an initial value, and specify blocks are off, so there is no timing.
+ASAP7_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))
+GLS = $(SIM) -nospecify --timescale 1ns/1ps --threads $(JOBS) --build-threads $(JOBS) \
+	$(addprefix -v ,$(GLS_CELL_MODELS))
