@@ -65,3 +65,23 @@ model:
 
 clean:
 	rm -rf $(addprefix $(OUT)/,elab sim mutants synth model)
+
+# Gate-level simulation of the synthesized full build, outside CI. GLS_NETLIST and GLS_BUILD can
+# name another netlist and the build list that it was synthesized from.
+GLS_NETLIST ?= $(OUT)/synth/$(TOP).v
+GLS_BUILD ?= full
+
+.PHONY: gls
+
+gls: $(GLS_NETLIST)
+	@if [ -z "$(GLS_CELL_MODELS)" ]; then echo "gls: no cell models under FLOW_HOME, so the netlist can't be simulated"; exit 1; fi
+	@mkdir -p $(OUT)/gls
+	$(GLS) --work $(OUT)/gls/reset --top tb_gls_reset -F dv/gls/gls.f $(GLS_NETLIST) 2>&1 | tee $(OUT)/gls/reset.log
+	@grep -qx "TEST gls_reset PASSED" $(OUT)/gls/reset.log || { echo "gls: reset check did not pass"; exit 1; }
+	$(GLS) --work $(OUT)/gls/smoke --top tb_top -F dv/gls/gls.f -f rtl/build/$(GLS_BUILD).f $(GLS_NETLIST) \
+		+TEST=smoke +SEED=1 2>&1 | tee $(OUT)/gls/smoke.log
+	@grep -qx "TEST smoke PASSED" $(OUT)/gls/smoke.log || { echo "gls: smoke did not pass"; exit 1; }
+	@if grep -E "^(ERROR|FATAL)" $(OUT)/gls/reset.log $(OUT)/gls/smoke.log; then echo "gls: errors in the logs"; exit 1; fi
+
+$(OUT)/synth/$(TOP).v: $(wildcard rtl/*.sv) $(RTL_LIST) rtl/build/full.f syn/gsi_ifu.sdc tools/synth.tcl
+	$(MAKE) synth

@@ -352,3 +352,39 @@ Design review
      - Redirects into and out of a buffered loop, the fixed cost of the restart
        and the recapture.
      - written
+
+Gate-level simulation
+=====================
+
+``make gls`` simulates the synthesized netlist of the full build, which is the output of
+``make synth``, with the PDK's functional cell models and no timing. The SRAM macros run
+on our own models in ``dv/gls``. They register read data on the clock and hold it in
+every cycle that does not read, as the flop array of the RAM wrapper does. A cycle with
+an unknown enable, write or address makes the whole macro unknown.
+
+Every register of the netlist starts unknown, and none is given a random or zero start.
+Two checks run, and either one failing fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Check
+     - Testbench
+     - Passes when
+   * - reset
+     - ``tb_gls_reset``
+     - With every input idle and ``i_qreq_n`` low, reset is held for 8 cycles as in
+       the top-level testbench. From the first edge of reset on, every valid and
+       ready output, ``o_pslverr`` and the three Q-Channel outputs are known and at
+       their idle value, and they stay known for 64 cycles after reset.
+   * - smoke
+     - ``tb_top``
+     - The ``smoke`` test with seed 1 passes against the reference model.
+
+The top-level testbench reaches the design through its ports only, with no
+hierarchical reference, so the netlist needs one change to it. The define
+``GSI_NETLIST`` drops the parameter overrides of the instance, because the netlist has
+no parameters. Its build list (``full``) sets the testbench's parameters instead. Data
+outputs that a low valid qualifies may stay unknown after reset. The reset check counts
+them in its log and does not fail on them.

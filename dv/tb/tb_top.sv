@@ -145,12 +145,16 @@ module tb_top
   logic                    qdeny;
   logic                    qactive;
 
+  // The synthesized netlist has no parameters, and the build list it was synthesized from sets
+  // this testbench's parameters to match.
   gsi_ifu #(
+`ifndef GSI_NETLIST
     .KEYSTREAM_EN  (KEYSTREAM_EN),
     .DECOMP_EN     (DECOMP_EN),
     .XIP_EN        (XIP_EN),
     .TCM_BANK_BYTES(TCM_BANK_BYTES),
     .TCM_BASE      (TCM_BASE)
+`endif
   ) u_dut (
     .i_clk              (clk),
     .i_rst_n            (rst_n),
