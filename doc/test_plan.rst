@@ -378,6 +378,7 @@ Two checks run, and either one failing fails the target.
        the top-level testbench. From the first edge of reset on, every valid and
        ready output, ``o_pslverr`` and the three Q-Channel outputs are known and at
        their idle value, and they stay known for 64 cycles after reset.
+       ``o_loop_stack`` is zero in reset.
    * - smoke
      - ``tb_top``
      - The ``smoke`` test with seed 1 passes against the reference model.

@@ -229,6 +229,12 @@ module tb_gls_reset;
                control_idle[CONTROLS-1-i]);
       end
     end
+
+    // The saved loop stack has an idle value of zero too.
+    if (!rst_n && loop_stack !== '0) begin
+      errors++;
+      $error("o_loop_stack is %h in reset, idle is zero", loop_stack);
+    end
   end
 
   initial begin
