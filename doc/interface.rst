@@ -837,8 +837,10 @@ CTRL
      -
 
 ``CTRL`` can be written at any time. ``STATIC_ALL`` applies to blocks the FTG selects
-after the write, ``LBUF_EN`` to loop setups delivered after it, and ``PREFETCH_EN`` to
-prefetches not yet issued. Software that needs exact timing writes ``CTRL`` while
+after the write, and ``PREFETCH_EN`` to prefetches not yet issued. ``LBUF_EN`` applies
+to loop setups cut from the cycle after the write and to the loop stack that a later
+redirect restores. A capture, a replay or a live level is not changed by the write
+(see Loop buffer enable in the specification). Software that needs exact timing writes ``CTRL`` while
 delivery is held.
 
 STATUS

@@ -521,8 +521,9 @@ The setup or transfer bundle is delivered with the loop fault in these cases:
 Loops run from fetch
 --------------------
 
-A loop without the buffered flag, a buffered loop set up while ``CTRL.LBUF_EN`` is
-clear, and a buffered loop whose capture was dropped run from fetch. Their loop-backs
+A loop without the buffered flag, a buffered loop whose setup was cut while
+``CTRL.LBUF_EN`` was clear (see `Loop buffer enable`_), and a buffered loop whose
+capture was dropped run from fetch. Their loop-backs
 are predicted by the FTG loop predictor, a copy of the loop stack that the FTG keeps in
 fetch order. Every block carries the levels that hold before it. When the last body
 parcel of a level lies in the block, at or after its entry parcel, the FTG applies the
@@ -593,7 +594,7 @@ fills eight words of the buffer during the first outer iteration. The inner loop
 replays from its second iteration on, and the outer loop from its second.
 
 A capture is dropped when its body turns out to hold more than 64 bundles, a control
-transfer or a loop setup without the buffered flag, on any redirect, and on a
+transfer or a loop setup that runs from fetch, on any redirect, and on a
 dictionary or region write while it is held (see `Wait bundles in replay`_). Its levels
 stay on the loop stack, and every bundle delivered after the write is expanded with the
 new words.
@@ -607,7 +608,8 @@ front end at the loop start from D, as an execute redirect would. The loop start
 presented 4 cycles after the cycle in which the loop-end bundle is delivered, which
 costs three bubbles. The iteration after the loop restart is captured, and replay
 starts at the loop-back after that. A buffered level meets this once after every
-redirect that leaves it on the stack (an interrupt return, for example) and once after
+redirect that leaves it on the stack while ``CTRL.LBUF_EN`` is set (an interrupt
+return, for example) and once after
 a dictionary or region write while parked in replay. A level whose capture was dropped
 for a control transfer or for overflow also takes one loop restart, and from then on
 runs from fetch until the next redirect.
@@ -641,6 +643,63 @@ fall-through bundle as usual. The wake then releases the front end, and the repl
 presents the loop start in cycle w+3. A wait bundle whose delivery in cycle d takes a
 loop restart parks on the loop start, which is then presented in cycle w+3 or d+4,
 whichever is later.
+
+A wait bundle that is the fall-through bundle of a replay is fetched, but its park
+begins in the cycle in which it is first presented, after the replay, as if it had been
+cut two cycles before. A wake during the replay, or while the loop-end bundle that
+starts the replay is still in D, is therefore latched, and the park uses the latched
+wake in its first parked cycle. The successor of the wait bundle is then presented
+three cycles after the wait bundle is first presented, or in the cycle after it is
+accepted if that is later. For example, with decode always ready, a replay whose last
+bundle is presented in cycle 50 presents the wait bundle in cycle 51 and its successor
+in cycle 54 when the wake came in cycle 51 or during the replay (in cycle 48, 49 or
+50, say), and in cycle w+3 for a wake in a cycle w after 51. A redirect that drops the
+wait bundle follows the rules in `Sleep and wake`_. It sets the latch again when the
+park used the latched wake, and it leaves a latched wake in place when it comes before
+the park begins.
+
+Loop buffer enable
+~~~~~~~~~~~~~~~~~~
+
+``CTRL.LBUF_EN`` is read in two places only: when a loop setup is cut and when a
+redirect restores the loop stack. A write to it takes effect from the cycle after its
+access phase and costs no cycle by itself.
+
+A loop setup from fetch reads ``LBUF_EN`` in the cycle in which it is cut. When both
+``LBUF_EN`` and the setup's buffered flag are set, the level is buffered. Otherwise it
+runs from fetch, with the costs given in `Loops run from fetch`_. The setup keeps this
+choice until it is delivered, even if ``LBUF_EN`` changes while it waits in X or D. The
+fall-through bundle of a replay is cut before the replay starts, as the sequential
+successor of the loop-end bundle, so a setup there reads ``LBUF_EN`` before any write
+made during the replay. A setup replayed from the loop buffer belongs to the capture
+and does not read ``LBUF_EN``.
+
+A live level keeps its mode when ``LBUF_EN`` changes:
+
+* A capture in progress goes on, and the first loop-back of its level starts the
+  replay as usual. A buffered setup cut into the body after ``LBUF_EN`` is cleared runs
+  from fetch, so it drops the capture like an unbuffered setup, and the capture's level
+  then takes one loop restart and runs from fetch (see `Loop restart`_).
+* A replay in progress runs to its exit, also when it is parked on a wait bundle. A
+  write in the cycle in which a replay would start does not stop it. Only the
+  dictionary and region writes turn that loop-back into a loop restart.
+* A buffered level without a capture, after a dictionary or region write for example,
+  takes its loop restart at the next loop-back and is captured there, whatever
+  ``LBUF_EN`` is at that point.
+* A level that runs from fetch keeps running from fetch after ``LBUF_EN`` is set.
+
+A redirect reads ``LBUF_EN`` in its own cycle for every level it leaves on the stack,
+for an interrupt return as well. With ``LBUF_EN`` set, a level with the buffered flag
+has no capture and takes one loop restart at its next loop-back, as `Loop restart`_
+describes. With ``LBUF_EN`` clear, it runs from fetch, and every loop-back costs one
+bubble from the first one on, because the redirect hands the level to the FTG loop
+predictor directly. A level whose capture was dropped for its content is read again in
+the same way.
+
+As an example, ``LBUF_EN`` is cleared while a buffered loop of 8 bundles with a count
+of 100 replays. The replay goes on, and the loop still takes exactly 800 cycles. A
+buffered setup with a count of 5 that is cut after the write runs from fetch. Its first
+body bundle is cut two cycles late, and each of its four loop-backs costs one bubble.
 
 Interrupts
 ----------
@@ -995,8 +1054,11 @@ releases it in that cycle, and the successor is presented three cycles later. A 
 in any other cycle is latched. A parked front end with the latch set releases in its
 first parked cycle and clears the latch, so a wait bundle that finds a wake pending
 costs two bubbles like a correction. A redirect that drops a wait bundle whose park
-used the latched wake sets the latch again. A wake in the cycle of a redirect is taken
-first and the redirect after it. Reset clears the latch.
+used the latched wake sets the latch again, also when the park is released by the
+latch in the cycle of the redirect. A redirect that drops a wait bundle whose park has
+not begun leaves the latch as it is, and one that drops a wait bundle whose park was
+released by a wake in a parked cycle does not set it. A wake in the cycle of a
+redirect is taken first and the redirect after it. Reset clears the latch.
 
 Quiesce
 -------
