@@ -43,7 +43,6 @@ module gsi_ftg
     input  logic                      i_wait_dropped,
     input  logic                      i_loop_park,
     input  logic                      i_loop_park_used,
-    output logic                      o_lookup,
     output logic                      o_held,
     output logic                      o_parked,
     output logic                      o_t_valid,
@@ -156,7 +155,6 @@ module gsi_ftg
   // The loop buffer replays with the fetch side stopped, so no block is looked up or offered.
   assign o_t_valid      = t_valid_r && (!parked_r || wake_now) && !i_hold;
   assign o_t_loaded     = t_valid_r && !i_hold;
-  assign o_lookup       = o_t_valid;
   assign o_pred_valid   = pred_valid_r;
   assign o_held         = !started_r || parked_r;
   assign o_parked       = parked_r;
@@ -701,7 +699,7 @@ module gsi_ftg
       t_ckpt_r.ras_top
   ));
   a_no_lookup_in_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_lookup && !accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_t_valid && !accept);
   a_restart_levels_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_valid |-> !$isunknown(
       restart.ckpt.lpred

@@ -134,7 +134,6 @@ module gsi_ifu
   // restarts and training
   logic                      exe_restart_valid;
   restart_t                  exe_restart;
-  logic                      inflight_restart_valid;
   restart_t                  inflight_restart;
   logic                      fix_restart_valid;
   restart_t                  fix_restart;
@@ -270,7 +269,6 @@ module gsi_ifu
   logic                      x_held;
   logic                      x_wait_parked;
   loop_stack_t               x_lpred;
-  logic                      ftg_lookup;
   logic                      wake_pending;
   logic                      wake_clear;
 
@@ -314,7 +312,6 @@ module gsi_ifu
     .i_wait_dropped     (x_held && x_wait_parked),
     .i_loop_park        (loop_park),
     .i_loop_park_used   (loop_park_used),
-    .o_lookup           (ftg_lookup),
     .o_held             (held),
     .o_parked           (parked),
     .o_t_valid          (t_valid),
@@ -482,13 +479,10 @@ module gsi_ifu
     .o_replay_parked   (replay_parked)
   );
 
-  logic unused_loop;
-  assign unused_loop = inflight_restart_valid;
-
   // The fetch side, the FTG and the decompressor stay idle while the loop buffer delivers.
 `ifndef SYNTHESIS
   a_replay_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    replay_hold |-> !(tcm_en || (xip_lookup != '0) || ftg_lookup));
+    replay_hold |-> !(tcm_en || (xip_lookup != '0) || t_valid));
 `endif
   // loop end
 
@@ -528,7 +522,6 @@ module gsi_ifu
     .i_exe_taken        (i_exe_taken),
     .i_exe_train        (i_exe_train),
     .i_exe_again        (i_exe_again),
-    .o_restart_valid    (inflight_restart_valid),
     .o_restart          (inflight_restart),
     .o_restart_next_lstack(inflight_next_lstack),
     .o_restart_next_valid(inflight_next_valid),

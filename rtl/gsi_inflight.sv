@@ -18,7 +18,6 @@ module gsi_inflight
     input  logic               i_exe_taken,
     input  logic               i_exe_train,
     input  logic               i_exe_again,
-    output logic               o_restart_valid,
     output restart_t           o_restart,
     output loop_stack_t        o_restart_next_lstack,
     output logic               o_restart_next_valid,
@@ -75,8 +74,6 @@ module gsi_inflight
   // restart
   // Faulted and static-mode bundles leave the predictor state alone, so their completion applies
   // nothing.
-  assign o_restart_valid = i_exe_redirect;
-
   always_comb begin
     o_restart           = '0;
     o_restart.target    = i_exe_target[XLEN-1:1];

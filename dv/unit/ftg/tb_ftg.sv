@@ -61,7 +61,6 @@ module tb_ftg;
   logic                      x_move;
   raw_bundle_t               x_bundle;
   loop_stack_t               x_lpred;
-  logic                      lookup;
   logic                      held;
   logic                      parked;
   logic                      t_loaded;
@@ -107,7 +106,6 @@ module tb_ftg;
       .i_wait_dropped     (wait_dropped),
       .i_loop_park        (loop_park),
       .i_loop_park_used   (loop_park_used),
-      .o_lookup           (lookup),
       .o_held             (held),
       .o_parked           (parked),
       .o_t_valid          (t_valid),
@@ -438,15 +436,13 @@ module tb_ftg;
     m_t_attr[1] = model_attr(m_t_pkt + 1);
     e_t_valid = m_t_valid && (!m_parked || wake || m_pending) && !hold;
     e_kill = m_pred_valid && m_pred.exit_valid;
-    if (lookup !== e_t_valid || wake_pending !== m_pending || x_lpred !== m_x_lpred) begin
+    if (wake_pending !== m_pending || x_lpred !== m_x_lpred) begin
       errors++;
       if (errors < 20)
         $error(
-            "cycle %0d: lookup/wake pending %b%b, expected %b%b, x levels %h, expected %h",
+            "cycle %0d: wake pending %b, expected %b, x levels %h, expected %h",
             cycle,
-            lookup,
             wake_pending,
-            e_t_valid,
             m_pending,
             x_lpred,
             m_x_lpred
@@ -1140,13 +1136,13 @@ module tb_ftg;
     next_edge();
     hold = 1;
     step(0);
-    expect_true(!t_valid && !lookup, "no lookup while held");
+    expect_true(!t_valid, "no lookup while held");
     step(0);
-    expect_true(!t_valid && !lookup, "still held");
+    expect_true(!t_valid, "still held");
     next_edge();
     hold = 0;
     step(0);
-    expect_true(t_valid && lookup, "offered again after the hold");
+    expect_true(t_valid, "offered again after the hold");
 
     // nothing unresolved: the oldest bundle not delivered gives the history, the restart the levels
     next_edge();
@@ -1312,7 +1308,6 @@ module tb_ftg;
   logic               if_taken;
   logic               if_train;
   logic               if_again;
-  logic               if_restart_valid;
   restart_t           if_restart;
   logic               if_train_valid;
   train_t             if_train_out;
@@ -1330,7 +1325,6 @@ module tb_ftg;
       .i_exe_taken     (if_taken),
       .i_exe_train     (if_train),
       .i_exe_again     (if_again),
-      .o_restart_valid (if_restart_valid),
       .o_restart       (if_restart),
       .o_train_valid   (if_train_valid),
       .o_train         (if_train_out)
@@ -1393,18 +1387,16 @@ module tb_ftg;
     end
 
     // outputs
-    if (if_full !== (size == INFLIGHT_DEPTH) || if_restart_valid !== if_redirect ||
-        if_train_valid !== q_train_valid || (q_train_valid && if_train_out !== q_train)) begin
+    if (if_full !== (size == INFLIGHT_DEPTH) || if_train_valid !== q_train_valid ||
+        (q_train_valid && if_train_out !== q_train)) begin
       errors++;
       if (errors < 20)
         $error(
-            "cycle %0d: in-flight full/restart/train %b%b%b, expected %b%b%b",
+            "cycle %0d: in-flight full/train %b%b, expected %b%b",
             cycle,
             if_full,
-            if_restart_valid,
             if_train_valid,
             size == INFLIGHT_DEPTH,
-            if_redirect,
             q_train_valid
         );
     end

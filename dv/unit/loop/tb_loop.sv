@@ -85,7 +85,6 @@ module tb_loop;
   logic               exe_save;
   logic               exe_restore;
   loop_stack_t        exe_stack;
-  logic               if_restart_valid;
   restart_t           if_restart;
   loop_stack_t        if_next_lstack;
   logic               if_next_valid;
@@ -143,7 +142,6 @@ module tb_loop;
       .i_exe_taken          (exe_taken),
       .i_exe_train          (1'b0),
       .i_exe_again          (exe_again),
-      .o_restart_valid      (if_restart_valid),
       .o_restart            (if_restart),
       .o_restart_next_lstack(if_next_lstack),
       .o_restart_next_valid (if_next_valid),
