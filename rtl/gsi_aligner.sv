@@ -420,6 +420,7 @@ module gsi_aligner
       raw_r.pred_next <= '0;
       raw_r.pred_taken <= 1'b0;
       raw_r.static_mode <= window_meta[0].static_mode;
+      raw_r.lbuf_en <= i_lbuf_en;
       raw_r.btb_hit <= 1'b0;
       raw_r.btb_way <= 1'b0;
       raw_r.ftq <= window_meta[0].ptr[FTQ_IDX_W-1:0];
@@ -466,7 +467,7 @@ module gsi_aligner
       .i_exit_target    (x_exit_pred_r.target),
       .i_exit_pkt       (x_exit_pkt_r),
       .i_lpred          (i_lpred),
-      .i_lbuf_en        (i_lbuf_en),
+      .i_lbuf_en        (raw_r.lbuf_en),
       .o_fault          (x_fault),
       .o_next           (x_next),
       .o_taken          (x_taken),

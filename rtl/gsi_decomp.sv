@@ -118,6 +118,7 @@ module gsi_decomp
     bundle_nxt.pred_next   = i_raw.pred_next;
     bundle_nxt.pred_taken  = i_raw.pred_taken;
     bundle_nxt.static_mode = i_raw.static_mode;
+    bundle_nxt.lbuf_en     = i_raw.lbuf_en;
     bundle_nxt.btb_hit     = i_raw.btb_hit;
     bundle_nxt.btb_way     = i_raw.btb_way;
     bundle_nxt.ckpt        = i_raw.ckpt;

@@ -32,7 +32,6 @@ module gsi_ftg
     input  logic                      i_oldest_valid,
     input  pred_ckpt_t                i_oldest_ckpt,
     input  logic                      i_hold,
-    input  logic                      i_lbuf_en,
     input  logic                      i_x_move,
     input  raw_bundle_t               i_x_bundle,
     output loop_stack_t               o_x_lpred,
@@ -340,7 +339,6 @@ module gsi_ftg
       .i_exe_lpred        (i_exe_restart.ckpt.lpred),
       .i_x_move           (i_x_move),
       .i_x_bundle         (i_x_bundle),
-      .i_lbuf_en          (i_lbuf_en),
       .o_x_lpred          (o_x_lpred)
   );
 

@@ -301,7 +301,6 @@ module gsi_ifu
     .i_oldest_valid     (oldest_valid),
     .i_oldest_ckpt      (oldest_ckpt),
     .i_hold             (replay_hold),
-    .i_lbuf_en          (lbuf_en),
     .i_x_move           (raw_valid && raw_ready),
     .i_x_bundle         (raw),
     .o_x_lpred          (x_lpred),

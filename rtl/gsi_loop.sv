@@ -129,6 +129,7 @@ module gsi_loop
   pc_t     cur_seq_next;
   logic    cur_valid;
   header_t cur_header;
+  logic    cur_lbuf;
 
   always_comb begin
     if (rep_r) begin
@@ -151,6 +152,9 @@ module gsi_loop
   end
 
   assign cur_header = cur.header;
+
+  // Every setup in a capture saw LBUF_EN set when it was cut, so a replayed one counts as buffered.
+  assign cur_lbuf   = rep_r || i_d_bundle.lbuf_en;
   assign cur_valid  = (rep_r || i_d_valid) && (gate_r == GATE_NONE) && !stop_r;
 
   // loop end and fault checks against the live stack
@@ -200,6 +204,7 @@ module gsi_loop
       .i_seq_next        (cur_seq_next),
       .i_header          (cur_header),
       .i_setup           (setup),
+      .i_setup_lbuf      (cur_lbuf),
       .i_pred_taken      (cur.pred_taken),
       .o_match           (match),
       .o_pops            (pops),
@@ -303,8 +308,8 @@ module gsi_loop
 
   assign setup_push = deliver_ok && is_setup;
   assign inner_setup = setup_push && cap_valid_r && (capturing_r || rep_r) && setup.buffered &&
-      i_lbuf_en;
-  assign new_capture = setup_push && setup.buffered && i_lbuf_en && !inner_setup;
+      cur_lbuf;
+  assign new_capture = setup_push && setup.buffered && cur_lbuf && !inner_setup;
 
   // A replay must not deliver dictionary words or regions older than a write, so the capture is
   // dropped and the FTG is parked on the successor instead. A write in the cycle a replay would
@@ -318,7 +323,7 @@ module gsi_loop
     drop_capture = 1'b0;
     if (deliver_ok && capturing_r && !rep_r) begin
       if (is_xfer) drop_capture = 1'b1;
-      if (is_setup && !(setup.buffered && i_lbuf_en)) drop_capture = 1'b1;
+      if (is_setup && !(setup.buffered && cur_lbuf)) drop_capture = 1'b1;
       if (overflow) drop_capture = 1'b1;
     end
   end
@@ -712,6 +717,7 @@ module gsi_loop
   assign unused_fields = ^{i_d_load_bundle.fault, i_d_load_bundle.pred_next,
                            i_d_load_bundle.pred_taken, i_d_load_bundle.btb_hit,
                            i_d_load_bundle.btb_way, i_d_load_bundle.ckpt.lpred,
+                           i_d_load_bundle.lbuf_en,
                            cur_header.decode, cur_header.hint, cur_header.cmask, setup.rsvd};
 
   // assertions
@@ -765,6 +771,13 @@ module gsi_loop
 
   a_replay_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rep_r |-> !$isunknown(ram_rdata.entry.header));
+
+  a_replayed_setup_buffered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (deliver_ok && rep_r && is_setup) |-> setup.buffered);
+
+  a_fetch_setup_drops_capture : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (deliver_ok && !rep_r && capturing_r && is_setup && !i_d_bundle.lbuf_en &&
+     !i_exe_redirect) |=> !capturing_r);
   // verilog_format: on
 `endif
 

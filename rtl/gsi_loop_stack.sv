@@ -2,6 +2,7 @@
 // The three levels are checked against the bundle on the port in one cycle for the loop end rule
 // and the loop faults, and the stack takes the result when decode accepts the bundle. An execute
 // redirect restores it from the in-flight queue, and an interrupt entry saves and clears it.
+// CTRL.LBUF_EN is read only as the setup saw it when it was cut and at a redirect.
 module gsi_loop_stack
   import gsi_pkg::*;
 (
@@ -11,6 +12,7 @@ module gsi_loop_stack
     input  pc_t                           i_seq_next,
     input  header_t                       i_header,
     input  loop_slot_t                    i_setup,
+    input  logic                          i_setup_lbuf,
     input  logic                          i_pred_taken,
     output logic        [LOOP_LEVELS-1:0] o_match,
     output logic        [LOOP_LEVELS-1:0] o_pops,
@@ -73,8 +75,8 @@ module gsi_loop_stack
   endfunction
 
   // loop stack as the FTG loop predictor holds it, innermost level first
-  function automatic loop_stack_t lpred_form(loop_stack_t stack, logic [LOOP_LEVELS-1:0] fetch_only,
-                                             logic lbuf_en);
+  function automatic loop_stack_t lpred_form(loop_stack_t stack,
+                                             logic [LOOP_LEVELS-1:0] fetch_only);
     loop_stack_t lpred;
     level_t      levels_used;
     lpred       = '0;
@@ -83,15 +85,16 @@ module gsi_loop_stack
       for (int level = 0; level < LOOP_LEVELS; level++) begin
         if ((slot < int'(levels_used)) && (level == int'(levels_used) - 1 - slot)) begin
           lpred[slot]          = stack[level];
-          lpred[slot].buffered = stack[level].buffered && lbuf_en && !fetch_only[level];
+          lpred[slot].buffered = stack[level].buffered && !fetch_only[level];
         end
       end
     end
     return lpred;
   endfunction
 
-  // A level is fetch only once its capture was dropped for a transfer or overflow. The FTG bit
-  // says whether the FTG loop predictor takes the level's loop-backs, as it was last told.
+  // A level is fetch only when its setup or the last redirect saw LBUF_EN clear, or once its
+  // capture was dropped for its content. The FTG bit says whether the FTG loop predictor takes the
+  // level's loop-backs, as it was last told.
   loop_stack_t                   stack_r;
   logic        [LOOP_LEVELS-1:0] fetch_only_r;
   logic        [LOOP_LEVELS-1:0] ftg_fetch_r;
@@ -115,7 +118,7 @@ module gsi_loop_stack
   always_comb begin
     for (int level = 0; level < LOOP_LEVELS; level++) begin
       match[level]      = stack_r[level].valid && (stack_r[level].loop_end == i_seq_next);
-      o_eligible[level] = stack_r[level].buffered && i_lbuf_en && !fetch_only_r[level];
+      o_eligible[level] = stack_r[level].buffered && !fetch_only_r[level];
     end
   end
 
@@ -179,8 +182,8 @@ module gsi_loop_stack
           stack_after[level].start    = i_seq_next;
           stack_after[level].loop_end = setup_end;
           stack_after[level].count    = i_setup.count;
-          fetch_only_after[level]     = !(i_setup.buffered && i_lbuf_en);
-          ftg_fetch_after[level]      = !(i_setup.buffered && i_lbuf_en);
+          fetch_only_after[level]     = !(i_setup.buffered && i_setup_lbuf);
+          ftg_fetch_after[level]      = !(i_setup.buffered && i_setup_lbuf);
         end
       end
     end else if (is_xfer) begin
@@ -203,27 +206,28 @@ module gsi_loop_stack
   // A loop restart tells the FTG which levels run from fetch. After a configuration write it
   // restarts from the live stack, otherwise from the stack after the delivered bundle.
   assign o_lpred_restart = i_restart_live ? lpred_form(
-      stack_r, fetch_only_r, i_lbuf_en
+      stack_r, fetch_only_r
   ) : lpred_form(
-      stack_after, fetch_only_after, i_lbuf_en
+      stack_after, fetch_only_after
   );
-  assign o_lpred_live = lpred_form(stack_r, fetch_only_r, i_lbuf_en);
+  assign o_lpred_live = lpred_form(stack_r, fetch_only_r);
 
   always_comb begin
     for (int level = 0; level < LOOP_LEVELS; level++) begin
       if (i_restart_live) begin
         ftg_fetch_restart[level] = stack_r[level].valid &&
-            !(stack_r[level].buffered && i_lbuf_en && !fetch_only_r[level]);
+            !(stack_r[level].buffered && !fetch_only_r[level]);
       end else begin
         ftg_fetch_restart[level] = stack_after[level].valid &&
-            !(stack_after[level].buffered && i_lbuf_en && !fetch_only_after[level]);
+            !(stack_after[level].buffered && !fetch_only_after[level]);
       end
     end
   end
 
   // restore on an execute redirect
-  loop_stack_t restored;
-  loop_stack_t restored_live;
+  loop_stack_t                   restored;
+  loop_stack_t                   restored_live;
+  logic        [LOOP_LEVELS-1:0] restored_fetch;
 
   always_comb begin
     if (i_exe_keep_live) begin
@@ -249,7 +253,14 @@ module gsi_loop_stack
     end
   end
 
-  assign o_lpred_restored = lpred_form(restored_live, '0, i_lbuf_en);
+  // The redirect reads LBUF_EN for every level it leaves on the stack.
+  always_comb begin
+    for (int level = 0; level < LOOP_LEVELS; level++) begin
+      restored_fetch[level] = !(restored_live[level].buffered && i_lbuf_en);
+    end
+  end
+
+  assign o_lpred_restored = lpred_form(restored_live, restored_fetch);
 
   // registers
   always_ff @(posedge i_clk) begin
@@ -259,11 +270,10 @@ module gsi_loop_stack
       ftg_fetch_r  <= '0;
       saved_r      <= '0;
     end else if (i_exe_redirect) begin
-      stack_r      <= restored_live;
-      fetch_only_r <= '0;
+      stack_r <= restored_live;
       for (int level = 0; level < LOOP_LEVELS; level++) begin
-        ftg_fetch_r[level] <= restored_live[level].valid &&
-            !(restored_live[level].buffered && i_lbuf_en);
+        fetch_only_r[level] <= restored_live[level].valid && restored_fetch[level];
+        ftg_fetch_r[level]  <= restored_live[level].valid && restored_fetch[level];
       end
       if (i_exe_loop_save) saved_r <= restored;
     end else begin
@@ -306,6 +316,9 @@ module gsi_loop_stack
 
   a_no_push_past_three : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_update && is_setup) |-> (depth != 2'd3));
+
+  a_fetch_only_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fetch_only_r & ~{stack_r[2].valid, stack_r[1].valid, stack_r[0].valid}) == '0);
   // verilog_format: on
 `endif
 

@@ -28,7 +28,6 @@ module gsi_lpred
     input  loop_stack_t       i_exe_lpred,
     input  logic              i_x_move,
     input  raw_bundle_t       i_x_bundle,
-    input  logic              i_lbuf_en,
     output loop_stack_t       o_x_lpred
 );
 
@@ -160,10 +159,12 @@ module gsi_lpred
   loop_step_t  x_end_step;
   loop_stack_t x_lpred_r;
 
-  assign x_header    = header_t'(i_x_bundle.parcels[0]);
+  assign x_header = header_t'(i_x_bundle.parcels[0]);
   assign x_last_slot = bundle_last_slot(i_x_bundle.parcels, i_x_bundle.len);
-  assign x_seq_next  = i_x_bundle.pc + pc_t'(i_x_bundle.len);
-  assign x_setup_level = loop_setup_level(x_last_slot, i_x_bundle.pc, i_x_bundle.len, i_lbuf_en);
+  assign x_seq_next = i_x_bundle.pc + pc_t'(i_x_bundle.len);
+  assign x_setup_level = loop_setup_level(
+      x_last_slot, i_x_bundle.pc, i_x_bundle.len, i_x_bundle.lbuf_en
+  );
   assign x_end_step = loop_end_step(x_lpred_r, x_seq_next);
 
   always_ff @(posedge i_clk) begin

@@ -196,6 +196,7 @@ package gsi_pkg;
     pc_t                        pred_next;
     logic                       pred_taken;  // pred_next is not the sequential address
     logic                       static_mode;
+    logic                       lbuf_en;     // CTRL.LBUF_EN in the cycle the bundle was cut
     logic                       btb_hit;     // a BTB entry predicted this bundle's exit
     logic                       btb_way;
     ftq_idx_t                   ftq;
@@ -213,6 +214,7 @@ package gsi_pkg;
     pc_t                        pred_next;
     logic                       pred_taken;
     logic                       static_mode;
+    logic                       lbuf_en;
     logic                       btb_hit;
     logic                       btb_way;
     pred_ckpt_t                 ckpt;

@@ -95,7 +95,6 @@ module tb_ftg;
       .i_oldest_valid     (oldest_valid),
       .i_oldest_ckpt      (oldest_ckpt),
       .i_hold             (hold),
-      .i_lbuf_en          (lbuf_en),
       .i_x_move           (x_move),
       .i_x_bundle         (x_bundle),
       .o_x_lpred          (x_lpred),
@@ -627,7 +626,7 @@ module tb_ftg;
     // loop levels in fetch order, before the bundle in X
     if (exe_valid) m_x_lpred = exe.ckpt.lpred;
     else if (x_move && x_bundle.fault == FAULT_NONE)
-      m_x_lpred = model_bundle_loops(m_x_lpred, x_bundle, lbuf_en);
+      m_x_lpred = model_bundle_loops(m_x_lpred, x_bundle, x_bundle.lbuf_en);
 
     model_train();
   endtask
@@ -710,6 +709,7 @@ module tb_ftg;
     end
     b.pred_taken = $urandom_range(1);
     b.fault = ($urandom_range(99) < 5) ? FAULT_LOOP : FAULT_NONE;
+    b.lbuf_en = lbuf_en;
     return b;
   endfunction
 
@@ -1165,12 +1165,14 @@ module tb_ftg;
         base + 90, base + 100, 2, 0), "oldest checkpoint restored with the restart's levels");
     expect_true(x_lpred[0] == level(base + 90, base + 100, 2, 0), "X-order levels restored");
 
-    // a setup leaving X pushes its level: count 7, body of 12 parcels, buffered while LBUF_EN is set
+    // a setup leaving X pushes its level: count 7, body of 12 parcels, buffered as it was cut with
+    // LBUF_EN set
     next_edge();
     x_move = 1;
     x_bundle = '0;
     x_bundle.pc = base + 120;
     x_bundle.len = 3;
+    x_bundle.lbuf_en = 1;
     x_bundle.parcels[0] = 16'h0180;
     x_bundle.parcels[1] = 16'h0007;
     x_bundle.parcels[2] = 16'h040C;

@@ -309,6 +309,7 @@ module tb_loop;
     end
     r.pred_next  = pc_t'(pred_next);
     r.pred_taken = pred_taken;
+    r.lbuf_en    = lbuf_en;
     r.ckpt.lpred = lpred;
     return r;
   endfunction
@@ -379,7 +380,7 @@ module tb_loop;
   bit          fe_latch;
   bit          fe_park_done;
 
-  function automatic void fe_predict(int pc, inout loop_stack_t lp, output int next,
+  function automatic void fe_predict(int pc, bit lbuf, inout loop_stack_t lp, output int next,
                                      output bit taken);
     bdesc_t     b;
     int         seq;
@@ -396,7 +397,7 @@ module tb_loop;
         lp[2]          = lp[1];
         lp[1]          = lp[0];
         lp[0].valid    = 1'b1;
-        lp[0].buffered = s.buffered && lbuf_en;
+        lp[0].buffered = s.buffered && lbuf;
         lp[0].start    = pc_t'(seq);
         lp[0].loop_end = pc_t'(seq + int'(s.length));
         lp[0].count    = s.count;
@@ -444,6 +445,7 @@ module tb_loop;
   int          p_wake;
   int          p_again;
   int          p_cfg;
+  int          p_lbuf;
   int          max_interrupts;
   int          n_interrupts;
 
@@ -456,6 +458,8 @@ module tb_loop;
   int          n_faults;
   int          n_waits;
   int          n_cfg_drops;
+  int          n_lbuf_capture;
+  int          n_lbuf_replay;
   int          now;
   int          wake_expect;
   int          wake_checks;
@@ -672,7 +676,8 @@ module tb_loop;
         if (consumed) begin
           b  = fetch(fe_pc);
           lp = fe_lp;
-          fe_predict(fe_pc, lp, next, taken);
+          // the bundle leaving X keeps the LBUF_EN of its cut
+          fe_predict(fe_pc, raw.lbuf_en, lp, next, taken);
           fe_lp = lp;
           fe_pc = next;
           if (b.header.wait_kind != WAIT_NONE) begin
@@ -692,7 +697,7 @@ module tb_loop;
         end
       end
       lp = fe_lp;
-      fe_predict(fe_pc, lp, next, taken);
+      fe_predict(fe_pc, lbuf_en, lp, next, taken);
       // the aligner cuts into a free X only while the loop block lets it
       raw_valid    <= (now + 1 >= fe_earliest) && !fe_blocked && !(cut_hold && (consumed || !raw_valid));
       wake_pending <= fe_latch;
@@ -703,6 +708,12 @@ module tb_loop;
       wake         <= ($urandom_range(999) < p_wake);
       cfg_request  <= ($urandom_range(99) < p_cfg);
       if (replay_parked && cfg_write) n_cfg_drops++;
+      // CTRL.LBUF_EN changes from the next cycle, after the bundle cut in this one took it.
+      if ($urandom_range(999) < p_lbuf) begin
+        lbuf_en <= !lbuf_en;
+        if (u_loop.rep_r) n_lbuf_replay++;
+        else if (u_loop.capturing_r) n_lbuf_capture++;
+      end
       // A write in the wake's own cycle restarts the fetch, which takes one cycle more.
       if (replay_parked && wake && !cfg_write && (p_ready == 100)) wake_expect = now + 3;
       now++;
@@ -747,6 +758,7 @@ module tb_loop;
     p_wake         = 0;
     p_again        = 0;
     p_cfg          = 0;
+    p_lbuf         = 0;
     cfg_fetch_park = 1'b1;
     max_interrupts = 0;
     lbuf_en        = 1'b1;
@@ -1144,6 +1156,34 @@ module tb_loop;
     end
   endtask
 
+  // CTRL.LBUF_EN flipped at random while loops capture, replay and run from fetch, with
+  // interrupts, redirects, waits and configuration writes in replay
+  task automatic test_lbuf_live();
+    int rates[3] = '{15, 40, 120};
+    for (int round = 0; round < 12; round++) begin
+      int bundles;
+      defaults();
+      prog.delete();
+      cursor  = 32'h1000;
+      bundles = 0;
+      random_body(0, 50 + $urandom_range(40), bundles);
+      void'(plain(1));
+      prog_end = cursor;
+      build_handler();
+      p_lbuf         = rates[round%3];
+      p_ready        = (round < 3) ? 100 : $urandom_range(60, 100);
+      p_resolve      = $urandom_range(30, 100);
+      p_wake         = 30;
+      p_interrupt    = (round % 2) ? 5 : 0;
+      max_interrupts = 4;
+      p_again        = (round % 3 == 2) ? 5 : 0;
+      p_cfg          = (round % 4 == 3) ? 30 : 0;
+      run_program(32'h1000, prog_end, 200000);
+    end
+    $display("LBUF_EN changes in capture %0d, in replay %0d", n_lbuf_capture, n_lbuf_replay);
+    check(n_lbuf_capture > 10 && n_lbuf_replay > 10, "too few LBUF_EN changes in capture or replay");
+  endtask
+
   initial begin
     errors = 0;
     rst_n  = 1'b0;
@@ -1162,6 +1202,7 @@ module tb_loop;
       "dict_write": test_dict_write();
       "redirect":   test_redirect();
       "random":     test_random();
+      "lbuf_live":  test_lbuf_live();
       default: begin
         $display("unknown test %s", test_name);
         errors++;

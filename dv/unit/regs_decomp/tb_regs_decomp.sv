@@ -1069,6 +1069,7 @@ module tb_regs_decomp;
     e.pred_next = r.pred_next;
     e.pred_taken = r.pred_taken;
     e.static_mode = r.static_mode;
+    e.lbuf_en = r.lbuf_en;
     e.btb_hit = r.btb_hit;
     e.btb_way = r.btb_way;
     e.ckpt = r.ckpt;
