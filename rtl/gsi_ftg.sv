@@ -42,8 +42,10 @@ module gsi_ftg
     input  logic                      i_wait_dropped,
     input  logic                      i_loop_park,
     input  logic                      i_loop_park_used,
+    input  logic                      i_park_defer,
     output logic                      o_held,
     output logic                      o_parked,
+    output logic                      o_park_deferred,
     output logic                      o_t_valid,
     output logic                      o_t_loaded,
     output block_t                    o_t_block,
@@ -138,6 +140,15 @@ module gsi_ftg
   logic        park_push;
   logic        wake_return;
 
+  // A wait bundle that is the fall-through of a replay parks the FTG from X, before the replay,
+  // but its park only begins once the replay is over and the bundle is presented. Until then a
+  // wake goes to the latch, and the park joins the record of parks when it begins, behind the
+  // replayed wait bundles that are delivered before it.
+  logic        defer_r;
+  logic        defer_seen_r;
+  logic        deferring;
+  logic        defer_begin;
+
   // One bit for every parked wait bundle that has not completed, oldest in bit 0, set when its
   // park used the latched wake. A redirect drops those bundles, so it gives their wakes back.
   localparam int unsigned WAIT_QUEUE = INFLIGHT_DEPTH + 2;
@@ -148,16 +159,19 @@ module gsi_ftg
   logic [WAIT_QUEUE-1:0] wait_youngest;
   logic                  wait_drop;
 
-  assign wake_now       = i_wake || wake_pending_r;
-  assign release_park   = parked_r && wake_now;
+  assign wake_now        = i_wake || wake_pending_r;
+  assign deferring       = defer_r && !(defer_seen_r && !i_hold);
+  assign defer_begin     = defer_r && defer_seen_r && !i_hold;
+  assign release_park    = parked_r && wake_now && !deferring;
 
   // The loop buffer replays with the fetch side stopped, so no block is looked up or offered.
-  assign o_t_valid      = t_valid_r && (!parked_r || wake_now) && !i_hold;
-  assign o_t_loaded     = t_valid_r && !i_hold;
-  assign o_pred_valid   = pred_valid_r;
-  assign o_held         = !started_r || parked_r;
-  assign o_parked       = parked_r;
-  assign o_wake_pending = wake_pending_r;
+  assign o_t_valid       = t_valid_r && (!parked_r || (wake_now && !deferring)) && !i_hold;
+  assign o_t_loaded      = t_valid_r && !i_hold;
+  assign o_pred_valid    = pred_valid_r;
+  assign o_held          = !started_r || parked_r;
+  assign o_parked        = parked_r;
+  assign o_park_deferred = deferring;
+  assign o_wake_pending  = wake_pending_r;
 
   // restart select
   logic     restart_valid;
@@ -564,10 +578,17 @@ module gsi_ftg
       wait_valid_nxt = wait_valid_r >> 1;
       wait_used_nxt  = wait_used_r >> 1;
     end
+    // A deferred park that begins in the cycle of a redirect still takes the latched wake first.
+    if (defer_begin) begin
+      if (wake_pending_r) begin
+        wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
+      end
+      wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
+    end
     // A loop restart keeps the delivered bundles and drops at most the parked wait bundle in X,
-    // which is the youngest entry.
+    // which is the youngest entry. A deferred park has no entry yet.
     wait_youngest = wait_valid_nxt & ~(wait_valid_nxt >> 1);
-    wait_drop = i_exe_restart_valid && !i_exe_redirect && i_wait_dropped;
+    wait_drop = i_exe_restart_valid && !i_exe_redirect && i_wait_dropped && !defer_r;
     wake_return   = (restore_commit && (wait_used_nxt != '0)) ||
         (wait_drop && ((wait_used_nxt & wait_youngest) != '0));
     if (restore_commit) begin
@@ -577,7 +598,7 @@ module gsi_ftg
       wait_valid_nxt = wait_valid_nxt & ~wait_youngest;
       wait_used_nxt  = wait_used_nxt & ~wait_youngest;
     end else begin
-      if (park_push) begin
+      if (park_push && !i_park_defer) begin
         if (wake_now) begin
           wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
         end
@@ -600,7 +621,18 @@ module gsi_ftg
       wake_pending_r <= 1'b0;
       wait_valid_r   <= '0;
       wait_used_r    <= '0;
+      defer_r        <= 1'b0;
+      defer_seen_r   <= 1'b0;
     end else begin
+      if (restart_valid) begin
+        defer_r      <= park_push && i_park_defer;
+        defer_seen_r <= park_push && i_park_defer && i_hold;
+      end else if (defer_begin) begin
+        defer_r      <= 1'b0;
+        defer_seen_r <= 1'b0;
+      end else if (defer_r && i_hold) begin
+        defer_seen_r <= 1'b1;
+      end
       started_r      <= started_r || i_exe_restart_valid;
       parked_r       <= parked_nxt;
       wake_pending_r <= wake_pending_nxt;
@@ -676,10 +708,20 @@ module gsi_ftg
 
   a_wait_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (park_push || i_loop_park) |-> !wait_valid_r[WAIT_QUEUE-1]);
+    (park_push || i_loop_park || defer_begin) |-> !wait_valid_r[WAIT_QUEUE-1]);
 
   a_parked_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r && !wake_now) |-> !o_t_valid);
+  a_deferred_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deferring |-> !o_t_valid && !release_park);
+  a_deferred_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) defer_r |-> parked_r);
+  a_defer_from_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && restart_valid && !(park_push && i_park_defer)) |=> !defer_r);
+  a_deferred_wake_latched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && deferring && i_wake && !restart_valid) |=> wake_pending_r);
   a_pred_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred_valid |-> $past(accept));
   a_pred_follows_accept :

@@ -128,7 +128,10 @@ module gsi_ifu
   logic                      loop_wake_taken;
   logic                      loop_park;
   logic                      loop_park_used;
+  logic                      loop_park_defer;
   logic                      parked;
+  logic                      park_deferred;
+  logic                      park_begun;
   logic                      wait_resolved;
 
   // restarts and training
@@ -210,8 +213,10 @@ module gsi_ifu
 
   // A wait bundle parks either the FTG or, in replay, the replay sequencer. The FTG can park on a
   // wait bundle behind a loop that still replays, and delivery goes on until the replay ends.
-  assign delivery_held   = (held && !replay_hold) || replay_parked;
-  assign delivery_parked = (parked && !replay_hold) || replay_parked;
+  // Such a park is deferred until the wait bundle is presented, and delivery is not held before.
+  assign park_begun      = parked && !park_deferred;
+  assign delivery_held   = (held && !park_deferred && !replay_hold) || replay_parked;
+  assign delivery_parked = (park_begun && !replay_hold) || replay_parked;
 
   gsi_regs #(
     .KEYSTREAM_EN  (KEYSTREAM_EN),
@@ -311,8 +316,10 @@ module gsi_ifu
     .i_wait_dropped     (x_held && x_wait_parked),
     .i_loop_park        (loop_park),
     .i_loop_park_used   (loop_park_used),
+    .i_park_defer       (loop_park_defer),
     .o_held             (held),
     .o_parked           (parked),
+    .o_park_deferred    (park_deferred),
     .o_t_valid          (t_valid),
     .o_t_loaded         (t_loaded),
     .o_t_block          (t_block),
@@ -468,13 +475,14 @@ module gsi_ifu
     .o_restart_valid   (exe_restart_valid),
     .o_restart         (exe_restart),
     .o_loop_restart_valid(loop_restart_valid),
-    .i_parked          (parked),
+    .i_parked          (park_begun),
     .i_wake            (i_wake),
     .i_wake_pending    (wake_pending),
     .o_wake_taken      (loop_wake_taken),
     .o_wake_clear      (wake_clear),
     .o_loop_park       (loop_park),
     .o_loop_park_used  (loop_park_used),
+    .o_park_defer      (loop_park_defer),
     .o_replay_parked   (replay_parked)
   );
 

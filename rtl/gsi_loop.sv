@@ -48,6 +48,7 @@ module gsi_loop
     output logic              o_wake_clear,
     output logic              o_loop_park,
     output logic              o_loop_park_used,
+    output logic              o_park_defer,
     output logic              o_replay_parked
 );
 
@@ -451,6 +452,11 @@ module gsi_loop
   assign early_rel = rel_now && (gate_r == GATE_NONE) && !(deliver && is_wait) && !i_exe_redirect;
   assign o_loop_park = early_rel || (deliver_ok && rep_r && is_wait && (pre_rel_r == 2'd0));
   assign o_loop_park_used = rel_now && i_wake_pending;
+
+  // A wait bundle that parks the FTG from X while a replay runs, or while the bundle in D will
+  // start one, is the fall-through of that replay, and its park waits until it is presented.
+  assign o_park_defer = rep_r || (cur_valid && !rep_r && in_capture) ||
+      ((gate_r != GATE_NONE) && gate_buf_r);
 
   always_ff @(posedge i_clk) begin
     if (wr_now) wait_at_r[ram_addr] <= (ram_wdata.entry.header.wait_kind != WAIT_NONE);

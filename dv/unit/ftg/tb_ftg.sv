@@ -18,9 +18,10 @@ module tb_ftg;
 
   // clock, reset and watchdog
   logic clk;
-  logic rst_n;
-  int   cycle;
-  int   errors;
+  logic  rst_n;
+  int    cycle;
+  int    errors;
+  string test_name;
 
   initial begin
     clk = 1'b0;
@@ -58,6 +59,8 @@ module tb_ftg;
   pred_ckpt_t                oldest_ckpt;
   logic                      hold;
   logic                      lbuf_en;
+  logic                      park_defer;
+  logic                      park_deferred;
   logic                      x_move;
   raw_bundle_t               x_bundle;
   loop_stack_t               x_lpred;
@@ -105,8 +108,10 @@ module tb_ftg;
       .i_wait_dropped     (wait_dropped),
       .i_loop_park        (loop_park),
       .i_loop_park_used   (loop_park_used),
+      .i_park_defer       (park_defer),
       .o_held             (held),
       .o_parked           (parked),
+      .o_park_deferred    (park_deferred),
       .o_t_valid          (t_valid),
       .o_t_loaded         (t_loaded),
       .o_t_block          (t_block),
@@ -138,6 +143,8 @@ module tb_ftg;
   bit m_started;
   bit m_parked;
   bit m_pending;
+  bit m_defer;  // a park that begins only after the replay hold that follows it
+  bit m_defer_seen;
   bit m_wait_used[$];
   logic wait_resolved;
   logic wait_dropped;
@@ -161,6 +168,7 @@ module tb_ftg;
   int n_inval, n_train, n_attr_hit, n_attr_tcm, n_entry_skip;
   int n_loop_back, n_loop_pops, n_loop_shared, n_loop_after_btb, n_hold, n_oldest;
   int n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_wait_dropped, n_loop_park;
+  int n_defer_begin, n_defer_latched;
 
   function automatic pkt_attr_t model_attr(pkt_addr_t pkt);
     pkt_attr_t a;
@@ -414,6 +422,8 @@ module tb_ftg;
     m_started = 0;
     m_parked = 0;
     m_pending = 0;
+    m_defer = 0;
+    m_defer_seen = 0;
     m_wait_used.delete();
     m_t_valid = 0;
     m_t_pkt = '0;
@@ -429,19 +439,23 @@ module tb_ftg;
   // expected outputs of this cycle
   bit e_t_valid;
   bit e_kill;
+  bit e_deferring;
 
   task automatic check_outputs();
     m_t_attr[0] = model_attr(m_t_pkt);
     m_t_attr[1] = model_attr(m_t_pkt + 1);
-    e_t_valid = m_t_valid && (!m_parked || wake || m_pending) && !hold;
+    e_deferring = m_defer && !(m_defer_seen && !hold);
+    e_t_valid = m_t_valid && (!m_parked || ((wake || m_pending) && !e_deferring)) && !hold;
     e_kill = m_pred_valid && m_pred.exit_valid;
-    if (wake_pending !== m_pending || x_lpred !== m_x_lpred) begin
+    if (park_deferred !== e_deferring || wake_pending !== m_pending || x_lpred !== m_x_lpred) begin
       errors++;
       if (errors < 20)
         $error(
-            "cycle %0d: wake pending %b, expected %b, x levels %h, expected %h",
+            "cycle %0d: deferred/wake pending %b%b, expected %b%b, x levels %h, expected %h",
             cycle,
+            park_deferred,
             wake_pending,
+            e_deferring,
             m_pending,
             x_lpred,
             m_x_lpred
@@ -556,28 +570,38 @@ module tb_ftg;
     end
 
     // parked wait bundles not completed yet, and whether each used the latched wake
+    // A deferred park joins when it begins, with the latch it finds, before any redirect.
     begin
       bit given_back;
       bit used;
+      bit defer_begin;
       used = m_pending || wake;
+      defer_begin = m_defer && m_defer_seen && !hold;
       if (wait_resolved) void'(m_wait_used.pop_front());
+      if (defer_begin) begin
+        m_wait_used.push_back(m_pending);
+        n_defer_begin++;
+        if (m_pending) n_defer_latched++;
+      end
       given_back = 0;
       if (exe_valid && exe_redirect) begin
         foreach (m_wait_used[i]) given_back |= m_wait_used[i];
         m_wait_used.delete();
-      end else if (exe_valid && wait_dropped) begin
+      end else if (exe_valid && wait_dropped && !m_defer) begin
         // a loop restart drops only the parked wait bundle in X, the youngest one
         if (m_wait_used.size() > 0) given_back = m_wait_used.pop_back();
         n_wait_dropped++;
       end else begin
-        if (fix_valid && fix.park && m_started && !exe_valid) m_wait_used.push_back(used);
+        if (fix_valid && fix.park && m_started && !exe_valid && !park_defer) begin
+          m_wait_used.push_back(used);
+        end
         if (loop_park) begin
           m_wait_used.push_back(loop_park_used);
           n_loop_park++;
         end
       end
       if (exe_valid && given_back) n_given_back++;
-      if (m_parked && (wake || m_pending)) begin
+      if (m_parked && (wake || m_pending) && !e_deferring) begin
         if (wake) n_release_now++;
         else n_release_pending++;
         m_pending = 0;
@@ -588,6 +612,15 @@ module tb_ftg;
         m_pending = 0;
       end
       if (exe_valid && given_back) m_pending = 1;
+    end
+    if (restart_valid) begin
+      m_defer = fix_valid && fix.park && m_started && !exe_valid && park_defer;
+      m_defer_seen = m_defer && hold;
+    end else if (m_defer && m_defer_seen && !hold) begin
+      m_defer = 0;
+      m_defer_seen = 0;
+    end else if (m_defer && hold) begin
+      m_defer_seen = 1;
     end
     if (restart_valid) m_parked = r.park;
     if (exe_valid) m_started = 1;
@@ -790,6 +823,7 @@ module tb_ftg;
     wake_clear = 0;
     wait_resolved = 0;
     wait_dropped = 0;
+    park_defer = 0;
     loop_park = 0;
     loop_park_used = 0;
     t_ready = 1;
@@ -823,6 +857,7 @@ module tb_ftg;
     wait_dropped = (m_wait_used.size() > 0) && ($urandom_range(1) == 0);
     loop_park = (m_wait_used.size() < 12) && ($urandom_range(99) < 2);
     loop_park_used = $urandom_range(1);
+    park_defer = ($urandom_range(99) < 30);
     if (m_wait_used.size() >= 16) exe_valid = 1;
     t_ready = ($urandom_range(99) < w_ready);
     wake_clear = ($urandom_range(99) < 2);
@@ -1293,6 +1328,107 @@ module tb_ftg;
     step(0);
   endtask
 
+  // A wait bundle that is the fall-through of a replay parks the FTG from X before the replay.
+  // Its park begins once the replay hold ends, so a wake before that is latched, and a redirect
+  // that drops the bundle gives the latched wake back. The wake comes before the replay, in one of
+  // its last three cycles, in the cycle the park begins or not at all, and the redirect in the last
+  // replay cycle or in one of the first three cycles of the park.
+  localparam int REPLAY_CYCLES = 6;
+
+  task automatic replay_wake_case(bit latch_before, int wake_at, int redirect_at);
+    pc_t base_pc;
+    bit  expect_latch;
+    bit  redirected;
+    base_pc = {WINDOW_PKT + 28'd60, 3'd0};
+    redirected = 0;
+    expect_latch = latch_before || ((wake_at >= 0) && (wake_at <= 3));
+    do_reset(2);
+    next_edge();
+    exe_valid = 1;
+    exe = jump_to(base_pc);
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    step(0);
+    if (latch_before) begin
+      next_edge();
+      wake = 1;
+      step(0);
+      next_edge();
+      wake = 0;
+      step(0);
+      expect_true(wake_pending, "wake latched while running");
+    end
+
+    // the fall-through wait bundle reaches X while the loop end waits in D
+    next_edge();
+    fix_valid = 1;
+    fix = jump_to(base_pc + 80);
+    fix.park = 1;
+    park_defer = 1;
+    step(0);
+    next_edge();
+    fix_valid = 0;
+    park_defer = 0;
+    wake = (wake_at == 0);
+    step(0);
+    expect_true(parked && park_deferred && !t_valid, "park deferred before the replay");
+
+    // replay
+    for (int i = 0; i < REPLAY_CYCLES; i++) begin
+      next_edge();
+      hold = 1;
+      wake = (wake_at >= 1) && (wake_at <= 3) && (i == REPLAY_CYCLES - 4 + wake_at);
+      exe_valid = (redirect_at == 0) && (i == REPLAY_CYCLES - 1);
+      exe_redirect = exe_valid;
+      if (exe_valid) exe = jump_to(base_pc + 200);
+      step(0);
+      if (!exe_valid) begin
+        expect_true(park_deferred && !t_valid && (wake_pending == (latch_before ||
+                    (wake_at >= 0 && wake_at <= 3 && (wake_at == 0 || i > REPLAY_CYCLES - 4 + wake_at)))),
+                    "wake latched during the replay");
+      end
+      redirected = exe_valid;
+    end
+
+    // the park begins in the first cycle without the hold
+    for (int i = 1; (i <= 3) && !redirected; i++) begin
+      next_edge();
+      hold = 0;
+      wake = (wake_at == 4) && (i == 1);
+      exe_valid = (redirect_at == i);
+      exe_redirect = exe_valid;
+      if (exe_valid) exe = jump_to(base_pc + 200);
+      step(0);
+      if (i == 1) begin
+        expect_true(!park_deferred, "park begins after the replay");
+        expect_true(t_valid == (latch_before || wake_at >= 0),
+                    "park released by the latched wake or a wake in its first cycle");
+        expect_true(t_block.pkt == (base_pc + 80) >> 3, "successor block in T");
+      end
+      redirected = exe_valid;
+    end
+    next_edge();
+    exe_valid = 0;
+    exe_redirect = 0;
+    wake = 0;
+    hold = 0;
+    step(0);
+    expect_true(wake_pending == expect_latch,
+                $sformatf("latch after a redirect over the park (latch %0d, wake %0d, redirect %0d)",
+                          latch_before, wake_at, redirect_at));
+  endtask
+
+  task automatic directed_replay_wake();
+    for (int latch_before = 0; latch_before < 2; latch_before++) begin
+      for (int wake_at = -1; wake_at <= 4; wake_at++) begin
+        for (int redirect_at = 0; redirect_at <= 3; redirect_at++) begin
+          replay_wake_case(latch_before[0], wake_at, redirect_at);
+        end
+      end
+    end
+  endtask
+
   task automatic next_edge();
     @(posedge clk);
     #1;
@@ -1747,10 +1883,19 @@ module tb_ftg;
     idle_inputs();
     model_reset();
 
+    // the wake cases after a replay alone
+    if ($value$plusargs("test=%s", test_name) && (test_name == "replay_wake")) begin
+      directed_replay_wake();
+      if (errors == 0) $display("PASSED");
+      else $display("FAILED with %0d errors", errors);
+      $finish;
+    end
+
     directed();
     directed_loops();
     directed_restore();
     directed_static_boundary();
+    directed_replay_wake();
 
     // random traffic in phases with different weights, a reset in mid-traffic between phases
     do_reset(2);
@@ -1803,7 +1948,8 @@ module tb_ftg;
     $display(
         "X order: setups %0d, transfer pops %0d, loop-backs %0d, end pops %0d; hold %0d, oldest %0d",
         n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_hold, n_oldest);
-    $display("replay parks %0d, parks dropped by a loop restart %0d", n_loop_park, n_wait_dropped);
+    $display("replay parks %0d, parks dropped by a loop restart %0d, deferred parks %0d (latched %0d)",
+             n_loop_park, n_wait_dropped, n_defer_begin, n_defer_latched);
     wait (predecode_done);
     $display(
         "predecode: loop-backs %0d (as predicted %0d), loop corrections %0d, setups %0d, pops %0d, hinted %0d",
@@ -1824,6 +1970,7 @@ module tb_ftg;
                 "too few wakes or keep-live restarts");
     expect_true(n_given_back > 5, "too few latched wakes given back by a redirect");
     expect_true(n_loop_park > 20 && n_wait_dropped > 5, "too few replay parks or dropped parks");
+    expect_true(n_defer_begin > 20 && n_defer_latched > 5, "too few deferred parks");
     expect_true(n_static_skip > 10 && n_attr_hit > 100 && n_attr_tcm > 5,
                 "too few static or region cases");
     expect_true(

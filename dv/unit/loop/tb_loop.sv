@@ -194,6 +194,7 @@ module tb_loop;
       .o_wake_clear        (wake_clear),
       .o_loop_park         (),
       .o_loop_park_used    (),
+      .o_park_defer        (),
       .o_replay_parked     (replay_parked)
   );
 
