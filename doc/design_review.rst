@@ -274,3 +274,80 @@ Review of the main fetch path
      - ``smoke``, ``throughput``, ``redirect_latency``, ``static_timing``,
        ``random_dynamic``, ``regs`` on ``full8k``
      - All pass (``make test``).
+
+Review of loops, the cache and the external path
+================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R4-2
+     - A wait bundle right after a buffered loop parks the FTG from X before
+       the replay starts. A wake during the replay released that park at
+       once, so the park had not used the latch, and a redirect that then
+       dropped the wait bundle left the latch clear. When the core comes back
+       to the bundle it waits for a wake that has already been taken, which is
+       a hang. The bundle's record of parks also went in ahead of the replayed
+       wait bundles delivered before it, so resolving one of those removed the
+       wrong record. A bench of the FTG alone, driven with this sequence,
+       showed the latch clear after the redirect.
+     - high
+     - The specification says that the park of such a wait bundle begins when
+       it is presented after the replay. The loop unit marks the park, and the
+       FTG latches every wake until then. The park then takes the latched
+       wake and joins the record in delivery order, so a redirect gives the
+       wake back. Delivery is not reported held before the park begins. This
+       also keeps a fetched wait bundle at the end of a first iteration from
+       waiting on the fall-through's park (found by reading, not tested on
+       its own).
+     - ``unit/ftg/replay_wake`` (48 cases: latch set before or not, wake
+       before the replay, in each of its last three cycles, in the park's
+       first cycle or never, redirect in the last replay cycle or in each of
+       the park's first three cycles), deferred parks in
+       ``unit/ftg/random``, and the top-level ``wake_after_replay`` tests
+     - The unit tests pass (``make test``). The top-level tests were not
+       run here.
+   * - R4-3
+     - ``CTRL.LBUF_EN`` was read live in X by predecode and the X-order loop
+       copy and again at delivery. A write between a setup's X and D cycles
+       made them disagree. With the setup corrected in X as a loop from fetch
+       and delivered with ``LBUF_EN`` set, the loop unit started a capture
+       and a replay while the FTG had already fetched the loop start, which
+       repeats an iteration (found by reading). In the opposite order the
+       setup cost a loop restart instead of its correction, so static timing
+       depended on the write's cycle. A nested buffered setup replayed after
+       ``LBUF_EN`` was cleared lost its replay start, and the replay went back
+       to the start of the outer body.
+     - high
+     - The specification gives the rule under Loop buffer enable. Every bundle
+       carries ``LBUF_EN`` from its cut cycle to D, and predecode, the
+       X-order copy and the loop stack take a setup's choice from it. A
+       replayed setup counts as buffered. A redirect reads ``LBUF_EN`` for the
+       levels it restores, and a loop restart does not read it.
+     - ``unit/loop/lbuf_live`` (``LBUF_EN`` changed at random during capture,
+       replay and fetch, with interrupts, redirects, waits and configuration
+       writes, the stream and loop stack checked against the architectural
+       model), ``unit/ftg/random``, and the top-level ``lbuf_en_live`` tests
+     - The unit tests pass (``make test``), and ``unit/loop/lbuf_live``
+       fails when a replayed setup reads the live ``LBUF_EN``. The top-level
+       tests were not run here.
+   * - R4-5
+     - The in-flight queue's ``o_restart_valid`` repeated ``i_exe_redirect``
+       and the top sank it. The FTG's ``o_lookup`` repeated ``o_t_valid`` and
+       the top read it only in an assertion.
+     - low
+     - Both outputs are removed. No other output of the FTG, BTB, gshare, FTG
+       loop predictor, return stack, FTQ, in-flight queue, fetch side,
+       aligner, predecode, TCM controller, decompressor, loop unit, loop stack
+       or register block is left unused by the module above it. The loop
+       stack's ``o_match`` is read only by an assertion in the loop unit and
+       stays.
+     - ``make lint`` on the four builds, ``make elab``
+     - Both pass.
