@@ -128,13 +128,15 @@ module gsi_ifu
   logic                      loop_wake_taken;
   logic                      loop_park;
   logic                      loop_park_used;
+  logic                      loop_park_defer;
   logic                      parked;
+  logic                      park_deferred;
+  logic                      park_begun;
   logic                      wait_resolved;
 
   // restarts and training
   logic                      exe_restart_valid;
   restart_t                  exe_restart;
-  logic                      inflight_restart_valid;
   restart_t                  inflight_restart;
   logic                      fix_restart_valid;
   restart_t                  fix_restart;
@@ -211,8 +213,10 @@ module gsi_ifu
 
   // A wait bundle parks either the FTG or, in replay, the replay sequencer. The FTG can park on a
   // wait bundle behind a loop that still replays, and delivery goes on until the replay ends.
-  assign delivery_held   = (held && !replay_hold) || replay_parked;
-  assign delivery_parked = (parked && !replay_hold) || replay_parked;
+  // Such a park is deferred until the wait bundle is presented, and delivery is not held before.
+  assign park_begun      = parked && !park_deferred;
+  assign delivery_held   = (held && !park_deferred && !replay_hold) || replay_parked;
+  assign delivery_parked = (park_begun && !replay_hold) || replay_parked;
 
   gsi_regs #(
     .KEYSTREAM_EN  (KEYSTREAM_EN),
@@ -270,7 +274,6 @@ module gsi_ifu
   logic                      x_held;
   logic                      x_wait_parked;
   loop_stack_t               x_lpred;
-  logic                      ftg_lookup;
   logic                      wake_pending;
   logic                      wake_clear;
 
@@ -303,7 +306,6 @@ module gsi_ifu
     .i_oldest_valid     (oldest_valid),
     .i_oldest_ckpt      (oldest_ckpt),
     .i_hold             (replay_hold),
-    .i_lbuf_en          (lbuf_en),
     .i_x_move           (raw_valid && raw_ready),
     .i_x_bundle         (raw),
     .o_x_lpred          (x_lpred),
@@ -314,9 +316,10 @@ module gsi_ifu
     .i_wait_dropped     (x_held && x_wait_parked),
     .i_loop_park        (loop_park),
     .i_loop_park_used   (loop_park_used),
-    .o_lookup           (ftg_lookup),
+    .i_park_defer       (loop_park_defer),
     .o_held             (held),
     .o_parked           (parked),
+    .o_park_deferred    (park_deferred),
     .o_t_valid          (t_valid),
     .o_t_loaded         (t_loaded),
     .o_t_block          (t_block),
@@ -472,23 +475,21 @@ module gsi_ifu
     .o_restart_valid   (exe_restart_valid),
     .o_restart         (exe_restart),
     .o_loop_restart_valid(loop_restart_valid),
-    .i_parked          (parked),
+    .i_parked          (park_begun),
     .i_wake            (i_wake),
     .i_wake_pending    (wake_pending),
     .o_wake_taken      (loop_wake_taken),
     .o_wake_clear      (wake_clear),
     .o_loop_park       (loop_park),
     .o_loop_park_used  (loop_park_used),
+    .o_park_defer      (loop_park_defer),
     .o_replay_parked   (replay_parked)
   );
-
-  logic unused_loop;
-  assign unused_loop = inflight_restart_valid;
 
   // The fetch side, the FTG and the decompressor stay idle while the loop buffer delivers.
 `ifndef SYNTHESIS
   a_replay_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    replay_hold |-> !(tcm_en || (xip_lookup != '0) || ftg_lookup));
+    replay_hold |-> !(tcm_en || (xip_lookup != '0) || t_valid));
 `endif
   // loop end
 
@@ -528,7 +529,6 @@ module gsi_ifu
     .i_exe_taken        (i_exe_taken),
     .i_exe_train        (i_exe_train),
     .i_exe_again        (i_exe_again),
-    .o_restart_valid    (inflight_restart_valid),
     .o_restart          (inflight_restart),
     .o_restart_next_lstack(inflight_next_lstack),
     .o_restart_next_valid(inflight_next_valid),

@@ -18,7 +18,6 @@ module gsi_inflight
     input  logic               i_exe_taken,
     input  logic               i_exe_train,
     input  logic               i_exe_again,
-    output logic               o_restart_valid,
     output restart_t           o_restart,
     output loop_stack_t        o_restart_next_lstack,
     output logic               o_restart_next_valid,
@@ -75,8 +74,6 @@ module gsi_inflight
   // restart
   // Faulted and static-mode bundles leave the predictor state alone, so their completion applies
   // nothing.
-  assign o_restart_valid = i_exe_redirect;
-
   always_comb begin
     o_restart           = '0;
     o_restart.target    = i_exe_target[XLEN-1:1];
@@ -170,7 +167,7 @@ module gsi_inflight
   logic unused_inputs;
   assign unused_inputs = ^{i_exe_target[0], i_deliver_bundle.slot, i_deliver_bundle.slot_valid,
                            i_deliver_bundle.pred_next, i_deliver_bundle.pred_taken,
-                           deliver_header.decode,
+                           i_deliver_bundle.lbuf_en, deliver_header.decode,
                            deliver_header.hint, deliver_header.cmask,
                            deliver_header.slots_m1};
 
