@@ -826,6 +826,45 @@ module gsi_icache
       (i_beat_valid && (i_beat.id == xid_t'(id))) |->
       (fb_busy_r[id] && !fb_req_r[id] && !fb_bvalid_r[id][i_beat.beat]));
   end
+  a_install_complete_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_install |-> (fb_full[wr_id_r] && fb_clean[wr_id_r] && !fb_req_r[wr_id_r]
+                    && !fb_cover_now[wr_id_r] && !fb_kill_now[wr_id_r]));
+
+  // Cycles in which a miss has waited deferred since the external port freed a demand read, or
+  // the cache cancelled it, while that buffer was not allocated again. A restart drops the
+  // deferred misses, so the count starts again. The bound covers a line write already under way,
+  // the line of buffer 0 and then the line of the freed buffer.
+  localparam int unsigned DEFER_BOUND = 10;
+
+  logic                   defer_waiting;
+  logic [DEMAND-1:0]      defer_released_r;
+  logic [DEMAND-1:0][3:0] defer_age_r;
+
+  assign defer_waiting = (defer_valid_r != '0) && !i_restart;
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < DEMAND; id++) begin
+      if (!i_rst_n || fb_alloc[id]) begin
+        defer_released_r[id] <= 1'b0;
+        defer_age_r[id]      <= '0;
+      end else if (i_read_free[id] || fb_cancel[id]) begin
+        defer_released_r[id] <= 1'b1;
+        defer_age_r[id]      <= 4'(defer_waiting);
+      end else if (!defer_waiting) begin
+        defer_age_r[id] <= '0;
+      end else if (defer_released_r[id] && (defer_age_r[id] != '1)) begin
+        defer_age_r[id] <= defer_age_r[id] + 4'd1;
+      end
+    end
+  end
+
+  for (genvar id = 0; id < DEMAND; id++) begin : g_defer_checks
+    a_deferred_miss_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      defer_released_r[id] |-> (defer_age_r[id] <= 4'(DEFER_BOUND)));
+  end
+
   a_no_lookup_while_deferred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_lookup != 2'b00) |-> o_lookup_ok);
   a_defer_only_when_full :

@@ -349,6 +349,52 @@ module gsi_keystream
     a_zeroized_never_loaded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) zeroized_r[slot] |-> !loaded[slot]);
   end
+
+  for (genvar slot = 0; slot < KEY_SLOTS; slot++) begin : g_key_assert
+    a_loaded_key_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (loaded[slot] && !i_zeroize[slot]) |=> (key_r[slot] == $past(
+        key_r[slot]
+    )));
+    a_zeroized_key_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      zeroized_r[slot] |-> (key_r[slot] == '0));
+  end
+
+  // reads issued in the last twelve cycles, entry n for n+1 cycles ago
+  typedef struct packed {
+    logic valid;
+    xid_t id;
+    logic slot;
+  } issue_tag_t;
+
+  localparam int unsigned HISTORY = KS_STAGES + LINE_BEATS;
+
+  issue_tag_t [HISTORY-1:0] issue_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_history_r <= '0;
+    end else begin
+      issue_history_r <= {issue_history_r[HISTORY-2:0], {issue, i_issue.id, i_issue.key_slot}};
+    end
+  end
+
+  for (genvar pos = 0; pos < LINE_BEATS; pos++) begin : g_block_assert
+    a_block_of_its_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_history_r[KS_STAGES+pos-1].valid |->
+      (last.valid && (last.pos == pos_t'(pos)) && (last.id == issue_history_r[KS_STAGES+pos-1].id)
+       && (last.slot == issue_history_r[KS_STAGES+pos-1].slot)));
+  end
+
+  for (genvar id = 0; id < XREADS; id++) begin : g_entry_assert
+    a_zeroized_entry_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_zeroize[entry_slot_r[id]] && !(issue && (i_issue.id == xid_t'(id)))) |=>
+      ((o_entry_killed[id] == '1) && (o_entry_data[id] == '0)));
+  end
+
   a_killed_block_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (last.valid && last.killed) |-> (last.state == '0));

@@ -765,6 +765,11 @@ module gsi_loop
 
   a_replay_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rep_r |-> !$isunknown(ram_rdata.entry.header));
+  a_wake_gate_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((gate_r == GATE_WAKE) && (i_wake || i_wake_pending)) |-> ##[1:3] (gate_r == GATE_NONE));
+
+  a_ftg_gate_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((gate_r == GATE_FTG) && ftg_fell) |-> ##[1:2] (gate_r == GATE_NONE));
   // verilog_format: on
 `endif
 

@@ -49,6 +49,9 @@ module gsi_qchannel (
 `ifndef SYNTHESIS
   a_no_read_while_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !qaccept_n_r |-> !i_outstanding);
+  a_accept_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_qreq_n [* 3] ##0 !i_outstanding) |=> !o_qaccept_n);
 `endif
 
 endmodule

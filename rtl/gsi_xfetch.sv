@@ -324,6 +324,14 @@ module gsi_xfetch
     (issue && ar_req.encrypted) |=> !(issue && ar_req.encrypted) [*ENC_GAP-1]);
   a_no_new_read_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_m_arvalid && !hold_r) |-> i_run);
+  a_keystream_ready_at_send :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_valid && encrypted_r[send_id] && (head_beat[send_id].fault == FAULT_NONE)) |->
+    i_ks_done[send_id][pos_t'(sent_r[send_id])]);
+  a_killed_beat_key_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_valid && encrypted_r[send_id] && i_ks_killed[send_id][pos_t'(sent_r[send_id])]) |=>
+    ((o_beat.fault == FAULT_KEY) && (o_beat.data == '0)));
   a_sent_after_received :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     send_valid |-> (sent_r[send_id] < received_r[send_id]
