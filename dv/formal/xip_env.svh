@@ -1,0 +1,240 @@
+// Instruction cache with the fetch side and the external port as the specification describes them
+
+  typedef logic [2:0] count_t;
+
+  pkt_addr_t                                lookup_next;
+  logic                                     lookup_ok;
+  packet_t     [     1:0]                   l_data;
+  logic        [     1:0][           1:0]   l_beat_valid;
+  fault_e      [     1:0][           1:0]   l_beat_fault;
+  xid_t        [     1:0]                   l_id;
+  logic        [     1:0]                   l_defer;
+  logic        [     1:0]                   defer_done;
+  xid_t        [     1:0]                   defer_id;
+  beat_t       [XREADS-1:0][LINE_BEATS-1:0] fwd_data;
+  logic        [XREADS-1:0][LINE_BEATS-1:0] fwd_valid;
+  fault_e      [XREADS-1:0][LINE_BEATS-1:0] fwd_fault;
+  logic                                     pf_done;
+  logic                                     inv_busy;
+  logic        [XREADS-1:0]                 req_valid;
+  xread_t      [XREADS-1:0]                 req;
+  logic        [XREADS-1:0]                 req_issued;
+  logic        [XREADS-1:0]                 read_free;
+  logic                                     demand_waiting;
+  logic                                     beat_valid;
+  xbeat_t                                   beat;
+
+  assign lookup_next = i_lookup_pkt + pkt_addr_t'(1);
+
+  gsi_icache u_icache (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lookup        (i_lookup),
+      .i_lookup_pkt    (i_lookup_pkt),
+      .i_lookup_next   (lookup_next),
+      .i_lookup_attr   (i_lookup_attr),
+      .i_lookup_entry  (i_lookup_entry),
+      .i_lookup_drop   (i_lookup_drop),
+      .i_restart       (i_restart),
+      .i_region_cfg    (i_region_cfg),
+      .i_key_loaded    (i_key_loaded),
+      .o_lookup_ok     (lookup_ok),
+      .o_l_data        (l_data),
+      .o_l_beat_valid  (l_beat_valid),
+      .o_l_beat_fault  (l_beat_fault),
+      .o_l_id          (l_id),
+      .o_l_defer       (l_defer),
+      .o_defer_done    (defer_done),
+      .o_defer_id      (defer_id),
+      .o_fwd_data      (fwd_data),
+      .o_fwd_valid     (fwd_valid),
+      .o_fwd_fault     (fwd_fault),
+      .i_pf_valid      (i_pf_valid),
+      .i_pf            (i_pf),
+      .o_pf_done       (pf_done),
+      .i_lock          (i_lock),
+      .i_inv_valid     (i_inv_valid),
+      .i_inv           (i_inv),
+      .o_inv_busy      (inv_busy),
+      .i_zeroize       (i_zeroize),
+      .o_req_valid     (req_valid),
+      .o_req           (req),
+      .i_req_issued    (req_issued),
+      .i_read_free     (read_free),
+      .i_beat_valid    (beat_valid),
+      .i_beat          (beat),
+      .i_run           (i_run),
+      .o_demand_waiting(demand_waiting)
+  );
+
+  // reset in the first cycle
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+
+  // The external port: it presents one request at a time and holds it until the bus takes it,
+  // hands over the beats of an issued read in burst order, at most one a cycle, and frees the ID
+  // once the last beat has been handed over.
+  logic                present_r;
+  xid_t                present_id_r;
+  xread_t              present_req_r;
+  logic   [XREADS-1:0] owned_r;
+  count_t [XREADS-1:0] count_r;
+  beat_idx_t [XREADS-1:0] first_r;
+  line_addr_t [XREADS-1:0] line_r;
+  logic                ar_done;
+  xid_t                arid;
+
+  assign ar_done = req_issued != '0;
+
+  always_comb begin
+    arid = '0;
+    for (int id = 0; id < XREADS; id++) begin
+      if (req_issued[id]) arid = xid_t'(id);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_r <= 1'b0;
+      owned_r   <= '0;
+      count_r   <= '0;
+    end else begin
+      if (i_present && !present_r) begin
+        present_r     <= 1'b1;
+        present_id_r  <= i_present_id;
+        present_req_r <= req[i_present_id];
+      end
+      if (ar_done) present_r <= 1'b0;
+      for (int id = 0; id < XREADS; id++) begin
+        if (read_free[id]) owned_r[id] <= 1'b0;
+      end
+      if (beat_valid) count_r[beat.id] <= count_r[beat.id] + count_t'(1);
+      if (ar_done) begin
+        owned_r[arid] <= 1'b1;
+        count_r[arid] <= '0;
+        first_r[arid] <= req[arid].beat;
+        line_r[arid]  <= req[arid].line;
+      end
+    end
+  end
+
+  assign req_issued = {XREADS{i_issue && present_r}} & (XREADS'(1) << present_id_r);
+  assign read_free  = i_free;
+  assign beat_valid = i_beat;
+
+  always_comb begin
+    beat       = '0;
+    beat.id    = i_beat_id;
+    beat.beat  = first_r[i_beat_id] + beat_idx_t'(count_r[i_beat_id]);
+    beat.last  = count_r[i_beat_id] == count_t'(LINE_BEATS - 1);
+    beat.fault = i_beat_fault;
+    beat.data  = i_beat_data;
+  end
+
+  always_comb begin
+    if (init_r) assume (!i_rst_n);
+    if (!i_rst_n) assume (!i_beat && (i_free == '0));
+    if (i_present && !present_r) assume (req_valid[i_present_id]);
+    if (i_beat) begin
+      assume (owned_r[i_beat_id] && (count_r[i_beat_id] != count_t'(LINE_BEATS)));
+      assume (i_beat_fault inside {FAULT_NONE, FAULT_BUS, FAULT_KEY});
+    end
+    for (int id = 0; id < XREADS; id++) begin
+      if (i_free[id]) begin
+        assume (owned_r[id]);
+        assume ((count_r[id] == count_t'(LINE_BEATS)) ||
+                ((count_r[id] == count_t'(LINE_BEATS - 1)) && i_beat && (i_beat_id == xid_t'(id))));
+      end
+    end
+
+    // the fetch side looks up nothing while a miss is deferred
+    if (i_lookup != 2'b00) assume (lookup_ok);
+
+    // four lines, so that lines meet often
+    assume (i_lookup_pkt[PKT_W-1:3] == '0);
+    assume (i_pf.line[LINE_ADDR_W-1:2] == '0);
+    assume (i_inv.line[LINE_ADDR_W-1:2] == '0);
+  end
+
+  // Every allocation of a line buffer. It waits for its read to issue or to be cancelled,
+  // collects the beats that the port hands over, and is dirty once an invalidate or zeroize
+  // covers it or a beat comes with a fault.
+  logic       [XREADS-1:0]                 waiting_r;
+  logic       [XREADS-1:0]                 issued_r;
+  logic       [XREADS-1:0]                 installed_r;
+  logic       [XREADS-1:0]                 dirty_r;
+  logic       [XREADS-1:0]                 dirty_now;
+  logic       [XREADS-1:0][LINE_BEATS-1:0] got_r;
+  logic       [       1:0]                 defer_dirty_r;
+  logic       [       1:0]                 defer_dirty_now;
+
+  // An invalidate or zeroize written in cycle w covers every read allocated up to cycle w, so it
+  // is applied in cycle w+1 to the reads held then, and not to one allocated in that cycle.
+  logic                 inv_valid_r;
+  cache_inv_t           inv_r;
+  logic [KEY_SLOTS-1:0] zeroize_r;
+
+  always_ff @(posedge i_clk) begin
+    inv_valid_r <= i_rst_n && i_inv_valid;
+    inv_r       <= i_inv;
+    zeroize_r   <= i_rst_n ? i_zeroize : '0;
+  end
+
+  function automatic logic covers(xread_t read);
+    return (inv_valid_r && (inv_r.inv_all || (inv_r.inv_line && (inv_r.line == read.line)))) ||
+           (read.encrypted && zeroize_r[read.key_slot]);
+  endfunction
+
+  always_comb begin
+    for (int entry = 0; entry < 2; entry++) begin
+      defer_dirty_now[entry] = u_icache.defer_valid_r[entry] &&
+                               (defer_dirty_r[entry] || covers(u_icache.defer_read_r[entry]));
+      if (u_icache.lane_defer[entry]) defer_dirty_now[entry] = 1'b0;
+    end
+    for (int id = 0; id < XREADS; id++) begin
+      dirty_now[id] = dirty_r[id] || covers(u_icache.fb_read_r[id]);
+      if (u_icache.fb_alloc[id]) begin
+        dirty_now[id] = 1'b0;
+        for (int entry = 0; entry < 2; entry++) begin
+          if (u_icache.defer_alloc[entry] && (u_icache.defer_alloc_id[entry] == xid_t'(id))) begin
+            dirty_now[id] = defer_dirty_now[entry];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r     <= '0;
+      issued_r      <= '0;
+      installed_r   <= '0;
+      dirty_r       <= '0;
+      got_r         <= '0;
+      defer_dirty_r <= '0;
+    end else begin
+      dirty_r       <= dirty_now;
+      defer_dirty_r <= defer_dirty_now;
+      if (beat_valid) begin
+        got_r[beat.id][beat.beat] <= 1'b1;
+        if (beat.fault != FAULT_NONE) dirty_r[beat.id] <= 1'b1;
+      end
+      if (u_icache.wr_install) installed_r[u_icache.wr_id_r] <= 1'b1;
+
+      // A deferred miss under a zeroized slot is cancelled in the cycle it gets its buffer.
+      for (int id = 0; id < XREADS; id++) begin
+        if (u_icache.fb_alloc[id]) begin
+          waiting_r[id]   <= 1'b1;
+          issued_r[id]    <= 1'b0;
+          installed_r[id] <= 1'b0;
+          got_r[id]       <= '0;
+        end
+        if (u_icache.fb_cancel[id]) waiting_r[id] <= 1'b0;
+      end
+      if (ar_done) begin
+        waiting_r[arid] <= 1'b0;
+        issued_r[arid]  <= 1'b1;
+      end
+    end
+  end

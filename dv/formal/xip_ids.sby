@@ -1,0 +1,37 @@
+# Line buffers and read IDs of the cache, unbounded. The tag compares, the victim choice and the
+# data macros are cut points, so every lookup can hit or miss and every victim is possible.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top xip_ids -D SYNTHESIS gsi_pkg.sv ram_cut.sv gsi_icache.sv xip_ids.sv
+hierarchy -top xip_ids
+cutpoint -blackbox
+cutpoint w:u_icache.bank_hit w:u_icache.pf_hit w:u_icache.inv_hit w:u_icache.victim_ok w:u_icache.victim_way
+prep -top xip_ids
+
+[files]
+../../rtl/gsi_pkg.sv
+../../rtl/gsi_icache.sv
+xip_env.svh
+xip_ids.sv
+
+[file ram_cut.sv]
+(* blackbox *)
+module gsi_ram_sp #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 128,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+endmodule

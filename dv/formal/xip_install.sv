@@ -1,0 +1,47 @@
+// Cache line buffers: a line is installed once, complete and clean, at the line its read fetched
+module xip_install
+  import gsi_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic        [          1:0] i_lookup,
+    input pkt_addr_t                   i_lookup_pkt,
+    input pkt_attr_t   [          1:0] i_lookup_attr,
+    input parcel_idx_t [          1:0] i_lookup_entry,
+    input logic        [          1:0] i_lookup_drop,
+    input logic                        i_restart,
+    input region_cfg_t [  REGIONS-1:0] i_region_cfg,
+    input logic        [KEY_SLOTS-1:0] i_key_loaded,
+    input logic                        i_pf_valid,
+    input xread_t                      i_pf,
+    input logic        [  IC_WAYS-1:0] i_lock,
+    input logic                        i_inv_valid,
+    input cache_inv_t                  i_inv,
+    input logic        [KEY_SLOTS-1:0] i_zeroize,
+    input logic                        i_run,
+    input logic                        i_present,
+    input xid_t                        i_present_id,
+    input logic                        i_issue,
+    input logic                        i_beat,
+    input xid_t                        i_beat_id,
+    input fault_e                      i_beat_fault,
+    input beat_t                       i_beat_data,
+    input logic        [   XREADS-1:0] i_free
+);
+
+  `include "xip_env.svh"
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !init_r) begin
+      // a line is installed once, complete and clean, at the line its read fetched
+      if (u_icache.wr_install) begin
+        assert (issued_r[u_icache.wr_id_r]);
+        assert (!installed_r[u_icache.wr_id_r]);
+        assert (got_r[u_icache.wr_id_r] == '1);
+        assert (!dirty_now[u_icache.wr_id_r]);
+        assert (u_icache.wr_line == line_r[u_icache.wr_id_r]);
+      end
+    end
+  end
+
+endmodule
