@@ -352,3 +352,144 @@ Design review
      - Redirects into and out of a buffered loop, the fixed cost of the restart
        and the recapture.
      - written
+
+Formal proofs of the external path
+==================================
+
+These jobs in ``dv/formal`` cover the cache's line buffers, the external port, the keystream
+engine, the Q-Channel and the wake gate of the loop control. Each harness drives the units at
+their ports with assumptions taken from the specification and the interface document: an AXI
+slave that returns beats only for open reads, four per read in burst order with ``RLAST`` on the
+fourth, cache requests that wait for a freed ID and stay unchanged until issued, and a Q-Channel
+controller that changes ``QREQn`` only while the handshake is settled. Where the cache is proved
+without the port, the harness plays the port as the specification describes it. It presents one
+request at a time until the bus takes it, hands over the beats of an issued read in burst order,
+and frees the ID once the last beat is handed over.
+
+The cache jobs reduce its size in the harness rather than by parameters. Lookups, prefetches and
+invalidates use four lines, so lines meet often. The tag compares, the victim choice and the data
+macros are cut points, so every lookup can hit or miss in any cycle and every way can be the
+victim. An invalidate or zeroize written in cycle w is counted as covering every read allocated
+up to cycle w, deferred misses included, as under Invalidate and zeroize in the specification.
+
+No proof contains the PRESENT rounds. Instead, the keystream harnesses keep a label with the read
+ID and burst position of every block in a shift register beside the engine's eight stages and
+compare it with the tags that the engine carries beside its data. At the engine's input they
+check the counter block against the read that issued it and the key against a model of the key
+slots written from the interface document. At the port they check that each beat goes out with
+the entry of its own ID and position, or with the key fault once its slot was empty at the issue
+or zeroized since. The data path of the port is checked on data bits 0 and 63 only, because every
+bit takes the same path and the other bits would only slow the solver. That the rounds compute
+PRESENT-80 and that the state moves through the stages with its tags is left to simulation
+(``tb_model`` against the test vectors, and ``xip_keystream``, ``xip_region_boundary`` and
+``xip_zeroize`` against the model).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 20 12 12 14
+
+   * - Property
+     - Unit
+     - Sizes and limits
+     - Engine
+     - Depth
+     - Assertion in the RTL
+   * - A loaded or zeroized key slot stays locked until reset, a loaded key never
+       changes, and a zeroized slot holds zero and is never loaded again
+       (``keystream_slots``)
+     - ``gsi_keystream``
+     - Both slots, any writes, zeroizes and issues
+     - abc pdr
+     - unbounded
+     - ``a_locked_until_reset``, ``a_zeroized_never_loaded``,
+       ``a_loaded_key_kept``, ``a_zeroized_key_cleared``
+   * - No read is presented or open on the bus while ``QACCEPTn`` is low, and
+       ``QACCEPTn`` is low once ``QREQn`` has been low for three cycles and no
+       read was presented or open in the cycle before (``qchannel_quiesce``)
+     - ``gsi_qchannel``, ``gsi_xfetch``
+     - Four IDs, keystream entries free in every cycle
+     - abc pdr
+     - unbounded
+     - ``a_no_read_while_stopped``, ``a_accept_in_time``
+   * - The wake gate of a parked replay opens within 3 cycles of a wake or a
+       latched wake, and a gate that follows the parked FTG opens within 2
+       cycles of the FTG leaving its park (``loop_wake``)
+     - ``gsi_loop``
+     - Loop buffer macro cut, so every replayed bundle is free; all other
+       inputs free
+     - abc pdr
+     - unbounded
+     - ``a_wake_gate_leaves``, ``a_ftg_gate_leaves``
+   * - Each block enters the engine with the counter block of its read and
+       position and the key of its slot, and leaves it with its own read ID and
+       position. Every beat of a read whose slot was empty at its issue or
+       zeroized since leaves with the key fault, and its entry stays killed
+       while the read holds the ID (``keystream_tags``)
+     - ``gsi_xfetch``, ``gsi_keystream``
+     - One tracked ID and burst position, picked freely; cipher state and round
+       keys not checked
+     - abc pdr
+     - unbounded
+     - ``a_block_of_its_read``, ``a_killed_beat_key_fault``,
+       ``a_zeroized_entry_cleared``
+   * - An ID takes a new read only once every block of its previous read has
+       left the engine, and an encrypted beat that leaves without a fault uses
+       an entry written for its own read (``keystream_reuse``)
+     - ``gsi_xfetch``, ``gsi_keystream``
+     - As above
+     - abc bmc3
+     - 24 cycles
+     - ``a_issue_on_finished_id``, ``a_no_issue_and_write_on_one_id``,
+       ``a_keystream_ready_at_send``
+   * - A beat leaves as its ciphertext XOR the keystream entry of its own ID and
+       position, a killed beat with the key fault and zero data, and an error
+       beat with the bus fault, in burst order and only for a read that holds
+       its ID (``keystream_xor``)
+     - ``gsi_xfetch``
+     - Keystream entries free in every cycle, data bits 0 and 63
+     - abc pdr
+     - unbounded
+     - ``a_keystream_ready_at_send``, ``a_killed_beat_key_fault``,
+       ``a_sent_after_received``
+   * - A line buffer's ID is allocated only after the port has freed it and
+       its previous allocation has issued or been cancelled, a read is
+       requested only on a freed ID and held unchanged while presented, every
+       allocation goes on the bus once, and a beat is taken only by the issued
+       read of its ID, once for each position (``xip_ids``)
+     - ``gsi_icache``
+     - Four lines; tag compares, victim choice and data macros cut; port
+       played by the harness
+     - abc pdr
+     - unbounded
+     - ``a_alloc_free``, ``a_req_held``, ``a_issue_requested``,
+       ``a_beat_expected``, ``a_request_on_free_id`` (``gsi_xfetch``)
+   * - A line is installed at most once for each allocation, only with all four
+       beats in, none faulted, no invalidate or zeroize covering its read, and at
+       the line its read fetched (``xip_install``)
+     - ``gsi_icache``
+     - As above
+     - abc pdr
+     - unbounded
+     - ``a_install_complete_clean``, ``a_writer_holds_full_line``
+   * - Once the port has freed a demand read, a deferred miss waits at most 10
+       cycles before that buffer is allocated again, unless a restart drops
+       the deferred misses (``xip_defer``)
+     - ``gsi_icache``
+     - As above
+     - abc bmc3
+     - 30 cycles
+     - ``a_deferred_miss_served``
+
+The bound of 10 cycles in ``xip_defer`` covers a line write that is already under way when the
+read is freed, then the line of buffer 0, then the line of the freed buffer, 3 cycles each,
+because lines are written one at a time with the lowest ID first. While a miss is deferred the
+fetch looks up nothing, so no line write waits for a macro. Without a deferred miss a line write
+can wait for as long as the fetch keeps reading both halves, so the bound counts only cycles in
+which a miss is deferred.
+
+``keystream_reuse`` and ``xip_defer`` are bounded because abc pdr did not finish them within about
+three minutes. The depth of ``keystream_reuse`` covers a read from reset through the reuse of its
+ID, which an encrypted read holds for at least 11 cycles. With a bound of 9 cycles instead of 10,
+``xip_defer`` fails at cycle 24, so its depth of 30 reaches past the worst case that was found.
+``xip_ids`` and ``xip_install`` leave to simulation what the cut points remove: the tag store, the
+LRU and victim rules, and the data written into the macros.
