@@ -1,10 +1,10 @@
-# A deferred miss gets a demand buffer in time, bounded at 30 cycles. The tag compares, the victim
+# A deferred miss gets a demand buffer in time, bounded at 40 cycles. The tag compares, the victim
 # choice and the data macros are cut points, so every lookup can hit or miss and every victim is
 # possible.
 
 [options]
 mode bmc
-depth 30
+depth 40
 
 [engines]
 abc bmc3
