@@ -477,7 +477,7 @@ PRESENT-80 and that the state moves through the stages with its tags is left to 
      - ``gsi_icache``
      - As above
      - abc bmc3
-     - 30 cycles
+     - 40 cycles
      - ``a_deferred_miss_served``
 
 The bound of 10 cycles in ``xip_defer`` covers a line write that is already under way when the
@@ -490,6 +490,6 @@ which a miss is deferred.
 ``keystream_reuse`` and ``xip_defer`` are bounded because abc pdr did not finish them within about
 three minutes. The depth of ``keystream_reuse`` covers a read from reset through the reuse of its
 ID, which an encrypted read holds for at least 11 cycles. With a bound of 9 cycles instead of 10,
-``xip_defer`` fails at cycle 24, so its depth of 30 reaches past the worst case that was found.
+``xip_defer`` fails at cycle 24, so its depth of 40 reaches well past the worst case that was found.
 ``xip_ids`` and ``xip_install`` leave to simulation what the cut points remove: the tag store, the
 LRU and victim rules, and the data written into the macros.
