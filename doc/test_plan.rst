@@ -367,10 +367,11 @@ request at a time until the bus takes it, hands over the beats of an issued read
 and frees the ID once the last beat is handed over.
 
 The cache jobs reduce its size in the harness rather than by parameters. Lookups, prefetches and
-invalidates use four lines, so lines meet often. The tag compares, the victim choice and the data
-macros are cut points, so every lookup can hit or miss in any cycle and every way can be the
-victim. An invalidate or zeroize written in cycle w is counted as covering every read allocated
-up to cycle w, deferred misses included, as under Invalidate and zeroize in the specification.
+invalidates use lines 0 to 3 (the second packet of a lookup can reach line 4), so lines meet
+often. The tag compares, the victim choice and the data macros are cut points, so every lookup can
+hit or miss in any cycle and every way can be the victim. An invalidate or zeroize written in
+cycle w is counted as covering every read allocated up to cycle w, deferred misses included, as
+under Invalidate and zeroize in the specification.
 
 No proof contains the PRESENT rounds. Instead, the keystream harnesses keep a label with the read
 ID and burst position of every block in a shift register beside the engine's eight stages and
@@ -457,7 +458,7 @@ PRESENT-80 and that the state moves through the stages with its tags is left to 
        allocation goes on the bus once, and a beat is taken only by the issued
        read of its ID, once for each position (``xip_ids``)
      - ``gsi_icache``
-     - Four lines; tag compares, victim choice and data macros cut; port
+     - Lines 0 to 4; tag compares, victim choice and data macros cut; port
        played by the harness
      - abc pdr
      - unbounded
