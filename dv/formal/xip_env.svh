@@ -151,7 +151,7 @@
     // the fetch side looks up nothing while a miss is deferred
     if (i_lookup != 2'b00) assume (lookup_ok);
 
-    // four lines, so that lines meet often
+    // lines 0 to 3, and line 4 for the second packet, so that lines meet often
     assume (i_lookup_pkt[PKT_W-1:3] == '0);
     assume (i_pf.line[LINE_ADDR_W-1:2] == '0);
     assume (i_inv.line[LINE_ADDR_W-1:2] == '0);
