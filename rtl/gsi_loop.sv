@@ -784,6 +784,12 @@ module gsi_loop
   a_fetch_setup_drops_capture : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (deliver_ok && !rep_r && capturing_r && is_setup && !i_d_bundle.lbuf_en &&
      !i_exe_redirect) |=> !capturing_r);
+
+  a_wake_gate_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((gate_r == GATE_WAKE) && (i_wake || i_wake_pending)) |-> ##[1:3] (gate_r == GATE_NONE));
+
+  a_ftg_gate_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((gate_r == GATE_FTG) && ftg_fell) |-> ##[1:2] (gate_r == GATE_NONE));
   // verilog_format: on
 `endif
 
