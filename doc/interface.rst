@@ -1168,6 +1168,20 @@ resource. Where it says the order is free, a test must accept either order.
      - The miss waits with ``o_qactive`` high and issues after the exit.
    * - Demand miss and prefetch ready to issue in one cycle
      - The demand miss goes first.
+   * - Park on a sleep or wait-for-frame bundle, Q-Channel request or zeroize
+       against a prefetch read that is allocated but not presented
+     - The read is dropped in the first stopped cycle given under Prefetch in
+       the specification and never goes on the bus. On a Q-Channel request a
+       read that a lookup has joined is kept and presented after the exit. On
+       a zeroize the bytes of the dropped read deliver the key fault.
+   * - The same stops against a prefetch read presented with ``i_m_arready``
+       low
+     - The read stays presented and unchanged until ``i_m_arready``. Its
+       handshake is the only prefetch handshake from the first stopped cycle
+       on.
+   * - Prefetch read and the install of the previous line of its ID
+     - The read can be presented first. Its beats are accepted and wait in the
+       port until the line is installed or dropped.
    * - Fetch read and line write on one cache data macro
      - The fetch goes first, and the write waits in its fill buffer.
 

@@ -695,8 +695,10 @@ these outcomes:
 
 There are four line buffers, one for each read ID: IDs 0 and 1 are the demand fill
 buffers and IDs 2 and 3 hold the prefetches. A buffer is busy from its allocation until
-its line is installed or dropped, and it takes a new read only once the external port
-has also freed its ID. Two packets of one line that miss together share one buffer, and
+its line is installed or dropped. A demand buffer takes a new read only once it is no
+longer busy and the external port has also freed its ID. A prefetch ID can take its next
+read while its buffer still holds a complete line that waits to be installed (see
+`Prefetch`_). Two packets of one line that miss together share one buffer, and
 a block whose two lines both miss takes both demand buffers. Of two waiting reads of one
 kind, the cache shows the external port only the older one, so the reads of each kind
 are presented in the order of their misses even when the four-cycle spacing of
@@ -715,7 +717,8 @@ counts as allocated at its lookup for the invalidate and zeroize rules below. A 
 outside the TCM that is followed by a TCM packet is read alone. While the Q-Channel is
 not in run, ``o_qactive`` is high for a waiting demand read, a deferred miss, and a
 waiting prefetch read that a lookup has joined, because the fetch waits for each of
-them.
+them. A prefetch read that no lookup has joined does not raise ``o_qactive``, because
+it is dropped (see `Prefetch`_).
 
 Misses
 ------
@@ -783,7 +786,8 @@ of a slot clears every encrypted line of that slot at the end of the cycle after
 write, and no read under that slot that is in flight or allocated by then is
 installed. A killed read that the external port cannot be presenting yet, either a
 deferred miss or a read held back behind an older one of its kind, never goes on the
-bus. Its four beats complete in the cache with the key fault, so the bundles waiting
+bus, and neither does a killed prefetch read that is not presented yet (see
+`Prefetch`_). Its four beats complete in the cache with the key fault, so the bundles waiting
 for it are delivered with the key fault.
 
 The cache does not track region writes, so software invalidates it after changing a
@@ -823,7 +827,10 @@ cycle, the lowest ID goes first, so demand beats pass prefetch beats and a beat 
 loses waits for the next cycle. A beat with a bus error and a killed beat do not wait
 for their keystream. The port frees an ID in the cycle its last beat leaves, or for an
 encrypted read issued in cycle i in cycle i+11 if that is later, and the ID can take a
-new read from the next cycle.
+new read from the next cycle. A prefetch read that is issued while the previous line
+of its ID still waits in the line buffer keeps its beats in its ciphertext buffer, and
+its first beat leaves no earlier than the cycle after that line is installed or
+dropped.
 
 Bus errors are precise. A read with an error beat is not installed, and its error
 bits travel with its bytes. A bundle built from any such byte is delivered with the
@@ -916,28 +923,104 @@ The prefetcher follows L, the line of the latest packet that the fetch looked up
 outside the TCM in an enabled region, and offers the cache lines L+1 and L+2 in that
 order, one a cycle, from the second cycle after the lookup. The cache takes an offered
 line as done when the line is valid, held by a line buffer or a deferred miss, or
-allocated to a free prefetch ID, whose read starts at beat 0. When L changes, the
+allocated to a prefetch ID, whose read starts at beat 0. When L changes, the
 prefetcher starts again at the new L+1, and prefetches already requested go on. A line
 is offered only when it lies outside the TCM, its lowest matching region is the region
-of L, and ``CTRL.PREFETCH_EN`` is set. For example, with a region that ends at
-0x8000_0FFF and L at 0x8000_0FC0, only the line at 0x8000_0FE0 is prefetched.
+of L, its key slot is loaded if the region is encrypted, and ``CTRL.PREFETCH_EN`` is
+set. For example, with a region that ends at 0x8000_0FFF and L at 0x8000_0FC0, only the
+line at 0x8000_0FE0 is prefetched. A demand miss has priority over a prefetch when
+both could issue in one cycle, and a prefetch of the line that the lookup in A misses
+in the same cycle is dropped (rule 3).
 
-A prefetch buffer stays busy until its line is installed, so in straight code that runs
-at one bundle a cycle the two prefetch IDs cannot stay two lines ahead, and some lines
-are still demand misses.
+Staying two lines ahead
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The prefetcher offers nothing:
+In straight code with bundles of about ten bytes the fetch moves on by one line every
+three cycles or so, while a read keeps its ID for its first-beat latency plus a few
+cycles. If a prefetch ID also waited for its line to be installed, which takes at least
+three more cycles after the last beat and longer while demand lines or fetch reads hold
+the line writer, the offer of L+2 would often still be waiting when the fetch reached
+that line, and it would become a demand miss. We therefore let a prefetch ID take its next read as soon
+as the external port has freed it (rule 1), even when its buffer still holds the
+previous line. A prefetch ID takes an offered line in a cycle in which:
 
-* from the cycle predecode raises the park correction of a sleep or wait-for-frame
-  bundle until a wake, a redirect, or the front end leaving the park,
-* into an encrypted region whose key slot is not loaded,
-* while the Q-Channel is not in its run state.
+* the port has freed the ID, and
+* its buffer is free, or holds a complete line that waits to be installed or dropped
+  and no later read of the ID is waiting.
 
-These stops apply to prefetches that are not yet requested. A prefetch requested
-before the stop is presented as usual, in the order that `Reads`_ gives. A demand miss
-has priority over a prefetch when both could issue in one cycle, and a prefetch of the
-line that the lookup in A misses in the same cycle is dropped (rule 3).
+When both prefetch IDs can take it, ID 2 goes first, and a free buffer goes before one
+that still holds a line. The new read is requested, and it is presented in the next
+cycle as in `Reads`_. Lookups join it like any read in progress. Its beats wait in the
+port until the previous line of the ID has been installed or dropped, and reach the
+line buffer from the cycle after that (see `Reads`_). The line writer itself does not
+change, so lines are still installed one at a time, lowest ID first.
 
+In straight code that runs from a cold cache, L+1 has therefore been requested by the
+time the fetch looks up L, since it was the L+2 of the line before, and L+2 is
+requested in the cycle after the later of its offer and the freeing of a prefetch ID.
+That ID is the one that read L or L-1, so it is freed once the last beat of that line
+has left the port, without waiting for the install. The figures that ``make test``
+measures for straight code (demand misses per line and bundles per cycle, plaintext and
+encrypted, at first-beat latencies of 8 and 16 cycles) are listed in the README beside
+the bus limit of 8 bytes a cycle.
+
+Stops
+~~~~~
+
+The prefetcher stops in three cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Stop
+     - First stopped cycle s
+     - Over from
+   * - Park correction of a sleep or wait-for-frame bundle, raised when the bundle
+       is first in X in cycle x
+     - s = x+1. With decode ready that is the cycle in which the wait bundle is
+       first presented, and it is never later.
+     - The cycle after a wake releases the park or a redirect drops it, or after
+       the front end has left the park otherwise.
+   * - Q-Channel request, ``i_qreq_n`` first sampled low at the end of cycle q
+     - s = q+2, the first cycle with the synchronized request low.
+     - The cycle in which ``o_qaccept_n`` rises again (see `Quiesce`_), which is the
+       first cycle in which reads can be presented again.
+   * - Zeroize of a key slot by a ``KEY_ZEROIZE`` write in cycle z. This stop
+       covers only the lines of that slot.
+     - s = z+1
+     - Reset, because a zeroized slot stays locked until then.
+
+From cycle s until the stop ends:
+
+* The prefetcher offers no line, and no prefetch read is newly presented on AR.
+* A prefetch read that was presented in cycle s-1 or earlier and not accepted stays
+  presented and unchanged until ``ARREADY``, as AXI requires. Its handshake is the only
+  prefetch AR handshake that can happen in or after cycle s.
+* A prefetch read that was issued (accepted on AR) completes on the bus as usual, and
+  its line is installed if it is clean.
+* A prefetch read that is allocated but not presented in cycle s-1 is dropped in cycle
+  s. It never goes on the bus, and its ID can take a new read from cycle s+1.
+
+For a zeroize these rules apply to the lines and reads of that slot only. The stops
+differ in what happens to a dropped read that the fetch waits for. On a Q-Channel
+request, a prefetch read that a lookup has joined is not dropped. It waits like a demand
+read, keeps ``o_qactive`` high, and is presented after the exit. On a park, every
+packet that could have joined a prefetch read is dropped with the correction, so no
+read is kept. On a zeroize, a dropped read is killed, so its four beats complete in
+the cache with the key fault, and a bundle waiting for it is delivered with the key
+fault. The prefetcher also forgets L during a park or a Q-Channel stop, and it
+starts again at L+1 of the first lookup after the stop, with the region and key state of
+that time.
+
+Regions need no stop. A line outside the region of L is never offered, so no prefetch
+read ever crosses a region end or reaches the TCM. Region registers can be written
+only while the Q-Channel is stopped, which drops every prefetch read that no lookup has
+joined.
+
+A sleep or wait-for-frame bundle that replays from the loop buffer is not predecoded,
+so it does not stop the prefetcher. The fetch side is idle during replay, so L does not
+move, and at most the two lines after it are read.
 
 Faults
 ======
@@ -995,7 +1078,8 @@ releases it in that cycle, and the successor is presented three cycles later. A 
 in any other cycle is latched. A parked front end with the latch set releases in its
 first parked cycle and clears the latch, so a wait bundle that finds a wake pending
 costs two bubbles like a correction. A redirect that drops a wait bundle whose park
-used the latched wake sets the latch again. A wake in the cycle of a redirect is taken
+used the latched wake sets the latch again. The park also stops the prefetcher from the
+cycle after the correction (see `Prefetch`_). A wake in the cycle of a redirect is taken
 first and the redirect after it. Reset clears the latch.
 
 Quiesce
@@ -1005,7 +1089,8 @@ The Q-Channel covers the AXI read master and nothing else. TCM fetch, loop repla
 wake and the loader port work in every Q-Channel state. ``i_qreq_n`` passes a two-flop
 synchronizer. Once the synchronized request is low, the prefetcher and the fills
 present no new read. A read already presented stays until it is accepted, as AXI
-requires. ``o_qaccept_n`` falls three cycles after ``i_qreq_n`` falls when no read is
+requires. A prefetch read not yet presented is dropped then, unless a lookup has joined
+it (see `Prefetch`_). ``o_qaccept_n`` falls three cycles after ``i_qreq_n`` falls when no read is
 outstanding. Otherwise it falls two cycles after the last beat of the last
 outstanding read is accepted, whichever is later. The IFU never denies
 (``o_qdeny`` stays low). On exit ``o_qaccept_n`` rises three cycles after
