@@ -6,6 +6,8 @@
 // line buffer that collects its beats, forwards them to the fetch buffer and, once complete and
 // clean, writes the line into the macros, one line at a time. A miss that finds both demand buffers
 // busy waits in a deferred entry for the first one to free, so a read never has to be taken back.
+// A prefetch ID can take its next read while its buffer still holds a complete line: the read
+// waits in a next entry, and its beats are held in the external port until the line is gone.
 module gsi_icache
   import gsi_pkg::*;
 (
@@ -43,6 +45,9 @@ module gsi_icache
     output xread_t      [   XREADS-1:0]                 o_req,
     input  logic        [   XREADS-1:0]                 i_req_issued,
     input  logic        [   XREADS-1:0]                 i_read_free,
+    input  logic        [   XREADS-1:0]                 i_req_held,
+    output logic        [   XREADS-1:0]                 o_beat_hold,
+    input  logic                                        i_pf_stop,
     input  logic                                        i_beat_valid,
     input  xbeat_t                                      i_beat,
     input  logic                                        i_run,
@@ -123,6 +128,36 @@ module gsi_icache
   logic       [  XREADS-1:0]                               fb_wanted_r;
   logic       [  XREADS-1:0]                               fb_wanted_nxt;
   xread_t     [  XREADS-1:0]                               load_read;
+  beat_t      [  XREADS-1:0][LINE_BEATS-1:0]               fwd_data;
+  logic       [  XREADS-1:0][LINE_BEATS-1:0]               fwd_valid;
+  fault_e     [  XREADS-1:0][LINE_BEATS-1:0]               fwd_fault;
+
+  // next read of a prefetch ID, queued behind the complete line still in its buffer
+  logic       [  XREADS-1:0]                               nx_valid_r;
+  logic       [  XREADS-1:0]                               nx_valid_nxt;
+  xread_t     [  XREADS-1:0]                               nx_read_r;
+  logic       [  XREADS-1:0]                               nx_covered_r;
+  logic       [  XREADS-1:0]                               nx_covered_nxt;
+  logic       [  XREADS-1:0]                               nx_killed_r;
+  logic       [  XREADS-1:0]                               nx_killed_nxt;
+  logic       [  XREADS-1:0]                               nx_wanted_r;
+  logic       [  XREADS-1:0]                               nx_wanted_nxt;
+  logic       [  XREADS-1:0]                               nx_inv_wait_r;
+  logic       [  XREADS-1:0]                               nx_inv_wait_nxt;
+  logic       [  XREADS-1:0]                               nx_live;
+  logic       [  XREADS-1:0]                               nx_free;
+  logic       [  XREADS-1:0]                               nx_alloc;
+  logic       [  XREADS-1:0]                               nx_move;
+  logic       [  XREADS-1:0]                               nx_cover_now;
+  logic       [  XREADS-1:0]                               nx_kill_now;
+
+  // the request of each ID belongs to its next read when it has one
+  logic       [  XREADS-1:0]                               req_alloc;
+  logic       [  XREADS-1:0]                               req_killed;
+  logic       [  XREADS-1:0]                               req_wanted;
+  logic       [  XREADS-1:0]                               req_join;
+  logic       [  XREADS-1:0]                               req_gate;
+  logic       [  XREADS-1:0]                               stop_drop;
 
   // lookup in A
   line_addr_t [         1:0]                               lane_line;
@@ -134,6 +169,7 @@ module gsi_icache
   fault_e     [         1:0]                               lane_fault_code;
   logic       [         1:0]                               lane_join;
   xid_t       [         1:0]                               lane_join_id;
+  logic       [         1:0]                               lane_join_next;
   logic       [         1:0]                               lane_miss;
   logic                                                    same_line;
   logic       [         1:0]                               lane_new;
@@ -161,6 +197,7 @@ module gsi_icache
   // lane results held for L
   lane_kind_e [         1:0]                               l_kind_r;
   logic       [         1:0]                               l_defer_r;
+  logic       [         1:0]                               l_next_r;
   logic       [         1:0]                               l_way_r;
   logic       [         1:0]                               l_half_r;
   fault_e     [         1:0]                               l_fault_r;
@@ -175,6 +212,7 @@ module gsi_icache
   logic                                                    pf_present;
   logic                                                    pf_drop;
   logic                                                    pf_alloc;
+  logic                                                    pf_next;
   xid_t                                                    pf_id;
 
   // data macros, way by packet parity
@@ -242,12 +280,19 @@ module gsi_icache
         lane_fault[lane] = i_lookup_attr[lane].encrypted &&
                            !i_key_loaded[i_lookup_attr[lane].key_slot];
       end
-      lane_join[lane]    = 1'b0;
-      lane_join_id[lane] = '0;
+      lane_join[lane]      = 1'b0;
+      lane_join_id[lane]   = '0;
+      lane_join_next[lane] = 1'b0;
       for (int id = XREADS - 1; id >= 0; id--) begin
         if (fb_live[id] && (fb_read_r[id].line == lane_line[lane])) begin
-          lane_join[lane]    = 1'b1;
-          lane_join_id[lane] = xid_t'(id);
+          lane_join[lane]      = 1'b1;
+          lane_join_id[lane]   = xid_t'(id);
+          lane_join_next[lane] = 1'b0;
+        end
+        if (nx_live[id] && (nx_read_r[id].line == lane_line[lane])) begin
+          lane_join[lane]      = 1'b1;
+          lane_join_id[lane]   = xid_t'(id);
+          lane_join_next[lane] = 1'b1;
         end
       end
       lane_miss[lane] = i_lookup[lane] && !lane_fault[lane] && !lane_hit[lane] && !lane_join[lane];
@@ -320,10 +365,10 @@ module gsi_icache
   always_comb begin
     defer_alloc_id[0] = fb_free[0] ? xid_t'(0) : xid_t'(1);
     defer_alloc_id[1] = (defer_valid_r[0] || !fb_free[0]) ? xid_t'(1) : xid_t'(0);
-    defer_grant[0]    = defer_valid_r[0] && (fb_free[0] || fb_free[1]);
+    defer_grant[0] = defer_valid_r[0] && (fb_free[0] || fb_free[1]);
     defer_grant[1] = defer_valid_r[1] &&
         (defer_valid_r[0] ? (fb_free[0] && fb_free[1]) : (fb_free[0] || fb_free[1]));
-    defer_alloc       = defer_grant & {2{!i_restart}};
+    defer_alloc = defer_grant & {2{!i_restart}};
   end
 
   // A lookup only comes with both entries empty, so an entry that is granted a buffer never
@@ -373,9 +418,9 @@ module gsi_icache
     end
   end
 
-  assign o_lookup_ok = defer_valid_r == 2'b00;
+  assign o_lookup_ok  = defer_valid_r == 2'b00;
   assign o_defer_done = defer_alloc;
-  assign o_defer_id = defer_alloc_id;
+  assign o_defer_id   = defer_alloc_id;
 
   // prefetch: present, dropped for a same-cycle miss, or allocated
   for (genvar way = 0; way < IC_WAYS; way++) begin : g_pf_way
@@ -388,6 +433,7 @@ module gsi_icache
     pf_present = |pf_hit;
     for (int id = 0; id < XREADS; id++) begin
       if (fb_live[id] && (fb_read_r[id].line == i_pf.line)) pf_present = 1'b1;
+      if (nx_live[id] && (nx_read_r[id].line == i_pf.line)) pf_present = 1'b1;
     end
     for (int entry = 0; entry < 2; entry++) begin
       if (defer_valid_r[entry] && (defer_read_r[entry].line == i_pf.line)) pf_present = 1'b1;
@@ -398,8 +444,11 @@ module gsi_icache
   // needs no tag compare and only a miss can be what it acts on.
   assign pf_drop = (i_lookup[0] && !lane_fault[0] && (lane_line[0] == i_pf.line)) ||
                    (i_lookup[1] && !lane_fault[1] && (lane_line[1] == i_pf.line));
-  assign pf_id = fb_free[2] ? xid_t'(2) : xid_t'(3);
-  assign pf_alloc = i_pf_valid && !pf_present && !pf_drop && (fb_free[2] || fb_free[3]);
+  // A free buffer goes first. Otherwise an ID the port has freed queues the read behind its line.
+  assign pf_next = !(fb_free[2] || fb_free[3]);
+  assign pf_id = fb_free[2] ? xid_t'(2) : fb_free[3] ? xid_t'(3) : nx_free[2] ? xid_t'(2) : xid_t'(3);
+  assign pf_alloc = i_pf_valid && !pf_present && !pf_drop &&
+                    (fb_free[2] || fb_free[3] || nx_free[2] || nx_free[3]);
   assign o_pf_done = i_pf_valid && (pf_present || pf_alloc);
 
   // line buffer state
@@ -424,7 +473,50 @@ module gsi_icache
     for (int entry = 0; entry < 2; entry++) begin
       if (defer_alloc[entry]) fb_alloc[defer_alloc_id[entry]] = 1'b1;
     end
-    if (pf_alloc) fb_alloc[pf_id] = 1'b1;
+    if (pf_alloc && !pf_next) fb_alloc[pf_id] = 1'b1;
+  end
+
+  // next reads
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      nx_live[id] = nx_valid_r[id] && !nx_covered_r[id] && !nx_killed_r[id];
+      nx_free[id] = (id >= DEMAND) && !fb_id_busy_r[id] && fb_busy_r[id] && fb_full[id] &&
+                    !nx_valid_r[id];
+      nx_alloc[id] = pf_alloc && pf_next && (pf_id == xid_t'(id));
+      nx_move[id] = nx_valid_r[id] && !fb_busy_r[id];
+      nx_cover_now[id] = nx_valid_r[id] && inv_valid_r &&
+                         (inv_r.inv_all || (inv_r.inv_line && (nx_read_r[id].line == inv_r.line)));
+      nx_kill_now[id] = nx_valid_r[id] && nx_read_r[id].encrypted &&
+                        zeroize_r[nx_read_r[id].key_slot];
+    end
+  end
+
+  // The beats of a next read stay in the port until the read has moved into its buffer.
+  assign o_beat_hold = nx_valid_r;
+
+  // Prefetch stops. A request that the port is holding on AR stays, a killed one takes the kill
+  // path, and any other is dropped. A Q-Channel stop keeps a read that the fetch waits for, but a
+  // park has already dropped every packet that could wait.
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      req_alloc[id] = fb_alloc[id] || nx_alloc[id];
+      req_killed[id] = nx_valid_r[id] ? (nx_killed_r[id] || nx_kill_now[id]) :
+                                        (fb_killed_r[id] || fb_kill_now[id]);
+      req_wanted[id] = nx_valid_r[id] ? nx_wanted_r[id] : fb_wanted_r[id];
+      req_join[id] = 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (i_lookup[lane] && lane_join[lane] && (lane_join_id[lane] == xid_t'(id)) &&
+            (lane_join_next[lane] == nx_valid_r[id])) begin
+          req_join[id] = 1'b1;
+        end
+      end
+      req_gate[id] = (id >= DEMAND) && !i_req_held[id] &&
+                     (i_pf_stop || req_killed[id] || (!i_run && !req_wanted[id]));
+      // A read that moves into its buffer in this cycle is dropped in the next one instead, which
+      // keeps the move off the lookup compare.
+      stop_drop[id] = (id >= DEMAND) && fb_req_r[id] && !i_req_held[id] && !req_killed[id] &&
+                      !nx_move[id] && (i_pf_stop || (!i_run && !req_wanted[id] && !req_join[id]));
+    end
   end
 
 
@@ -617,6 +709,11 @@ module gsi_icache
       fb_inv_wait_nxt[id] = (fb_inv_wait_r[id] || (fb_cover_now[id] && !fb_req_nxt[id])) &&
                             !(&fb_bvalid_nxt[id]);
 
+      if (nx_alloc[id]) begin
+        fb_id_busy_nxt[id] = 1'b1;
+        fb_req_nxt[id]     = 1'b1;
+      end
+
       if (fb_alloc[id]) begin
         fb_busy_nxt[id]     = 1'b1;
         fb_id_busy_nxt[id]  = 1'b1;
@@ -627,6 +724,25 @@ module gsi_icache
         fb_killed_nxt[id]   = 1'b0;
         fb_inv_wait_nxt[id] = 1'b0;
         fb_bvalid_nxt[id]   = '0;
+      end
+    end
+
+    // A next read moves into its buffer once the line ahead of it has gone.
+    for (int id = 0; id < XREADS; id++) begin
+      if (nx_move[id]) begin
+        fb_busy_nxt[id]     = 1'b1;
+        fb_covered_nxt[id]  = nx_covered_nxt[id];
+        fb_killed_nxt[id]   = nx_killed_nxt[id];
+        fb_inv_wait_nxt[id] = nx_inv_wait_nxt[id];
+        fb_bvalid_nxt[id]   = '0;
+      end
+      if (stop_drop[id]) begin
+        fb_req_nxt[id]     = 1'b0;
+        fb_id_busy_nxt[id] = 1'b0;
+        if (!nx_valid_r[id]) begin
+          fb_busy_nxt[id]     = 1'b0;
+          fb_inv_wait_nxt[id] = 1'b0;
+        end
       end
     end
 
@@ -653,9 +769,10 @@ module gsi_icache
 
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
-      fb_cancel_own[id] = fb_req_r[id] && !o_req_valid[id] && (fb_killed_r[id] || fb_kill_now[id]);
-      fb_req_kept[id]   = fb_req_r[id] && !i_req_issued[id] && !fb_cancel_own[id];
-      fb_cancel[id]     = fb_cancel_own[id];
+      fb_cancel_own[id] = fb_req_r[id] && !o_req_valid[id] && !nx_valid_r[id] &&
+                          (fb_killed_r[id] || fb_kill_now[id]);
+      fb_req_kept[id] = fb_req_r[id] && !i_req_issued[id] && !fb_cancel_own[id];
+      fb_cancel[id] = fb_cancel_own[id];
     end
     for (int entry = 0; entry < 2; entry++) begin
       // Taken without the restart, which is late. A buffer that a restart leaves free only gets
@@ -692,9 +809,49 @@ module gsi_icache
     end
   end
 
+  always_comb begin
+    nx_valid_nxt    = nx_valid_r;
+    nx_covered_nxt  = nx_covered_r | nx_cover_now;
+    nx_killed_nxt   = nx_killed_r | nx_kill_now;
+    nx_inv_wait_nxt = nx_inv_wait_r | (nx_cover_now & ~(fb_req_r & ~i_req_issued));
+    for (int id = 0; id < XREADS; id++) begin
+      if (nx_move[id] || stop_drop[id]) begin
+        nx_valid_nxt[id] = 1'b0;
+      end
+      if (stop_drop[id]) nx_inv_wait_nxt[id] = 1'b0;
+      if (nx_alloc[id]) begin
+        nx_valid_nxt[id]    = 1'b1;
+        nx_covered_nxt[id]  = 1'b0;
+        nx_killed_nxt[id]   = 1'b0;
+        nx_inv_wait_nxt[id] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nx_valid_r    <= '0;
+      nx_covered_r  <= '0;
+      nx_killed_r   <= '0;
+      nx_inv_wait_r <= '0;
+    end else begin
+      nx_valid_r    <= nx_valid_nxt;
+      nx_covered_r  <= nx_covered_nxt;
+      nx_killed_r   <= nx_killed_nxt;
+      nx_inv_wait_r <= nx_inv_wait_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < XREADS; id++) begin
+      if (nx_free[id]) nx_read_r[id] <= load_read[id];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int id = 0; id < XREADS; id++) begin
       if (fb_free[id]) fb_read_r[id] <= load_read[id];
+      if (nx_move[id]) fb_read_r[id] <= nx_read_r[id];
       if (i_beat_valid && (i_beat.id == xid_t'(id))) begin
         fb_data_r[id][i_beat.beat]   <= i_beat.data;
         fb_bfault_r[id][i_beat.beat] <= i_beat.fault;
@@ -707,17 +864,27 @@ module gsi_icache
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
       for (int beat = 0; beat < LINE_BEATS; beat++) begin
-        o_fwd_valid[id][beat] = fb_bvalid_r[id][beat];
-        o_fwd_fault[id][beat] = fb_bfault_r[id][beat];
-        o_fwd_data[id][beat]  = fb_data_r[id][beat];
+        fwd_valid[id][beat] = fb_bvalid_r[id][beat];
+        fwd_fault[id][beat] = fb_bfault_r[id][beat];
+        fwd_data[id][beat]  = fb_data_r[id][beat];
         if (i_beat_valid && (i_beat.id == xid_t'(id)) && (i_beat.beat == beat_idx_t'(beat))) begin
-          o_fwd_valid[id][beat] = 1'b1;
-          o_fwd_fault[id][beat] = i_beat.fault;
-          o_fwd_data[id][beat]  = i_beat.data;
+          fwd_valid[id][beat] = 1'b1;
+          fwd_fault[id][beat] = i_beat.fault;
+          fwd_data[id][beat]  = i_beat.data;
         end
       end
     end
   end
+
+  // Packets waiting on an ID wait for its next read once there is one, not for the line ahead.
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      o_fwd_valid[id] = fwd_valid[id] & {LINE_BEATS{!nx_valid_r[id]}};
+    end
+  end
+
+  assign o_fwd_data  = fwd_data;
+  assign o_fwd_fault = fwd_fault;
 
   // lane results for L
   always_ff @(posedge i_clk) begin
@@ -728,6 +895,7 @@ module gsi_icache
       l_fault_r[lane] <= lane_fault_code[lane];
       l_id_r[lane]    <= lane_id[lane];
       l_defer_r[lane] <= lane_deferred[lane];
+      l_next_r[lane]  <= lane_join[lane] && lane_join_next[lane];
     end
   end
 
@@ -744,12 +912,14 @@ module gsi_icache
       end else if (l_defer_r[lane]) begin
         o_l_beat_valid[lane] = 2'b00;
       end else if (l_kind_r[lane] == LANE_WAIT) begin
+        // A lane that joined the complete line ahead of a next read still takes that line.
         for (int beat = 0; beat < 2; beat++) begin
-          o_l_data[lane][AXI_DATA_W*beat+:AXI_DATA_W] = o_fwd_data[l_id_r[lane]][{
+          o_l_data[lane][AXI_DATA_W*beat+:AXI_DATA_W] = fwd_data[l_id_r[lane]][{
             l_half_r[lane], 1'(beat)
           }];
-          o_l_beat_valid[lane][beat] = o_fwd_valid[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
-          o_l_beat_fault[lane][beat] = o_fwd_fault[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
+          o_l_beat_valid[lane][beat] = fwd_valid[l_id_r[lane]][{l_half_r[lane], 1'(beat)}] &&
+                                       !(l_next_r[lane] && nx_valid_r[l_id_r[lane]]);
+          o_l_beat_fault[lane][beat] = fwd_fault[l_id_r[lane]][{l_half_r[lane], 1'(beat)}];
         end
       end
     end
@@ -760,18 +930,20 @@ module gsi_icache
   always_comb begin
     for (int kind = 0; kind < XREADS / 2; kind++) begin
       older_nxt[kind] = older_r[kind];
-      if (fb_alloc[2*kind] && fb_alloc[2*kind+1]) begin
+      if (req_alloc[2*kind] && req_alloc[2*kind+1]) begin
         older_nxt[kind] = 1'b0;
-      end else if (fb_alloc[2*kind]) begin
+      end else if (req_alloc[2*kind]) begin
         older_nxt[kind] = fb_req_r[2*kind+1] && !i_req_issued[2*kind+1];
-      end else if (fb_alloc[2*kind+1]) begin
+      end else if (req_alloc[2*kind+1]) begin
         older_nxt[kind] = !(fb_req_r[2*kind] && !i_req_issued[2*kind]);
       end
-      o_req_valid[2*kind]   = fb_req_r[2*kind] && !(fb_req_r[2*kind+1] && older_r[kind]);
-      o_req_valid[2*kind+1] = fb_req_r[2*kind+1] && !(fb_req_r[2*kind] && !older_r[kind]);
+      o_req_valid[2*kind]   = fb_req_r[2*kind] && !(fb_req_r[2*kind+1] && older_r[kind]) &&
+                              !req_gate[2*kind];
+      o_req_valid[2*kind+1] = fb_req_r[2*kind+1] && !(fb_req_r[2*kind] && !older_r[kind]) &&
+                              !req_gate[2*kind+1];
     end
     for (int id = 0; id < XREADS; id++) begin
-      o_req[id] = fb_read_r[id];
+      o_req[id] = nx_valid_r[id] ? nx_read_r[id] : fb_read_r[id];
     end
   end
 
@@ -787,36 +959,79 @@ module gsi_icache
   // so they count as waiting too.
   always_comb begin
     fb_wanted_nxt = fb_wanted_r;
+    nx_wanted_nxt = nx_wanted_r;
     for (int id = 0; id < XREADS; id++) begin
       if (fb_alloc[id]) fb_wanted_nxt[id] = (id < DEMAND);
+      if (nx_alloc[id]) nx_wanted_nxt[id] = 1'b0;
     end
     for (int lane = 0; lane < 2; lane++) begin
-      if (i_lookup[lane] && lane_join[lane]) fb_wanted_nxt[lane_join_id[lane]] = 1'b1;
+      if (i_lookup[lane] && lane_join[lane]) begin
+        if (lane_join_next[lane]) nx_wanted_nxt[lane_join_id[lane]] = 1'b1;
+        else fb_wanted_nxt[lane_join_id[lane]] = 1'b1;
+      end
+    end
+    for (int id = 0; id < XREADS; id++) begin
+      if (nx_move[id]) fb_wanted_nxt[id] = nx_wanted_nxt[id];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fb_wanted_r <= '0;
+      nx_wanted_r <= '0;
     end else begin
       fb_wanted_r <= fb_wanted_nxt;
+      nx_wanted_r <= nx_wanted_nxt;
     end
   end
 
-  assign o_demand_waiting = (|(fb_req_r & fb_wanted_r) || |defer_valid_r) && !i_run;
+  assign o_demand_waiting = (|(fb_req_r & req_wanted) || |defer_valid_r) && !i_run;
 
   // Only a busy buffer is covered, and a busy one is never allocated or given a deferred miss, so
   // its request bit needs no lookup result. This keeps the tag compare off the register read data.
-  assign o_inv_busy = |fb_inv_wait_r || |(fb_cover_now & ~fb_req_kept);
+  assign o_inv_busy = |fb_inv_wait_r || |nx_inv_wait_r ||
+                      |(fb_cover_now & ~(fb_req_kept & ~nx_valid_r)) ||
+                      |(nx_cover_now & ~fb_req_kept);
 
   // assertions
 `ifndef SYNTHESIS
   for (genvar id = 0; id < XREADS; id++) begin : g_read_checks
-    a_req_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_req_valid[id] && !i_req_issued[id]) |=> (o_req_valid[id] && $stable(
-        o_req[id]
-    )));
+    if (id < DEMAND) begin : g_demand
+      a_req_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_req_valid[id] && !i_req_issued[id]) |=> (o_req_valid[id] && $stable(
+          o_req[id]
+      )));
+    end else begin : g_prefetch
+      a_presented_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_held[id] |-> (o_req_valid[id] && (o_req[id] == $past(
+          o_req[id]
+      ))));
+      a_stop_presents_nothing_new :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_pf_stop && !i_req_held[id]) |-> !o_req_valid[id]);
+      a_killed_presents_nothing_new :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (req_killed[id] && !i_req_held[id]) |-> !o_req_valid[id]);
+      a_stop_drops_unpresented :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_pf_stop && fb_req_r[id] && !i_req_held[id] && !req_killed[id] && !nx_move[id]) |=>
+        !fb_req_r[id]);
+      a_park_stop_has_no_join :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_pf_stop && fb_req_r[id]) |-> !req_join[id]);
+      a_next_behind_full_line :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (nx_valid_r[id] && fb_busy_r[id]) |-> fb_full[id]);
+      a_next_alloc_free :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_alloc[id] |-> nx_free[id]);
+      a_next_move_keeps_id :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_move[id] |-> fb_id_busy_r[id]);
+      a_next_beats_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_beat_valid && (i_beat.id == xid_t'(id))) |-> !nx_valid_r[id]);
+    end
     a_issue_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_issued[id] |-> o_req_valid[id]);
     a_alloc_free :
@@ -848,9 +1063,11 @@ module gsi_icache
      (lane_miss[1] && (lane_line[1] == i_pf.line))));
   a_granted_entry_not_reloaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(defer_grant & lane_defer)));
-  a_inv_busy_matches_next_request :
+  a_inv_busy_while_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_inv_busy == (|fb_inv_wait_r || |(fb_cover_now & ~fb_req_nxt)));
+    (|fb_inv_wait_r || |nx_inv_wait_r) |-> o_inv_busy);
+  a_demand_has_no_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_valid_r[DEMAND-1:0] == '0);
 `endif
 
 endmodule

@@ -4,7 +4,9 @@
 // L+2 to the cache, one a cycle, until the cache reports each one present or requested. The
 // lookup is registered first and both candidates are checked against the regions when L changes,
 // so an offer only muxes registered state. Nothing is offered while parked on a wait bundle, while
-// the Q-Channel is not in run or with the key slot of an encrypted region empty.
+// the Q-Channel is not in run or with the key slot of an encrypted region empty. The park is
+// registered into a stop that the cache uses to drop prefetch reads not yet presented, and both
+// the park and the Q-Channel stop make us forget L.
 module gsi_prefetch
   import gsi_pkg::*;
 #(
@@ -27,7 +29,8 @@ module gsi_prefetch
     input  pkt_attr_t   [          1:0] i_lookup_attr,
     output logic                        o_pf_valid,
     output xread_t                      o_pf,
-    input  logic                        i_pf_done
+    input  logic                        i_pf_done,
+    output logic                        o_stop
 );
 
   localparam int unsigned TCM_LSB = $clog2(2 * TCM_BANK_BYTES);
@@ -58,6 +61,7 @@ module gsi_prefetch
   // sleep stop
   logic                          stop_r;
   logic                          stop_nxt;
+  logic                          forget;
 
   // latest external line looked up, lane 1 being the later one
   always_comb begin
@@ -120,7 +124,7 @@ module gsi_prefetch
   end
 
   // A new L restarts at L+1, and each offer the cache takes moves on to the next.
-  assign new_line = demand_valid_r && (!cur_valid_r || (demand_line_r != cur_line_r));
+  assign new_line = demand_valid_r && (!cur_valid_r || (demand_line_r != cur_line_r)) && !forget;
 
   always_comb begin
     step_nxt = step_r;
@@ -138,6 +142,9 @@ module gsi_prefetch
   // The stop starts with the park correction and ends once the front end has left the park.
   assign stop_nxt = !i_flush && (i_park || (stop_r && i_parked && !i_wake));
 
+  // Regions and keys can change while stopped, so the candidates are taken again afterwards.
+  assign forget   = stop_r || !i_run;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
@@ -146,7 +153,9 @@ module gsi_prefetch
       done_r      <= 1'b1;
       stop_r      <= 1'b0;
     end else begin
-      if (new_line) begin
+      if (forget) begin
+        cur_valid_r <= 1'b0;
+      end else if (new_line) begin
         cur_valid_r <= 1'b1;
         cand_ok_r   <= cand_ok;
       end
@@ -168,6 +177,8 @@ module gsi_prefetch
   assign o_pf_valid = cur_valid_r && !done_r && cand_ok_r[step_r] && i_enable && i_run &&
                       !stop_r && !i_park && (!o_pf.encrypted || i_key_loaded[o_pf.key_slot]);
 
+  assign o_stop = stop_r;
+
   // assertions
 `ifndef SYNTHESIS
   a_done_needs_offer :
@@ -177,6 +188,10 @@ module gsi_prefetch
     o_pf_valid |-> ((o_pf.line > cur_line_r) && (o_pf.line <= cur_line_r + line_addr_t'(2))));
   a_no_offer_while_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r |-> !o_pf_valid);
+  a_no_offer_from_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park |-> !o_pf_valid);
+  a_stop_forgets_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) forget |=> !cur_valid_r);
 `endif
 
 endmodule

@@ -5,6 +5,8 @@
 // every beat is written into its read's ciphertext buffer as it arrives, since RREADY never drops.
 // Each cycle one beat leaves, taken from the head of a read whose keystream entry is ready, killed
 // or not needed, and a beat whose keystream is already there leaves in the cycle after it arrived.
+// A prefetch read issued while the cache still holds the previous line of its ID keeps its beats
+// here until the cache lets them go.
 module gsi_xfetch
   import gsi_pkg::*;
 #(
@@ -16,6 +18,8 @@ module gsi_xfetch
     input  xread_t [    XREADS-1:0]                 i_req,
     output logic   [    XREADS-1:0]                 o_req_issued,
     output logic   [    XREADS-1:0]                 o_read_free,
+    output logic   [    XREADS-1:0]                 o_req_held,
+    input  logic   [    XREADS-1:0]                 i_beat_hold,
     input  logic                                    i_run,
     output logic                                    o_outstanding,
     output logic                                    o_ks_issue_valid,
@@ -133,6 +137,8 @@ module gsi_xfetch
   always_comb begin
     o_req_issued = '0;
     o_req_issued[ar_id] = issue;
+    o_req_held = '0;
+    o_req_held[hold_id_r] = hold_r;
   end
 
   assign o_ks_issue_valid = issue;
@@ -179,7 +185,7 @@ module gsi_xfetch
       key_done            = !encrypted_r[id] || i_ks_done[id][pos];
 
       head_valid[id]      = (buffered || direct) && (sent_r[id] != count_t'(LINE_BEATS));
-      head_ready[id]      = killed || error || key_done;
+      head_ready[id]      = (killed || error || key_done) && !i_beat_hold[id];
       head_beat[id].id    = xid_t'(id);
       head_beat[id].beat  = first_beat_r[id] + beat_idx_t'(pos);
       head_beat[id].last  = pos == pos_t'(LINE_BEATS - 1);
@@ -324,6 +330,10 @@ module gsi_xfetch
     (issue && ar_req.encrypted) |=> !(issue && ar_req.encrypted) [*ENC_GAP-1]);
   a_no_new_read_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_m_arvalid && !hold_r) |-> i_run);
+  a_held_beats_stay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_valid |-> !i_beat_hold[send_id]);
+  a_held_request_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_held & ~i_req_valid) == '0);
   a_sent_after_received :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     send_valid |-> (sent_r[send_id] < received_r[send_id]

@@ -66,6 +66,8 @@ module gsi_xip
   xread_t [XREADS-1:0]                 req;
   logic   [XREADS-1:0]                 req_issued;
   logic   [XREADS-1:0]                 read_free;
+  logic   [XREADS-1:0]                 req_held;
+  logic   [XREADS-1:0]                 beat_hold;
   logic                                beat_valid;
   xbeat_t                              beat;
 
@@ -73,6 +75,7 @@ module gsi_xip
   logic                                pf_valid;
   xread_t                              pf;
   logic                                pf_done;
+  logic                                pf_stop;
 
   // keystream
   logic                                ks_issue_valid;
@@ -116,6 +119,9 @@ module gsi_xip
       .o_req           (req),
       .i_req_issued    (req_issued),
       .i_read_free     (read_free),
+      .i_req_held      (req_held),
+      .o_beat_hold     (beat_hold),
+      .i_pf_stop       (pf_stop),
       .i_beat_valid    (beat_valid),
       .i_beat          (beat),
       .i_run           (i_run),
@@ -142,7 +148,8 @@ module gsi_xip
       .i_lookup_attr(i_lookup_attr),
       .o_pf_valid   (pf_valid),
       .o_pf         (pf),
-      .i_pf_done    (pf_done)
+      .i_pf_done    (pf_done),
+      .o_stop       (pf_stop)
   );
 
   gsi_xfetch #(
@@ -154,6 +161,8 @@ module gsi_xip
       .i_req           (req),
       .o_req_issued    (req_issued),
       .o_read_free     (read_free),
+      .o_req_held      (req_held),
+      .i_beat_hold     (beat_hold),
       .i_run           (i_run),
       .o_outstanding   (o_outstanding),
       .o_ks_issue_valid(ks_issue_valid),
@@ -206,5 +215,18 @@ module gsi_xip
     logic unused_keys;
     assign unused_keys = ^{i_key_write_valid, i_key_write, ks_issue_valid, ks_issue};
   end
+
+  // assertions
+`ifndef SYNTHESIS
+  // From the first stopped cycle on, a prefetch read on AR can only be one presented before.
+  a_prefetch_stopped_on_ar :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((pf_stop || !i_run) && o_m_arvalid && (o_m_arid >= xid_t'(XREADS / 2))) |->
+    ($past(
+      o_m_arvalid && !i_m_arready
+  ) && ($past(
+      o_m_arid
+  ) == o_m_arid)));
+`endif
 
 endmodule

@@ -2326,6 +2326,90 @@ task automatic run_xip_test(input string test, output bit found);
     "xip_xfetch_4":       test_xip_xfetch_4();
     "xip_xfetch_5":       test_xip_xfetch_5();
     "xip_tcm_boundary":   test_xip_tcm_boundary();
+    "xip_straight_rate":  test_xip_straight_rate();
     default: found = 1'b0;
   endcase
+endtask
+
+// Straight external code from a cold cache, plaintext and encrypted, at first-beat latencies of 8
+// and 16 cycles: demand reads per line and bundles per cycle, from the redirect to the delivery
+// of the last bundle. The bus limit is 8 bytes a cycle.
+task automatic test_xip_straight_rate();
+  gen_cfg          cfg;
+  code_image       plain;
+  code_image       enc;
+  code_image       images[2];
+  int unsigned     latencies[$];
+  longint unsigned start;
+  longint unsigned finish;
+  int unsigned     bundles;
+  int unsigned     lines;
+  int unsigned     demand;
+  int unsigned     bytes;
+  logic [31:0]     last;
+  string           label;
+
+  cfg = default_cfg();
+  plain = new();
+  plain.build_straight(cfg, XIP_BASE + 32'h100, 400);
+  enc = new();
+  enc.build_straight(cfg, XIP_BASE + 2 * XIP_PAGE + 32'h100, 400);
+  images = '{plain, enc};
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b0, 1'b0, 32'd0);
+  xip_set_region(1, XIP_BASE + 2 * XIP_PAGE, XIP_BASE + 4 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b0,
+                 rng32());
+  xip_set_key(0, xip_random_key());
+  xip_ext_images = {plain, enc};
+  use_core_defaults();
+  u_core.watchdog_limit = 2000;
+  xip_setup(plain, 32'd0);
+
+  latencies = '{8, 16};
+  foreach (images[k]) begin
+    label = (k == 0) ? "plain" : "encrypted";
+    last = images[k].bundles[images[k].bundles.size() - 1].addr;
+    foreach (latencies[i]) begin
+      xip_park();
+      xip_invalidate_all();
+      u_xmem.latency_min = latencies[i];
+      u_xmem.latency_max = latencies[i];
+      u_core.prog = images[k];
+      u_core.deliver_log.delete();
+      u_xmem.clear_stats();
+      start = u_core.cycle;
+      xip_redirect(images[k].entry);
+
+      // the first pass over the program, entry to last bundle
+      finish = 0;
+      for (int c = 0; (c < 20000) && (finish == 0); c++) begin
+        @(posedge clk);
+        if ((u_core.deliver_log.size() != 0) && (u_core.deliver_log[$].addr == last)) begin
+          finish = u_core.deliver_log[$].cycle;
+        end
+      end
+      if (finish == 0) tb_fail($sformatf("%s L%0d: last bundle not delivered", label, latencies[i]));
+      bundles = 0;
+      foreach (u_core.deliver_log[d]) begin
+        if ((u_core.deliver_log[d].addr >= images[k].base) &&
+            (u_core.deliver_log[d].addr < images[k].limit) && (u_core.deliver_log[d].cycle <= finish)) begin
+          bundles++;
+        end
+      end
+      xip_park();
+      bytes = images[k].limit - images[k].base;
+      lines = u_xmem.line_reads.size();
+      demand = u_xmem.id_reads[0] + u_xmem.id_reads[1];
+      if (u_xmem.reads != lines) tb_fail($sformatf("%s L%0d: %0d reads of %0d lines", label,
+                                                   latencies[i], u_xmem.reads, lines));
+      tb_measure($sformatf("xip_straight_%s_L%0d_demand_reads_per_line", label, latencies[i]),
+                 $sformatf("%0d/%0d = %0.2f", demand, lines, real'(demand) / lines));
+      tb_measure($sformatf("xip_straight_%s_L%0d_bundles_per_cycle", label, latencies[i]),
+                 $sformatf("%0d/%0d = %0.3f", bundles, finish - start,
+                           real'(bundles) / (finish - start)));
+      tb_measure($sformatf("xip_straight_%s_L%0d_bytes_per_cycle", label, latencies[i]),
+                 $sformatf("%0.2f", real'(bytes) / (finish - start)));
+    end
+  end
+  stop_core();
 endtask

@@ -67,6 +67,9 @@ module tb_icache;
   xbeat_t                                      beat;
   logic                                        run;
   logic                                        demand_waiting;
+  logic        [   XREADS-1:0]                 req_held;
+  logic        [   XREADS-1:0]                 beat_hold;
+  logic                                        pf_stop;
 
   gsi_icache u_dut (
       .i_clk           (clk),
@@ -103,6 +106,9 @@ module tb_icache;
       .o_req           (req),
       .i_req_issued    (req_issued),
       .i_read_free     (read_free),
+      .i_req_held      (req_held),
+      .o_beat_hold     (beat_hold),
+      .i_pf_stop       (pf_stop),
       .i_beat_valid    (beat_valid),
       .i_beat          (beat),
       .i_run           (run),
@@ -156,6 +162,7 @@ module tb_icache;
   int          issue_percent;
   int          read_count        [line_addr_t];
   int          total_reads;
+  int          dropped_reads;
   int          last_beat_cycle;
   int          last_inv_cycle;
   int          last_zeroize_cycle[  KEY_SLOTS];
@@ -177,6 +184,7 @@ module tb_icache;
     last_zeroize_cycle[1] = -1;
     read_count.delete();
     total_reads = 0;
+    dropped_reads = 0;
   endtask
 
   // inputs change half a cycle after the edge, the model's bookkeeping with them
@@ -186,6 +194,16 @@ module tb_icache;
     read_free  <= '0;
     beat_valid <= 1'b0;
     if (rst_n) begin
+      // A prefetch request taken back before its handshake was dropped or killed in the cache.
+      for (int id = 0; id < XREADS; id++) begin
+        if ((reads[id].state == READ_REQUESTED) && !req_valid[id]) begin
+          reads[id].state = READ_IDLE;
+          read_count[reads[id].read.line]--;
+          total_reads--;
+          dropped_reads++;
+        end
+      end
+
       // requests seen for the first time
       for (int id = 0; id < XREADS; id++) begin
         if (req_valid[id] && (reads[id].state == READ_IDLE)) begin
@@ -219,7 +237,9 @@ module tb_icache;
       // one beat a cycle from any read that is due
       candidates = {};
       for (int id = 0; id < XREADS; id++) begin
-        if ((reads[id].state == READ_ISSUED) && (cycle >= reads[id].due)) candidates.push_back(id);
+        if ((reads[id].state == READ_ISSUED) && (cycle >= reads[id].due) && !beat_hold[id]) begin
+          candidates.push_back(id);
+        end
       end
       if (candidates.size() != 0) begin
         int id;
@@ -564,6 +584,8 @@ module tb_icache;
     inv = '0;
     zeroize = '0;
     run = 1'b1;
+    req_held = '0;
+    pf_stop = 1'b0;
     key_loaded = 2'b11;
     loose_slot[0] = 1'b0;
     loose_slot[1] = 1'b0;
@@ -905,12 +927,13 @@ module tb_icache;
         pkt_addr_t pkt;
         logic two;
         int region;
-        pkt = {
-          pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1)),
-          1'($urandom_range(1))
-        };
+        int tag;
+        tag = $urandom_range(POOL_TAGS - 1);
+        pkt = {pool_line($urandom_range(POOL_SETS - 1), tag), 1'($urandom_range(1))};
         two = $urandom_range(1);
-        region = ($urandom_range(19) == 0) ? -1 : ($urandom_range(9) == 0) ? 2 : 0;
+        // A line keeps its region, as in the design, where regions are fixed while fetching. The
+        // lines of the last tag are encrypted.
+        region = ($urandom_range(19) == 0) ? -1 : (tag == POOL_TAGS - 1) ? 2 : 0;
         if (lookup_ok) begin
           lookup          = two ? 2'b11 : 2'b01;
           lookup_pkt      = pkt;
@@ -928,10 +951,12 @@ module tb_icache;
       // prefetch offer, held for a while
       if (pf_valid && (pf_done || pf_hold == 0)) pf_valid = 1'b0;
       if (!pf_valid && ($urandom_range(99) < 30)) begin
+        int tag;
+        tag          = $urandom_range(POOL_TAGS - 1);
         pf_valid     = 1'b1;
-        pf.line      = pool_line($urandom_range(POOL_SETS - 1), $urandom_range(POOL_TAGS - 1));
-        pf.encrypted = 1'b0;
-        pf.key_slot  = 1'b0;
+        pf.line      = pool_line($urandom_range(POOL_SETS - 1), tag);
+        pf.encrypted = tag == POOL_TAGS - 1;
+        pf.key_slot  = pf.encrypted;
         pf_hold      = $urandom_range(4);
       end
       if (pf_hold != 0) pf_hold--;
@@ -977,6 +1002,7 @@ module tb_icache;
   pkt_addr_t   pf_lookup_pkt;
   pkt_attr_t [1:0] pf_lookup_attr;
   logic        pf_offer_valid;
+  logic        pf_stopped;
   xread_t      pf_offer;
   logic        pf_accept;
   region_cfg_t [REGIONS-1:0] pf_region_cfg;
@@ -1001,7 +1027,8 @@ module tb_icache;
       .i_lookup_attr(pf_lookup_attr),
       .o_pf_valid   (pf_offer_valid),
       .o_pf         (pf_offer),
-      .i_pf_done    (pf_accept)
+      .i_pf_done    (pf_accept),
+      .o_stop       (pf_stopped)
   );
 
   // offers taken at once, and every offer recorded
@@ -1105,7 +1132,8 @@ module tb_icache;
     pf_look(32'h0800_3FC0, 2);
     pf_expect("before the TCM", '{line_at(32'h0800_3FE0)});
 
-    // nothing while disabled or out of run, offers resume afterwards
+    // nothing while disabled or out of run; out of run L is forgotten, and the next lookup of the
+    // same line offers again
     pf_enable = 1'b0;
     pf_look(32'h0800_0400, 0);
     pf_expect("disabled", none);
@@ -1117,9 +1145,11 @@ module tb_icache;
     pf_expect("not in run", none);
     pf_run = 1'b1;
     repeat (4) @(negedge clk);
-    pf_expect("in run again", '{line_at(32'h0800_0620), line_at(32'h0800_0640)});
+    pf_expect("in run again", none);
+    pf_look(32'h0800_0600, 0);
+    pf_expect("looked up in run again", '{line_at(32'h0800_0620), line_at(32'h0800_0640)});
 
-    // park correction: stopped until the wake releases the park
+    // park correction: stopped until the wake releases the park, and L is forgotten
     pf_park = 1'b1;
     @(negedge clk);
     pf_park = 1'b0;
@@ -1131,7 +1161,9 @@ module tb_icache;
     pf_wake = 1'b0;
     pf_parked = 1'b0;
     repeat (4) @(negedge clk);
-    pf_expect("after the wake", '{line_at(32'h0800_0820), line_at(32'h0800_0840)});
+    pf_expect("after the wake", none);
+    pf_look(32'h0800_0810, 0);
+    pf_expect("looked up after the wake", '{line_at(32'h0800_0820), line_at(32'h0800_0840)});
 
     // park correction, then a redirect instead of a wake
     pf_park = 1'b1;
@@ -1145,7 +1177,9 @@ module tb_icache;
     @(negedge clk);
     pf_flush = 1'b0;
     repeat (4) @(negedge clk);
-    pf_expect("after the redirect", '{line_at(32'h0800_0A20), line_at(32'h0800_0A40)});
+    pf_expect("after the redirect", none);
+    pf_look(32'h0800_0A00, 0);
+    pf_expect("looked up after the redirect", '{line_at(32'h0800_0A20), line_at(32'h0800_0A40)});
 
     // a park whose release comes from a latched wake: the front end leaves the park by itself
     pf_park = 1'b1;
@@ -1157,6 +1191,214 @@ module tb_icache;
     pf_look(32'h0800_0C00, 0);
     pf_expect("after a latched wake", '{line_at(32'h0800_0C20), line_at(32'h0800_0C40)});
     packets_checked++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // prefetch stops and prefetch reads queued behind a complete line
+
+  // offer a line until the cache takes it
+  task automatic offer(line_addr_t line, logic encrypted = 1'b0);
+    logic taken;
+    pf_valid     = 1'b1;
+    pf           = '0;
+    pf.line      = line;
+    pf.encrypted = encrypted;
+    pf.key_slot  = encrypted;
+    taken        = 1'b0;
+    for (int wait_cycles = 0; (wait_cycles < 50) && !taken; wait_cycles++) begin
+      @(posedge clk);
+      taken = pf_done;
+      @(negedge clk);
+    end
+    pf_valid = 1'b0;
+    if (!taken) begin
+      errors++;
+      $error("cycle %0d: prefetch of line %h not taken", cycle, line);
+    end
+  endtask
+
+  task automatic expect_shown(int id, logic shown, string what);
+    #1;
+    if (req_valid[id] !== shown) begin
+      errors++;
+      $error("cycle %0d: %s: request on ID %0d is %b, expected %b", cycle, what, id, req_valid[id],
+             shown);
+    end
+  endtask
+
+  task automatic test_prefetch_stop();
+    line_addr_t line;
+
+    // park: an allocated read that was never presented is dropped and never issued
+    issue_percent = 0;
+    line = pool_line(40, 0);
+    offer(line);
+    idle(2);
+    expect_shown(2, 1'b1, "before the park");
+    pf_stop = 1'b1;
+    @(negedge clk);
+    expect_shown(2, 1'b0, "first stopped cycle");
+    idle(4);
+    pf_stop = 1'b0;
+    issue_percent = 100;
+    idle(20);
+    expect_reads(line, 0, "dropped on a park");
+    offer(line);
+    wait_quiet();
+    expect_reads(line, 1, "offered again after the park");
+
+    // park: a presented read held by ARREADY stays until its handshake, in the stop
+    issue_percent = 0;
+    line = pool_line(41, 0);
+    offer(line);
+    idle(1);
+    req_held[2] = 1'b1;
+    pf_stop = 1'b1;
+    repeat (5) begin
+      @(negedge clk);
+      expect_shown(2, 1'b1, "held through the park");
+    end
+    // The handshake comes while the request is held, and the hold ends with it.
+    issue_percent = 100;
+    @(negedge clk);
+    #1;
+    while (reads[2].state != READ_ISSUED) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    req_held[2] = 1'b0;
+    issue_percent = 0;
+    idle(4);
+    pf_stop = 1'b0;
+    issue_percent = 100;
+    wait_quiet();
+    expect_reads(line, 1, "held read issued in the park");
+
+    // Q-Channel: a read no lookup joined is dropped, a joined one waits for run
+    issue_percent = 0;
+    line = pool_line(42, 0);
+    offer(line);
+    idle(2);
+    run = 1'b0;
+    @(negedge clk);
+    expect_shown(2, 1'b0, "Q-Channel stop");
+    if (demand_waiting) begin
+      errors++;
+      $error("cycle %0d: a dropped prefetch raises demand_waiting", cycle);
+    end
+    run = 1'b1;
+    line = pool_line(43, 0);
+    offer(line);
+    do_lookup({line, 1'b0}, 1'b1);
+    run = 1'b0;
+    idle(4);
+    expect_shown(2, 1'b1, "joined prefetch in the Q-Channel stop");
+    if (!demand_waiting) begin
+      errors++;
+      $error("cycle %0d: a joined prefetch does not raise demand_waiting", cycle);
+    end
+    issue_percent = 100;
+    idle(4);
+    if (reads[2].state != READ_REQUESTED) begin
+      errors++;
+      $error("cycle %0d: joined prefetch issued before run", cycle);
+    end
+    run = 1'b1;
+    wait_quiet();
+    expect_reads(pool_line(42, 0), 0, "dropped on a Q-Channel request");
+    expect_reads(line, 1, "joined prefetch after run");
+
+    // zeroize: a killed read that was not presented never issues, and the packet waiting for it
+    // gets the key fault
+    issue_percent = 0;
+    line = pool_line(44, 2);
+    offer(line, 1'b1);
+    do_lookup({line, 1'b1}, 1'b0, 2);
+    idle(2);
+    zeroize_slot(1);
+    @(negedge clk);
+    expect_shown(2, 1'b0, "after the zeroize");
+    issue_percent = 100;
+    wait_quiet();
+    expect_reads(line, 0, "killed before it was presented");
+    issue_percent = 60;
+  endtask
+
+  // Two complete prefetched lines wait for the line writer, which the fetch keeps busy. A third
+  // prefetch still gets an ID, its beats wait in the port, and lookups of the old line and of the
+  // new one both get their own bytes.
+  logic blocker_on;
+  pkt_addr_t blocker_pkt;
+  int blocker_region;
+
+  task automatic blocker();
+    while (blocker_on) begin
+      lookup          = 2'b11;
+      lookup_pkt      = blocker_pkt;
+      lookup_attr[0]  = plain_attr(blocker_region);
+      lookup_attr[1]  = plain_attr(blocker_region);
+      lookup_entry    = '0;
+      @(negedge clk);
+    end
+    lookup = '0;
+  endtask
+
+  task automatic test_prefetch_next();
+    line_addr_t first;
+    line_addr_t second;
+    line_addr_t third;
+    int         held_cycles;
+    first  = pool_line(60, 0);
+    second = pool_line(61, 0);
+    third  = pool_line(62, 0);
+    issue_percent = 100;
+    blocker_on = 1'b1;
+    blocker_pkt = {pool_line(70, 0), 1'b0};
+    blocker_region = -1;
+    fork
+      blocker();
+    join_none
+    offer(first);
+    offer(second);
+    while ((reads[2].state != READ_IDLE) || (reads[3].state != READ_IDLE)) @(negedge clk);
+    idle(3);
+    if (u_dut.fb_busy_r[3:2] != 2'b11) begin
+      errors++;
+      $error("cycle %0d: prefetched lines not held by the busy writer", cycle);
+    end
+    offer(third);
+    held_cycles = 0;
+    repeat (12) begin
+      @(negedge clk);
+      if (beat_hold != '0) held_cycles++;
+    end
+    if (held_cycles == 0) begin
+      errors++;
+      $error("cycle %0d: no beat was held for the queued read", cycle);
+    end
+
+    // the old line and the queued one, while the queued read's beats are held
+    blocker_pkt = {first, 1'b0};
+    blocker_region = 0;
+    @(negedge clk);
+    blocker_pkt = {third, 1'b0};
+    @(negedge clk);
+    blocker_pkt = {pool_line(70, 0), 1'b0};
+    blocker_region = -1;
+    idle(4);
+    blocker_on = 1'b0;
+    wait_quiet();
+    expect_reads(first, 1, "first prefetch");
+    expect_reads(second, 1, "second prefetch");
+    expect_reads(third, 1, "prefetch queued behind a line");
+
+    // all three installed: hits, no new read
+    do_lookup({first, 1'b0}, 1'b1);
+    do_lookup({second, 1'b0}, 1'b1);
+    do_lookup({third, 1'b0}, 1'b1);
+    wait_quiet();
+    expect_reads(third, 1, "queued prefetch installed");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1203,6 +1445,8 @@ module tb_icache;
       "zeroize": test_zeroize();
       "defer": test_defer();
       "prefetch": test_prefetch();
+      "prefetch_stop": test_prefetch_stop();
+      "prefetch_next": test_prefetch_next();
       "random": test_random(20000);
       "random_restart": test_random(20000, 3);
       "reset": begin

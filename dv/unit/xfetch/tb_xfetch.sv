@@ -61,6 +61,8 @@ module tb_xfetch;
   logic                                       stopped;
   logic                                       demand_waiting;
 
+  logic [XREADS-1:0] req_held;
+
   gsi_xfetch #(
       .KEYSTREAM_EN(1'b1)
   ) u_xfetch (
@@ -70,6 +72,8 @@ module tb_xfetch;
       .i_req           (req),
       .o_req_issued    (req_issued),
       .o_read_free     (read_free),
+      .o_req_held      (req_held),
+      .i_beat_hold     ('0),
       .i_run           (run),
       .o_outstanding   (outstanding),
       .o_ks_issue_valid(ks_issue_valid),
