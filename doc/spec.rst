@@ -787,8 +787,8 @@ write, and no read under that slot that is in flight or allocated by then is
 installed. A killed read that the external port cannot be presenting yet, either a
 deferred miss or a read held back behind an older one of its kind, never goes on the
 bus, and neither does a killed prefetch read that is not presented yet (see
-`Prefetch`_). Its four beats complete in the cache with the key fault, so the bundles waiting
-for it are delivered with the key fault.
+`Prefetch`_). Its four beats complete in the cache with the key fault, so the bundles
+waiting for it are delivered with the key fault.
 
 The cache does not track region writes, so software invalidates it after changing a
 region that covers cached code.
@@ -828,9 +828,9 @@ loses waits for the next cycle. A beat with a bus error and a killed beat do not
 for their keystream. The port frees an ID in the cycle its last beat leaves, or for an
 encrypted read issued in cycle i in cycle i+11 if that is later, and the ID can take a
 new read from the next cycle. A prefetch read that is issued while the previous line
-of its ID still waits in the line buffer keeps its beats in its ciphertext buffer, and
-its first beat leaves no earlier than the cycle after that line is installed or
-dropped.
+of its ID still waits in the line buffer keeps its beats in its ciphertext buffer. If
+that line is installed or dropped in cycle r (its buffer is free from r+1), the first
+beat of the read leaves no earlier than cycle r+2.
 
 Bus errors are precise. A read with an error beat is not installed, and its error
 bits travel with its bytes. A bundle built from any such byte is delivered with the
@@ -940,9 +940,9 @@ three cycles or so, while a read keeps its ID for its first-beat latency plus a 
 cycles. If a prefetch ID also waited for its line to be installed, which takes at least
 three more cycles after the last beat and longer while demand lines or fetch reads hold
 the line writer, the offer of L+2 would often still be waiting when the fetch reached
-that line, and it would become a demand miss. We therefore let a prefetch ID take its next read as soon
-as the external port has freed it (rule 1), even when its buffer still holds the
-previous line. A prefetch ID takes an offered line in a cycle in which:
+that line, and it would become a demand miss. We therefore let a prefetch ID take its
+next read as soon as the external port has freed it (rule 1), even when its buffer
+still holds the previous line. A prefetch ID takes an offered line in a cycle in which:
 
 * the port has freed the ID, and
 * its buffer is free, or holds a complete line that waits to be installed or dropped
@@ -951,18 +951,29 @@ previous line. A prefetch ID takes an offered line in a cycle in which:
 When both prefetch IDs can take it, ID 2 goes first, and a free buffer goes before one
 that still holds a line. The new read is requested, and it is presented in the next
 cycle as in `Reads`_. Lookups join it like any read in progress. Its beats wait in the
-port until the previous line of the ID has been installed or dropped, and reach the
-line buffer from the cycle after that (see `Reads`_). The line writer itself does not
-change, so lines are still installed one at a time, lowest ID first.
+port until the previous line of the ID has been installed or dropped, and the read
+takes over the buffer in the cycle after that (see `Reads`_ for the beat timing). The
+line writer itself does not change, so lines are still installed one at a time, lowest
+ID first.
 
 In straight code that runs from a cold cache, L+1 has therefore been requested by the
 time the fetch looks up L, since it was the L+2 of the line before, and L+2 is
 requested in the cycle after the later of its offer and the freeing of a prefetch ID.
 That ID is the one that read L or L-1, so it is freed once the last beat of that line
-has left the port, without waiting for the install. The figures that ``make test``
-measures for straight code (demand misses per line and bundles per cycle, plaintext and
-encrypted, at first-beat latencies of 8 and 16 cycles) are listed in the README beside
-the bus limit of 8 bytes a cycle.
+has left the port, without waiting for the install.
+
+Two prefetch IDs still bound how far ahead the prefetcher gets. A read holds its ID
+for its first-beat latency plus about seven cycles, so two IDs carry about one line
+every (latency + 7) / 2 cycles, while the fetch could take a line every three cycles.
+When the prefetch IDs fall behind, the lookup of a line that is not yet requested is a
+demand miss on a demand ID, which adds a third read in flight. So the rule removes
+about a fifth of the demand misses in straight code, but it does not raise the bytes
+per cycle, which at a first-beat latency of 16 cycles even drop slightly because fewer
+demand reads are in flight. The limit in straight code is the number of reads in
+flight, not the bus and not the line buffers. The test ``xip_straight_rate`` measures
+demand reads per line and bundles per cycle for plaintext and encrypted straight code
+at first-beat latencies of 8 and 16 cycles (``make test``), and the README lists the
+figures beside the bus limit of 8 bytes a cycle.
 
 Stops
 ~~~~~
@@ -1000,7 +1011,8 @@ From cycle s until the stop ends:
 * A prefetch read that was issued (accepted on AR) completes on the bus as usual, and
   its line is installed if it is clean.
 * A prefetch read that is allocated but not presented in cycle s-1 is dropped in cycle
-  s. It never goes on the bus, and its ID can take a new read from cycle s+1.
+  s, or in s+1 when it takes over its buffer in cycle s. It never goes on the bus, and
+  its ID is free again.
 
 For a zeroize these rules apply to the lines and reads of that slot only. The stops
 differ in what happens to a dropped read that the fetch waits for. On a Q-Channel
@@ -1010,8 +1022,8 @@ packet that could have joined a prefetch read is dropped with the correction, so
 read is kept. On a zeroize, a dropped read is killed, so its four beats complete in
 the cache with the key fault, and a bundle waiting for it is delivered with the key
 fault. The prefetcher also forgets L during a park or a Q-Channel stop, and it
-starts again at L+1 of the first lookup after the stop, with the region and key state of
-that time.
+starts again at L+1 of the first lookup made in the last stopped cycle or later, with
+the region and key state of that time.
 
 Regions need no stop. A line outside the region of L is never offered, so no prefetch
 read ever crosses a region end or reaches the TCM. Region registers can be written
@@ -1079,8 +1091,8 @@ in any other cycle is latched. A parked front end with the latch set releases in
 first parked cycle and clears the latch, so a wait bundle that finds a wake pending
 costs two bubbles like a correction. A redirect that drops a wait bundle whose park
 used the latched wake sets the latch again. The park also stops the prefetcher from the
-cycle after the correction (see `Prefetch`_). A wake in the cycle of a redirect is taken
-first and the redirect after it. Reset clears the latch.
+cycle after the correction (see `Prefetch`_). A wake in the cycle of a redirect is
+taken first and the redirect after it. Reset clears the latch.
 
 Quiesce
 -------
@@ -1090,8 +1102,8 @@ wake and the loader port work in every Q-Channel state. ``i_qreq_n`` passes a tw
 synchronizer. Once the synchronized request is low, the prefetcher and the fills
 present no new read. A read already presented stays until it is accepted, as AXI
 requires. A prefetch read not yet presented is dropped then, unless a lookup has joined
-it (see `Prefetch`_). ``o_qaccept_n`` falls three cycles after ``i_qreq_n`` falls when no read is
-outstanding. Otherwise it falls two cycles after the last beat of the last
+it (see `Prefetch`_). ``o_qaccept_n`` falls three cycles after ``i_qreq_n`` falls when no
+read is outstanding. Otherwise it falls two cycles after the last beat of the last
 outstanding read is accepted, whichever is later. The IFU never denies
 (``o_qdeny`` stays low). On exit ``o_qaccept_n`` rises three cycles after
 ``i_qreq_n`` rises, and reads can be presented from that cycle on.
