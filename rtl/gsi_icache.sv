@@ -135,7 +135,7 @@ module gsi_icache
   // next read of a prefetch ID, queued behind the complete line still in its buffer
   logic       [  XREADS-1:0]                               nx_valid_r;
   logic       [  XREADS-1:0]                               nx_valid_nxt;
-  xread_t     [  XREADS-1:0]                               nx_read_r;
+  xread_t                                                  nx_read_r         [XREADS];
   logic       [  XREADS-1:0]                               nx_covered_r;
   logic       [  XREADS-1:0]                               nx_covered_nxt;
   logic       [  XREADS-1:0]                               nx_killed_r;
@@ -842,9 +842,17 @@ module gsi_icache
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int id = 0; id < XREADS; id++) begin
-      if (nx_free[id]) nx_read_r[id] <= load_read[id];
+  // Demand IDs never queue a read.
+  for (genvar id = 0; id < XREADS; id++) begin : g_next_read
+    if (id < DEMAND) begin : g_demand
+      assign nx_read_r[id] = '0;
+
+      logic unused_free;
+      assign unused_free = nx_free[id];
+    end else begin : g_prefetch
+      always_ff @(posedge i_clk) begin
+        if (nx_free[id]) nx_read_r[id] <= load_read[id];
+      end
     end
   end
 

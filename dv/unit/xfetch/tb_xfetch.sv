@@ -62,6 +62,10 @@ module tb_xfetch;
   logic                                       demand_waiting;
 
   logic [XREADS-1:0] req_held;
+  logic [XREADS-1:0] beat_hold;
+  logic [XREADS-1:0] hold_before;  // beat_hold in the cycle before the one that ends
+
+  always @(posedge clk) hold_before <= beat_hold;
 
   gsi_xfetch #(
       .KEYSTREAM_EN(1'b1)
@@ -73,7 +77,7 @@ module tb_xfetch;
       .o_req_issued    (req_issued),
       .o_read_free     (read_free),
       .o_req_held      (req_held),
-      .i_beat_hold     ('0),
+      .i_beat_hold     (beat_hold),
       .i_run           (run),
       .o_outstanding   (outstanding),
       .o_ks_issue_valid(ks_issue_valid),
@@ -150,6 +154,7 @@ module tb_xfetch;
   int error_weight;  // per beat, in thousandths
   int zeroize_weight;  // per cycle, in hundred-thousandths
   int qreq_weight;  // per cycle, in thousandths
+  int hold_weight;  // per prefetch ID and cycle, in percent
   int pick_mode;  // responder: 0 any due read, 1 issue order, 2 lowest ID first
   bit scripted;  // directed tests drive requests themselves
 
@@ -224,6 +229,8 @@ module tb_xfetch;
   function automatic bit head_ready(int id, int now);
     int pos;
     pos = reads[id].sent;
+    // called at the edge for the cycle before the one that ends
+    if (hold_before[id]) return 1'b0;
     if (!reads[id].active || pos >= 4 || reads[id].received <= pos) return 1'b0;
     if (!reads[id].encrypted || reads[id].error[pos] || beat_killed(id, now + 1)) return 1'b1;
     return now >= reads[id].issued + KS_LATENCY + pos;
@@ -506,7 +513,12 @@ module tb_xfetch;
     key_write_valid = 1'b0;
     zeroize         = '0;
     demand_waiting  = 1'b0;
+    beat_hold       = '0;
     if (!rst_n) return;
+    // drawn only in the hold test, so the other tests keep their random streams
+    if (hold_weight != 0) begin
+      for (int id = XREADS / 2; id < XREADS; id++) beat_hold[id] = $urandom_range(0, 99) < hold_weight;
+    end
     requester();
     responder();
     power_controller();
@@ -719,8 +731,10 @@ module tb_xfetch;
     exits           = 0;
     last_beat_id    = 0;
     set_knobs(0, 0, 100, 1, 1, 0, 0, 0, 0, 1);
+    hold_weight = 0;
+    beat_hold = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    scripted = !(test_name inside {"random", "zeroize", "quiesce", "zeroize_quiesce"});
+    scripted = !(test_name inside {"random", "zeroize", "quiesce", "zeroize_quiesce", "hold"});
     do_reset(3);
 
     case (test_name)
@@ -741,6 +755,13 @@ module tb_xfetch;
         test_random(16, 1500, 300, 10, 20);
         expect_true(beats_killed > 20 && accepts > 20, $sformatf(
                     "%0d killed beats, %0d accepts", beats_killed, accepts));
+      end
+      "hold": begin
+        // the cache holds the beats of a prefetch read queued behind a line
+        hold_weight = 50;
+        test_random(8, 3000, 100, 5, 20);
+        hold_weight = 0;
+        drain();
       end
       "reuse": test_reuse();
       "zeroize_waiting": test_zeroize_waiting();
