@@ -159,7 +159,9 @@ module gsi_inflight
         train_r.ghr     <= head.ckpt.ghr;
         train_r.btb_hit <= head.btb_hit;
         train_r.btb_way <= head.btb_way;
-        train_r.two_packets <= (head.pc[PC_W-1:3] != head_exit_pc[PC_W-1:3]);
+        // Offset plus length past eight parcels means the bundle ends in the next packet. This
+        // keeps the full-width exit adder off the path from the head pointer.
+        train_r.two_packets <= (5'(head.pc[2:0]) + 5'(head.len)) > 5'd8;
       end
     end
   end
