@@ -274,3 +274,70 @@ Review of the main fetch path
      - ``smoke``, ``throughput``, ``redirect_latency``, ``static_timing``,
        ``random_dynamic``, ``regs`` on ``full8k``
      - All pass (``make test``).
+
+Review of loops, the cache and the external path
+================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R4-1
+     - A sleep bundle is predecoded while a prefetch read is allocated but
+       waits behind a demand read that ``ARREADY`` holds, or behind the
+       four-cycle spacing of encrypted reads. The prefetcher stopped offering
+       lines, but the cache still presented the allocated read after the
+       park, so the bus was used while the core slept. A read waiting at a
+       Q-Channel request was presented after the exit, and a read of a
+       zeroized slot could still be presented and then killed.
+     - medium
+     - The park is registered into a stop from the cycle after the
+       correction. From then on the cache drops every prefetch read that the
+       external port is not holding on AR, and frees its buffer and ID. A
+       held read stays until ``ARREADY``. A Q-Channel request drops the same
+       reads from the first cycle with the synchronized request low, except a
+       read that a lookup has joined. A zeroize drops the unpresented prefetch
+       reads of its slot from the cycle after the write and completes them
+       with the key fault. The prefetcher forgets its line while stopped. The
+       stop cycles are given under Prefetch in the specification.
+     - ``prefetch_stop_*`` (top level, written from the specification), unit
+       ``icache/prefetch_stop`` and ``icache/prefetch``, assertions in the
+       cache, the prefetcher and the external path
+     - Unit tests and all 266 top-level tests pass (``make test``), and the
+       planted faults of these units are all killed or proved equivalent
+       (``make mutants``). The ``prefetch_stop_*`` tests were not run here.
+   * - R4-4
+     - In straight external code a prefetch buffer stayed busy until its
+       line was installed, so the offer of L+2 waited and the fetch often
+       reached that line first. Plaintext code with the first beat after 8
+       cycles took 0.38 demand reads per line.
+     - low
+     - A prefetch ID takes its next read as soon as the port has freed it,
+       while the previous line still waits in its buffer to be installed.
+       Lookups join the queued read, and the port holds its beats until the
+       line has left the buffer. Demand reads per line fall to 0.30
+       (plaintext) and 0.32 (encrypted). Bytes per cycle stay at 5.3 with the
+       first beat after 8 cycles and fall from 3.76 to 3.64 (plaintext) at 16
+       cycles, because two prefetch IDs bound the reads in flight. Neither the
+       line buffers nor the bus limit of 8 bytes a cycle is the limit.
+     - ``xip_straight_rate`` (measures, no pass mark), unit
+       ``icache/prefetch_next``, ``prefetch_ahead*`` (top level)
+     - Figures as given (``make test``). The ``prefetch_ahead*`` tests were
+       not run here. ``make synth`` missed 400 MHz by 129.8 ps on a path from
+       the in-flight queue's training register into the BTB, outside the
+       changed units.
+   * - R4-5
+     - Outputs of the cache, the external port, the prefetcher, the keystream
+       engine, the Q-Channel and the external path that the top leaves unused.
+     - low
+     - None found. Every output of these six units is read at the top or by
+       the unit it feeds. ``o_qdeny`` of the Q-Channel is a constant, but it
+       drives the top-level port.
+     - ``make lint``, ``make elab``
+     - Pass.
