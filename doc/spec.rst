@@ -1010,9 +1010,10 @@ From cycle s until the stop ends:
   prefetch AR handshake that can happen in or after cycle s.
 * A prefetch read that was issued (accepted on AR) completes on the bus as usual, and
   its line is installed if it is clean.
-* A prefetch read that is allocated but not presented in cycle s-1 is dropped in cycle
-  s, or in s+1 when it takes over its buffer in cycle s. It never goes on the bus, and
-  its ID is free again.
+* A prefetch read that is allocated but not presented in cycle s-1 is dropped, never
+  goes on the bus, and frees its ID. The drop is in cycle s. A read queued behind a line
+  still in its buffer is dropped by s+1, or after a zeroize once it has taken over the
+  buffer.
 
 For a zeroize these rules apply to the lines and reads of that slot only. The stops
 differ in what happens to a dropped read that the fetch waits for. On a Q-Channel
