@@ -10,7 +10,7 @@ RTL_LIST := rtl/gsi_ifu.f
 OUT := build
 MODELS := $(wildcard dv/murphi/*.m)
 
-.PHONY: lint lint-list test elab mutants synth model clean
+.PHONY: lint lint-list test elab mutants formal synth model clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # lint of every shipped build
@@ -43,6 +43,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 mutants:
 	python3 scripts/mutants.py run --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/mutants
 
+# proofs, one SymbiYosys job for each dv/formal/*.sby
+formal:
+	python3 scripts/formal.py --jobs $(JOBS) --out $(OUT)/formal
+
 # full-size synthesis of the default build
 synth:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "synth: FLOW_HOME is not set, so the PDK libraries can't be found"; exit 1; fi
@@ -64,4 +68,4 @@ model:
 	done
 
 clean:
-	rm -rf $(addprefix $(OUT)/,elab sim mutants synth model)
+	rm -rf $(addprefix $(OUT)/,elab sim mutants formal synth model)
