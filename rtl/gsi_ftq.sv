@@ -355,6 +355,51 @@ module gsi_ftq
   a_fix_ptr_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_fix_valid && !i_flush) |-> (i_fix_ptr - head_r) < count);
+
+  // block start order
+  // Every block keeps its allocation number, and the blocks whose first packet is read must come
+  // up in that order. A flush skips every block not started, and a correction starts a new
+  // numbering. The proof is dv/formal/ftq.sby.
+  logic [7:0] alloc_seq_r;
+  logic [7:0] start_seq_r;
+  logic [7:0] entry_seq_r [FTQ_DEPTH];
+  logic [1:0] seq_start;
+  logic [7:0] seq_lane    [2];
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      seq_start[lane] = (2'(lane) < i_issue_count) && !o_cand_part[lane] && !i_flush &&
+          !i_fix_valid && !(o_cand_from_t[lane] && !alloc);
+      seq_lane[lane] = o_cand_from_t[lane] ? alloc_seq_r :
+          entry_seq_r[o_cand_ptr[lane][FTQ_IDX_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_seq_r <= '0;
+      start_seq_r <= '0;
+    end else if (i_flush) begin
+      start_seq_r <= alloc_seq_r;
+    end else if (i_fix_valid) begin
+      alloc_seq_r <= alloc_seq_r + 8'd2;
+      start_seq_r <= alloc_seq_r + 8'd2;
+    end else begin
+      alloc_seq_r <= alloc_seq_r + 8'(alloc);
+      start_seq_r <= start_seq_r + 8'(seq_start[0]) + 8'(seq_start[1]);
+    end
+    if (alloc) entry_seq_r[tail_r[FTQ_IDX_W-1:0]] <= alloc_seq_r;
+  end
+
+  a_start_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_start[0] |-> (seq_lane[0] == start_seq_r));
+  a_second_start_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_start[1] |-> (seq_lane[1] == start_seq_r + 8'(seq_start[0])));
+  a_start_not_past_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (seq_start[0] && !o_cand_from_t[0]) |-> (start_seq_r != alloc_seq_r));
 `endif
 
 endmodule

@@ -194,6 +194,33 @@ module gsi_inflight
     (i_exe_redirect && !empty) |-> !$isunknown(
       o_restart.ckpt
   ));
+
+  // resolve order
+  // Each entry keeps its delivery number since the last redirect, and the head must always hold
+  // the number of bundles resolved since then. The proof is dv/formal/inflight.sby.
+  logic [7:0] deliver_seq_r;
+  logic [7:0] resolve_seq_r;
+  logic [7:0] entry_seq_r   [INFLIGHT_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_exe_redirect) begin
+      deliver_seq_r <= '0;
+      resolve_seq_r <= '0;
+    end else begin
+      if (i_deliver) deliver_seq_r <= deliver_seq_r + 1'b1;
+      if (pop) resolve_seq_r <= resolve_seq_r + 1'b1;
+    end
+    if (i_deliver) entry_seq_r[tail_r] <= deliver_seq_r;
+  end
+
+  a_resolve_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resolve |-> (entry_seq_r[head_r] == resolve_seq_r));
+  a_unresolved_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (deliver_seq_r - resolve_seq_r) == 8'(count_r));
+  a_redirect_drops_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_exe_redirect |=> empty);
 `endif
 
 endmodule

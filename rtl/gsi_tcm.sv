@@ -639,5 +639,29 @@ module gsi_tcm
   a_op_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (w_fire && w_row_end) |-> !op_valid_r)
   else $error("gsi_tcm: row closed while the operation register is busy");
+
+  // loader progress against fetch
+  // A closed row is written by the third cycle in which fetch leaves its half free (and, for the
+  // last row of a burst, B is free). The proof is dv/formal/tcm_loader.sby.
+  logic       op_half_free;
+  logic [1:0] op_free_seen_r;
+
+  assign op_half_free = !fetch_use[op_loc_r.bank][op_loc_r.half] && op_b_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !op_valid_r) begin
+      op_free_seen_r <= '0;
+    end else if (op_half_free && (op_free_seen_r != 2'd3)) begin
+      op_free_seen_r <= op_free_seen_r + 1'b1;
+    end
+  end
+
+  a_loader_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_valid_r |-> (op_free_seen_r <= 2'd2))
+  else $error("gsi_tcm: loader row still pending after three free cycles of its half");
+  a_w_waits_for_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_wvalid && wb_active_r && !o_wready) |-> op_valid_r)
+  else $error("gsi_tcm: write beat held with no row pending");
 `endif
 endmodule
