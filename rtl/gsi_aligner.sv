@@ -530,6 +530,47 @@ module gsi_aligner
     (cut && !i_read_pred_valid[0]) |-> late0);
   a_stopped_after_fault :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r |-> !cut);
+
+  // hand-on order
+  // Each bundle handed on starts where the one before it ended. A correction or a taken exit
+  // raised by the bundle in X ends the run after that bundle, a dropped one ends it at once, and
+  // a flush ends it and empties X. The proof is dv/formal/aligner.sby.
+  logic hand_on;
+  logic seq_known_r;
+  pc_t  seq_next_r;
+  logic seq_last_r;
+  logic seq_faulted_r;
+  logic seq_break;
+
+  assign hand_on   = o_raw_valid && i_raw_ready;
+  assign seq_break = o_fix_valid || x_relocate;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || (seq_break && !o_raw_valid)) begin
+      seq_known_r <= 1'b0;
+      seq_last_r  <= 1'b0;
+    end else if (hand_on) begin
+      seq_known_r <= !(seq_last_r || seq_break);
+      seq_last_r  <= 1'b0;
+      seq_next_r  <= o_raw.pc + pc_t'(o_raw.len);
+    end else if (seq_break) begin
+      seq_last_r <= 1'b1;
+    end
+    if (!i_rst_n || i_flush) begin
+      seq_faulted_r <= 1'b0;
+    end else if (hand_on && (o_raw.fault != FAULT_NONE)) begin
+      seq_faulted_r <= 1'b1;
+    end
+  end
+
+  a_hand_on_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (hand_on && seq_known_r) |-> (o_raw.pc == seq_next_r));
+  a_nothing_after_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_faulted_r |-> !hand_on);
+  a_flush_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush |=> (!raw_valid_r && (live_r == '0) && (occ_r == '0)));
 `endif
 
 endmodule

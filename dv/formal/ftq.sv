@@ -289,6 +289,7 @@ module ftq_order
       assert (u_dut.fetch_part_r ? (u_dut.fetch_r + 1'b1 == start_r) : (u_dut.fetch_r == start_r));
       assert (dut_count <= ptr_t'(FTQ_DEPTH));
       assert (ptr_t'(start_r - u_dut.head_r) <= dut_count);
+      assert (ptr_t'(u_dut.fetch_r - u_dut.head_r) <= dut_count);
       assert (!tracked_r || picked_r);
       if (tracked_r && !started_r) begin
         assert (ptr_t'(tracked_ptr_r - start_r) == ptr_t'(ahead_r));
