@@ -3,8 +3,10 @@
 
 import argparse
 import configparser
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -66,16 +68,17 @@ def run_job(path, out, timeout):
         shutil.rmtree(work)
     log = out / f"{name}.log"
     start = time.monotonic()
-    try:
-        with log.open("w") as handle:
-            result = subprocess.run(["sby", "-f", "-d", str(work), path.name], cwd=path.parent,
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        return name, "TIMEOUT", f"{info['mode']}, {info['reach']}, stopped after {timeout} s", \
-            time.monotonic() - start
-    except FileNotFoundError:
-        return name, "ERROR", "sby is not installed", 0.0
+    # sby runs in a session of its own, so that a time-out also stops its solvers.
+    with log.open("w") as handle:
+        process = subprocess.Popen(["sby", "-f", "-d", str(work), path.name], cwd=path.parent,
+                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return name, "TIMEOUT", f"{info['mode']}, {info['reach']}, stopped after {timeout} s", \
+                time.monotonic() - start
     seconds = time.monotonic() - start
     status_file = work / "status"
     status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
