@@ -352,3 +352,83 @@ Design review
      - Redirects into and out of a buffered loop, the fixed cost of the restart
        and the recapture.
      - written
+
+Formal proofs
+=============
+
+``make formal`` runs every SymbiYosys job in ``dv/formal`` (one ``.sby`` file and one harness
+each) and prints one line a job with its mode, depth, engine, result and run time. The target fails
+unless every job passes, so a failed or undecided proof, a job that runs past its 300 seconds, a
+missing tool and an empty folder all fail it.
+
+A harness drives the unit's ports with assumptions taken from the specification and the
+interface document, and checks the property as immediate assertions, at the ports where they
+show it. The loader proof reads the pending row inside ``gsi_tcm``, because no port shows it. The
+same property is also written as concurrent assertions at the end of the RTL
+module, so every simulation checks it too. The sizes are those of the shipped design unless the
+table says otherwise, and a bounded proof gives its depth in cycles from reset.
+
+Order and ownership are checked with one tracked entry. The harness picks it freely when it
+enters, tags it with a bit that the unit does not interpret, and clears that bit in every other
+entry. The tagged entry must then come out exactly when every older one has, and no untagged
+output may take its place. The k-induction jobs also assert the unit's own pointers and entry
+tags against the harness model, which is what makes their properties inductive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 20 12 12 14
+
+   * - Property
+     - Unit
+     - Sizes and limits
+     - Engine
+     - Depth
+     - Assertion in the RTL
+   * - Bundles resolve in delivery order, each exactly once, and a redirect
+       drops every entry (``inflight``)
+     - ``gsi_inflight``
+     - 16 entries
+     - smtbmc (yices)
+     - unbounded, k-induction with k = 2
+     - ``a_resolve_in_order``, ``a_unresolved_count``,
+       ``a_redirect_drops_all``
+   * - Blocks start (their first packet is read) in allocation order, once
+       each, and a flush or a front-end correction drops every block not
+       started (``ftq``)
+     - ``gsi_ftq``
+     - 8 blocks, fetch buffer of 4 packets modelled at the ports
+     - smtbmc (yices)
+     - unbounded, k-induction with k = 2
+     - ``a_start_in_order``, ``a_second_start_in_order``,
+       ``a_start_not_past_tail``
+   * - A closed loader row is written by the third cycle in which fetch
+       leaves its TCM half free, and a write beat waits only for the row
+       before it (``tcm_loader``)
+     - ``gsi_tcm``
+     - ``TCM_BANK_BYTES`` = 64 (two rows a half), any fetch pattern inside
+       the TCM, AXI masters that hold a request until it is taken
+     - abc pdr
+     - unbounded
+     - ``a_loader_progress``, ``a_w_waits_for_row``
+   * - Bundles are handed on from X in address order, the first one after a
+       flush at the entry of the first packet read after it, each parcel from
+       its own address and read after the last flush, and nothing after a
+       faulted bundle (``aligner``)
+     - ``gsi_aligner``
+     - TCM data only, no predicted exit, one free set of eight parcels read
+       at every packet, headers of plain bundles (any slot count and
+       compressed mask, so every length and illegal ones too)
+     - smtbmc (boolector)
+     - 7 cycles, reset in the first
+     - ``a_hand_on_in_order``, ``a_nothing_after_fault``,
+       ``a_flush_empties``
+
+The loader bound is counted in free cycles of the half and not in clock cycles, because fetch
+always wins a half and the specification puts no limit on how long fetch can keep reading one
+half. A wall-clock bound therefore holds only where the fetch pattern leaves the half free.
+
+The aligner proof is bounded because its data path with free bundle lengths is too large for
+k-induction or PDR in the time a CI job has. It also leaves out what its harness holds constant:
+corrections, taken exits and loop-backs (predecode gets no transfer, loop or wait header and no
+prediction), cache packets with late beats, and beat faults. The simulation still checks
+``a_hand_on_in_order`` across corrections and taken exits.
