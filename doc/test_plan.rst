@@ -418,8 +418,8 @@ tags against the harness model, which is what makes their properties inductive.
      - TCM data only, no predicted exit, one free set of eight parcels read
        at every packet, headers of plain bundles (any slot count and
        compressed mask, so every length and illegal ones too)
-     - smtbmc (boolector)
-     - 7 cycles, reset in the first
+     - smtbmc (bitwuzla)
+     - 8 cycles, reset in the first
      - ``a_hand_on_in_order``, ``a_nothing_after_fault``,
        ``a_flush_empties``
 

@@ -2,10 +2,10 @@
 
 [options]
 mode bmc
-depth 7
+depth 8
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang --top aligner_order -D SYNTHESIS gsi_pkg.sv gsi_lpred_pkg.sv gsi_predecode.sv gsi_aligner.sv aligner.sv
