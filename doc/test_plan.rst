@@ -397,7 +397,7 @@ tags against the harness model, which is what makes their properties inductive.
        started (``ftq``)
      - ``gsi_ftq``
      - 8 blocks, fetch buffer of 4 packets modelled at the ports
-     - smtbmc (yices)
+     - smtbmc (bitwuzla)
      - unbounded, k-induction with k = 2
      - ``a_start_in_order``, ``a_second_start_in_order``,
        ``a_start_not_past_tail``

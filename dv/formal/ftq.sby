@@ -5,7 +5,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top ftq_order -D SYNTHESIS gsi_pkg.sv gsi_ftq.sv ftq.sv
