@@ -422,13 +422,23 @@ tags against the harness model, which is what makes their properties inductive.
      - 8 cycles, reset in the first
      - ``a_hand_on_in_order``, ``a_nothing_after_fault``,
        ``a_flush_empties``
+   * - The same, with corrections: a correcting bundle is still handed on
+       after its correction, and nothing read before the correction after
+       it (``aligner_fix``)
+     - ``gsi_aligner``
+     - As above, with free headers, so transfers, waits and loop setups
+       raise corrections (``CORRECTIONS`` = 1 in the harness)
+     - smtbmc (bitwuzla)
+     - 7 cycles, reset in the first
+     - ``a_hand_on_in_order``
 
 The loader bound is counted in free cycles of the half and not in clock cycles, because fetch
 always wins a half and the specification puts no limit on how long fetch can keep reading one
 half. A wall-clock bound therefore holds only where the fetch pattern leaves the half free.
 
-The aligner proof is bounded because its data path with free bundle lengths is too large for
-k-induction or PDR in the time a CI job has. It also leaves out what its harness holds constant:
-corrections, taken exits and loop-backs (predecode gets no transfer, loop or wait header and no
-prediction), cache packets with late beats, and beat faults. The simulation still checks
-``a_hand_on_in_order`` across corrections and taken exits.
+The aligner proofs are bounded because the data path with free bundle lengths is too large for
+k-induction or PDR in the time a CI job has. Free headers make each cycle several times harder, so
+corrections have a job of their own, one cycle shorter. Both leave out what their harness holds
+constant: taken exits and loop-backs (the blocks carry no prediction and the loop predictor is
+empty), cache packets with late beats, and beat faults. The simulation checks
+``a_hand_on_in_order`` across taken exits as well.

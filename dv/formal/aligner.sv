@@ -1,9 +1,10 @@
 // Fetch buffer and aligner: bundles are handed on in address order, each parcel once and with the
-// bytes of its own address, and nothing read before a flush is handed on after it
+// bytes of its own address, and nothing read before a flush or a correction is handed on after it
 module aligner_order
   import gsi_pkg::*;
 #(
-    localparam int unsigned PTR_W = FTQ_IDX_W + 1
+    parameter  bit          CORRECTIONS = 1'b0,
+    localparam int unsigned PTR_W       = FTQ_IDX_W + 1
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -122,9 +123,11 @@ module aligner_order
   logic                         tracked_epoch_r;
   logic                         epoch_r;
 
-  // Bits 13:6 hold a plain header (no transfer, loop, hint or wait), so predecode raises no
-  // correction and the proof stays small. Corrections are left to the simulation.
-  localparam logic [7:0] PLAIN = 8'h00;
+  // Without CORRECTIONS, bits 13:6 hold a plain header (no transfer, loop, hint or wait), so
+  // predecode raises no correction and the proof reaches deeper.
+  function automatic logic [7:0] middle(parcel_t parcel);
+    return CORRECTIONS ? parcel[13:6] : 8'h00;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (init_r) begin
@@ -192,26 +195,34 @@ module aligner_order
           ({flight_pkt_r[lane], 3'(parcel)} == tracked_pc_r) &&
               (flight_epoch_r[lane] == tracked_epoch_r),
           image_r[parcel][14],
-          PLAIN,
+          middle(image_r[parcel]),
           image_r[parcel][5:0]
         };
       end
     end
   end
 
-  // first address after a restart, and the end of the last bundle handed on
+  // First address after a restart, and the end of the last bundle handed on. A bundle that
+  // raises a correction stays in X and is handed on after it, so it keeps the expectations and the
+  // epoch from before the correction.
   logic expect_first_r;
   pc_t  first_pc_r;
   logic expect_next_r;
   pc_t  next_pc_r;
   logic stopped_r;
   logic hand_on;
+  logic old_held_r;
+  logic old_known_r;
+  pc_t  old_pc_r;
+  logic old_epoch_r;
   logic check_known;
   pc_t  check_pc;
+  logic check_epoch;
 
   assign hand_on     = raw_valid && i_raw_ready;
-  assign check_known = expect_first_r || expect_next_r;
-  assign check_pc    = expect_first_r ? first_pc_r : next_pc_r;
+  assign check_known = old_held_r ? old_known_r : (expect_first_r || expect_next_r);
+  assign check_pc    = old_held_r ? old_pc_r : expect_first_r ? first_pc_r : next_pc_r;
+  assign check_epoch = old_held_r ? old_epoch_r : epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
@@ -222,11 +233,20 @@ module aligner_order
         expect_first_r <= 1'b1;
         first_pc_r     <= {req_pkt[0], req_entry[0]};
       end
-      if (hand_on) begin
+      if (hand_on && !old_held_r) begin
         expect_first_r <= 1'b0;
         expect_next_r  <= 1'b1;
         next_pc_r      <= raw.pc + pc_t'(raw.len);
       end
+    end
+
+    if (!i_rst_n || i_flush || hand_on) begin
+      old_held_r <= 1'b0;
+    end else if (fix_valid && raw_valid) begin
+      old_held_r  <= 1'b1;
+      old_known_r <= expect_first_r || expect_next_r;
+      old_pc_r    <= expect_first_r ? first_pc_r : next_pc_r;
+      old_epoch_r <= epoch_r;
     end
 
     if (!i_rst_n || i_flush) begin
@@ -247,9 +267,11 @@ module aligner_order
       // freely, is checked in each cycle.
       if ((raw.fault == FAULT_NONE) && (i_check < raw.len) && (i_check < 4'(MAX_PARCELS))) begin
         assert (raw.parcels[i_check][15] ==
-                ((raw.pc + pc_t'(i_check) == tracked_pc_r) && (epoch_r == tracked_epoch_r)));
+                ((raw.pc + pc_t'(i_check) == tracked_pc_r) && (check_epoch == tracked_epoch_r)));
         assert (raw.parcels[i_check][14:0] == {
-          image_r[raw.pc[2:0] + i_check[2:0]][14], PLAIN, image_r[raw.pc[2:0] + i_check[2:0]][5:0]
+          image_r[raw.pc[2:0] + i_check[2:0]][14],
+          middle(image_r[raw.pc[2:0] + i_check[2:0]]),
+          image_r[raw.pc[2:0] + i_check[2:0]][5:0]
         });
       end
     end
