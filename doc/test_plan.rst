@@ -359,14 +359,15 @@ Formal proofs
 ``make formal`` runs every SymbiYosys job in ``dv/formal`` (one ``.sby`` file and one harness
 each) and prints one line a job with its mode, depth, engine, result and run time. The target fails
 unless every job passes, so a failed or undecided proof, a job that runs past its 300 seconds, a
-missing tool and an empty folder all fail it.
+missing tool and an empty folder all fail it. A job file holds one engine and no tasks, and the
+runner reads its mode and depth from the file.
 
 A harness drives the unit's ports with assumptions taken from the specification and the
 interface document, and checks the property as immediate assertions, at the ports where they
 show it. The loader proof reads the pending row inside ``gsi_tcm``, because no port shows it. The
-same property is also written as concurrent assertions at the end of the RTL
-module, so every simulation checks it too. The sizes are those of the shipped design unless the
-table says otherwise, and a bounded proof gives its depth in cycles from reset.
+same property is also written as concurrent assertions at the end of the RTL module, so every
+simulation checks it too. The sizes are those of the shipped design unless the table says
+otherwise, and a bounded proof gives its depth in cycles from reset.
 
 Order and ownership are checked with one tracked entry. The harness picks it freely when it
 enters, tags it with a bit that the unit does not interpret, and clears that bit in every other
@@ -396,7 +397,8 @@ tags against the harness model, which is what makes their properties inductive.
        each, and a flush or a front-end correction drops every block not
        started (``ftq``)
      - ``gsi_ftq``
-     - 8 blocks, fetch buffer of 4 packets modelled at the ports
+     - 8 blocks, fetch buffer of 4 packets modelled at the ports, T block
+       offered as soon as it is loaded
      - smtbmc (bitwuzla)
      - unbounded, k-induction with k = 2
      - ``a_start_in_order``, ``a_second_start_in_order``,
