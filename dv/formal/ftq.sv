@@ -112,8 +112,6 @@ module ftq_order
 
   always_comb begin
     queue_next = '0;
-    for (int slot = 0; slot < HELD; slot++) queue_next[slot] = held_ptr_r[slot];
-    held_next = held_count_r;
     for (int slot = 0; slot < HELD; slot++) begin
       queue_next[slot] = (slot + int'(i_consume) < HELD) ? held_ptr_r[slot+int'(i_consume)] : '0;
     end
