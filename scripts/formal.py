@@ -68,7 +68,7 @@ def run_job(path, out, timeout):
         shutil.rmtree(work)
     log = out / f"{name}.log"
     start = time.monotonic()
-    # sby runs in a session of its own, so that a time-out also stops its solvers.
+    # sby leads a process group of its own, so that a time-out also stops its solvers.
     with log.open("w") as handle:
         process = subprocess.Popen(["sby", "-f", "-d", str(work), path.name], cwd=path.parent,
                                    stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
