@@ -354,7 +354,7 @@ Design review
      - written
 
 Gate-level simulation
-==============
+=====================
 
 ``make gls`` simulates the synthesized netlist of the full build, which is the output of
 ``make synth``, with the PDK's functional cell models and no timing. The SRAM macros run
@@ -389,38 +389,27 @@ hierarchical reference, so the netlist needs one change to it. The define
 no parameters. Its build list (``full``) sets the testbench's parameters instead. Data
 outputs that a low valid qualifies may stay unknown after reset. The reset check counts
 them in its log and does not fail on them.
-=======
-Formal proofs of the external path
-==================================
+Formal proofs
+=============
 
-These jobs in ``dv/formal`` cover the cache's line buffers, the external port, the keystream
-engine, the Q-Channel and the wake gate of the loop control. Each harness drives the units at
-their ports with assumptions taken from the specification and the interface document: an AXI
-slave that returns beats only for open reads, four per read in burst order with ``RLAST`` on the
-fourth, cache requests that wait for a freed ID and stay unchanged until issued, and a Q-Channel
-controller that changes ``QREQn`` only while the handshake is settled. Where the cache is proved
-without the port, the harness plays the port as the specification describes it. It presents one
-request at a time until the bus takes it, hands over the beats of an issued read in burst order,
-and frees the ID once the last beat is handed over.
+``make formal`` runs every SymbiYosys job in ``dv/formal`` (one ``.sby`` file and one harness
+each) and prints one line a job with its mode, depth, engine, result and run time. The target fails
+unless every job passes, so a failed or undecided proof, a job that runs past its 300 seconds, a
+missing tool and an empty folder all fail it. A job file holds one engine and no tasks, and the
+runner reads its mode and depth from the file.
 
-The cache jobs reduce its size in the harness rather than by parameters. Lookups, prefetches and
-invalidates use lines 0 to 3 (the second packet of a lookup can reach line 4), so lines meet
-often. The tag compares, the victim choice and the data macros are cut points, so every lookup can
-hit or miss in any cycle and every way can be the victim. An invalidate or zeroize written in
-cycle w is counted as covering every read allocated up to cycle w, deferred misses included, as
-under Invalidate and zeroize in the specification.
+A harness drives the unit's ports with assumptions taken from the specification and the
+interface document, and checks the property as immediate assertions, at the ports where they
+show it. The loader proof reads the pending row inside ``gsi_tcm``, because no port shows it. The
+same property is also written as concurrent assertions at the end of the RTL module, so every
+simulation checks it too. The sizes are those of the shipped design unless the table says
+otherwise, and a bounded proof gives its depth in cycles from reset.
 
-No proof contains the PRESENT rounds. Instead, the keystream harnesses keep a label with the read
-ID and burst position of every block in a shift register beside the engine's eight stages and
-compare it with the tags that the engine carries beside its data. At the engine's input they
-check the counter block against the read that issued it and the key against a model of the key
-slots written from the interface document. At the port they check that each beat goes out with
-the entry of its own ID and position, or with the key fault once its slot was empty at the issue
-or zeroized since. The data path of the port is checked on data bits 0 and 63 only, because every
-bit takes the same path and the other bits would only slow the solver. That the rounds compute
-PRESENT-80 and that the state moves through the stages with its tags is left to simulation
-(``tb_model`` against the test vectors, and ``xip_keystream``, ``xip_region_boundary`` and
-``xip_zeroize`` against the model).
+Order and ownership are checked with one tracked entry. The harness picks it freely when it
+enters, tags it with a bit that the unit does not interpret, and clears that bit in every other
+entry. The tagged entry must then come out exactly when every older one has, and no untagged
+output may take its place. The k-induction jobs also assert the unit's own pointers and entry
+tags against the harness model, which is what makes their properties inductive.
 
 .. list-table::
    :header-rows: 1
@@ -432,6 +421,54 @@ PRESENT-80 and that the state moves through the stages with its tags is left to 
      - Engine
      - Depth
      - Assertion in the RTL
+   * - Bundles resolve in delivery order, each exactly once, and a redirect
+       drops every entry (``inflight``)
+     - ``gsi_inflight``
+     - 16 entries
+     - smtbmc (yices)
+     - unbounded, k-induction with k = 2
+     - ``a_resolve_in_order``, ``a_unresolved_count``,
+       ``a_redirect_drops_all``
+   * - Blocks start (their first packet is read) in allocation order, once
+       each, and a flush or a front-end correction drops every block not
+       started (``ftq``)
+     - ``gsi_ftq``
+     - 8 blocks, fetch buffer of 4 packets modelled at the ports, T block
+       offered as soon as it is loaded
+     - smtbmc (bitwuzla)
+     - unbounded, k-induction with k = 2
+     - ``a_start_in_order``, ``a_second_start_in_order``,
+       ``a_start_not_past_tail``
+   * - A closed loader row is written by the third cycle in which fetch
+       leaves its TCM half free, and a write beat waits only for the row
+       before it (``tcm_loader``)
+     - ``gsi_tcm``
+     - ``TCM_BANK_BYTES`` = 64 (two rows a half), any fetch pattern inside
+       the TCM, AXI masters that hold a request until it is taken
+     - abc pdr
+     - unbounded
+     - ``a_loader_progress``, ``a_w_waits_for_row``
+   * - Bundles are handed on from X in address order, the first one after a
+       flush at the entry of the first packet read after it, each parcel from
+       its own address and read after the last flush, and nothing after a
+       faulted bundle (``aligner``)
+     - ``gsi_aligner``
+     - TCM data only, no predicted exit, one free set of eight parcels read
+       at every packet, headers of plain bundles (any slot count and
+       compressed mask, so every length and illegal ones too)
+     - smtbmc (bitwuzla)
+     - 8 cycles, reset in the first
+     - ``a_hand_on_in_order``, ``a_nothing_after_fault``,
+       ``a_flush_empties``
+   * - The same, with corrections: a correcting bundle is still handed on
+       after its correction, and nothing read before the correction after
+       it (``aligner_fix``)
+     - ``gsi_aligner``
+     - As above, with free headers, so transfers, waits and loop setups
+       raise corrections (``CORRECTIONS`` = 1 in the harness)
+     - smtbmc (bitwuzla)
+     - 7 cycles, reset in the first
+     - ``a_hand_on_in_order``
    * - A loaded or zeroized key slot stays locked until reset, a loaded key never
        changes, and a zeroized slot holds zero and is never loaded again
        (``keystream_slots``)
@@ -517,6 +554,49 @@ PRESENT-80 and that the state moves through the stages with its tags is left to 
      - abc bmc3
      - 40 cycles
      - ``a_deferred_miss_served``
+
+The loader bound is counted in free cycles of the half and not in clock cycles, because fetch
+always wins a half and the specification puts no limit on how long fetch can keep reading one
+half. A wall-clock bound therefore holds only where the fetch pattern leaves the half free.
+
+The aligner proofs are bounded because the data path with free bundle lengths is too large for
+k-induction or PDR in the time a CI job has. Free headers make each cycle several times harder, so
+corrections have a job of their own, one cycle shorter. Both leave out what their harness holds
+constant: taken exits and loop-backs (the blocks carry no prediction and the loop predictor is
+empty), cache packets with late beats, and beat faults. The simulation checks
+``a_hand_on_in_order`` across taken exits as well.
+
+External path
+-------------
+
+These jobs in ``dv/formal`` cover the cache's line buffers, the external port, the keystream
+engine, the Q-Channel and the wake gate of the loop control. Each harness drives the units at
+their ports with assumptions taken from the specification and the interface document: an AXI
+slave that returns beats only for open reads, four per read in burst order with ``RLAST`` on the
+fourth, cache requests that wait for a freed ID and stay unchanged until issued, and a Q-Channel
+controller that changes ``QREQn`` only while the handshake is settled. Where the cache is proved
+without the port, the harness plays the port as the specification describes it. It presents one
+request at a time until the bus takes it, hands over the beats of an issued read in burst order,
+and frees the ID once the last beat is handed over.
+
+The cache jobs reduce its size in the harness rather than by parameters. Lookups, prefetches and
+invalidates use lines 0 to 3 (the second packet of a lookup can reach line 4), so lines meet
+often. The tag compares, the victim choice and the data macros are cut points, so every lookup can
+hit or miss in any cycle and every way can be the victim. An invalidate or zeroize written in
+cycle w is counted as covering every read allocated up to cycle w, deferred misses included, as
+under Invalidate and zeroize in the specification.
+
+No proof contains the PRESENT rounds. Instead, the keystream harnesses keep a label with the read
+ID and burst position of every block in a shift register beside the engine's eight stages and
+compare it with the tags that the engine carries beside its data. At the engine's input they
+check the counter block against the read that issued it and the key against a model of the key
+slots written from the interface document. At the port they check that each beat goes out with
+the entry of its own ID and position, or with the key fault once its slot was empty at the issue
+or zeroized since. The data path of the port is checked on data bits 0 and 63 only, because every
+bit takes the same path and the other bits would only slow the solver. That the rounds compute
+PRESENT-80 and that the state moves through the stages with its tags is left to simulation
+(``tb_model`` against the test vectors, and ``xip_keystream``, ``xip_region_boundary`` and
+``xip_zeroize`` against the model).
 
 The bound of 10 cycles in ``xip_defer`` covers a line write that is already under way when the
 read is freed, then the line of buffer 0, then the line of the freed buffer, 3 cycles each,
