@@ -265,7 +265,16 @@ module gsi_regs
   // off the PRDATA output path, and leaves the strobes a few gates from PENABLE. The configuration
   // strobe in particular restarts the front end in the same cycle.
   always_ff @(posedge i_clk) begin
-    if (setup) begin
+    if (!i_rst_n) begin
+      select_r       <= SEL_NONE;
+      removed_r      <= 1'b0;
+      key_slot_r     <= 1'b0;
+      write_r        <= 1'b0;
+      full_strobe_r  <= 1'b0;
+      config_write_r <= 1'b0;
+      dict_write_r   <= 1'b0;
+      inv_request_r  <= 1'b0;
+    end else if (setup) begin
       select_r <= select;
       removed_r <= removed;
       key_slot_r <= key_slot;
@@ -275,8 +284,11 @@ module gsi_regs
           && ((select == SEL_REGION) || (select == SEL_DICT));
       dict_write_r <= i_pwrite && (i_pstrb == 4'hF) && !removed && (select == SEL_DICT);
       inv_request_r <= (i_pwdata[1:0] != 2'b00);
-      read_data_r <= read_data;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) read_data_r <= read_data;
   end
 
   // error response
