@@ -527,6 +527,7 @@ module gsi_tcm
       gather_mask_r <= '0;
       op_valid_r <= 1'b0;
       op_state_r <= OP_NONE;
+      op_last_r <= 1'b0;
       bvalid_r <= 1'b0;
       ra_active_r <= 1'b0;
       rq_valid_r <= 1'b0;
@@ -539,6 +540,7 @@ module gsi_tcm
       gather_mask_r <= gather_mask_nxt;
       op_valid_r <= op_valid_nxt;
       op_state_r <= op_state_nxt;
+      op_last_r <= op_last_nxt;
       bvalid_r <= bvalid_nxt;
       ra_active_r <= ra_active_nxt;
       rq_valid_r <= r_issue;
@@ -554,7 +556,6 @@ module gsi_tcm
     op_loc_r <= op_loc_nxt;
     op_data_r <= op_data_nxt;
     op_mask_r <= op_mask_nxt;
-    op_last_r <= op_last_nxt;
     op_err_r <= op_err_nxt;
     op_id_r <= op_id_nxt;
     bid_r <= bid_nxt;
