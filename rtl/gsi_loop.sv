@@ -111,6 +111,7 @@ module gsi_loop
   logic                         rd_now;
   idx_t                         rd_idx;
   logic                         wr_now;
+  logic                         hold_read;
 
   gsi_ram_sp #(
       .DEPTH(LOOP_BUF_BUNDLES),
@@ -521,8 +522,12 @@ module gsi_loop
   // replayed bundle on the output has been taken.
   assign wr_now = !rd_now && (load_write || (pend_r && cap_valid_r && (!rep_r || deliver)));
 
+  // The macro's read data is not kept over a cycle without a read, so a replayed bundle that decode
+  // has not taken yet is read again from its own row.
+  assign hold_read = rep_r && !deliver;
+
   always_comb begin
-    ram_en    = rd_now || wr_now;
+    ram_en    = rd_now || wr_now || hold_read;
     ram_we    = !rd_now && wr_now;
     ram_addr  = rd_idx;
     ram_wdata = load_word;
@@ -530,6 +535,8 @@ module gsi_loop
       if (load_write) begin
         ram_addr  = idx_t'(wr_base);
         ram_wdata = load_word;
+      end else if (hold_read) begin
+        ram_addr = rep_idx_r;
       end else begin
         ram_addr  = pend_idx_r;
         ram_wdata = pend_word;
@@ -744,6 +751,22 @@ module gsi_loop
 
   a_no_read_and_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(rd_now && wr_now));
+
+  a_hold_read_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold_read |-> !(rd_now || wr_now));
+
+  // The last read is kept in flops rather than taken with $past, so that the check sees the
+  // enable the RAM took even where a testbench moves ready in the time step of the edge.
+  logic read_before_r;
+  idx_t read_row_r;
+
+  always_ff @(posedge i_clk) begin
+    read_before_r <= ram_en && !ram_we;
+    read_row_r    <= ram_addr;
+  end
+
+  a_replay_read_before : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rep_r && cur_valid) |-> (read_before_r && (read_row_r == rep_idx_r)));
 
   a_next_wait_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     next_wait == wait_at_r[next_idx]);
