@@ -353,7 +353,7 @@ module gsi_keystream
   for (genvar slot = 0; slot < KEY_SLOTS; slot++) begin : g_key_assert
     a_loaded_key_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (loaded[slot] && !i_zeroize[slot]) |=> (key_r[slot] == $past(
+      (loaded[slot] && !i_zeroize[slot] && i_rst_n) |=> (key_r[slot] == $past(
         key_r[slot]
     )));
     a_zeroized_key_cleared :
