@@ -13,23 +13,30 @@ module gsi_ram_sp #(
 );
   // Synthesis tiles an array over 4,096 bits from the PDK's SRAM macros. Simulation always runs
   // the array below, because the macros' own models are not part of the project.
-`ifdef SYNTHESIS
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
+  localparam bit MACRO_SIZED = DEPTH * WIDTH > FLOP_MAX_BITS;
+`ifdef SYNTHESIS
+  localparam bit USE_MACRO = MACRO_SIZED;
+  localparam bit DROP_READ_DATA = 1'b0;
 `else
   localparam bit USE_MACRO = 1'b0;
+  // The macros give no read data after a cycle without a read, so neither does the simulation
+  // of an array that will be one. A unit that uses the data late then sees unknown values.
+  localparam bit DROP_READ_DATA = MACRO_SIZED;
 `endif
 
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem[i_addr] <= i_wdata;
-        end else begin
-          o_rdata <= mem[i_addr];
-        end
+      if (i_en && i_we) begin
+        mem[i_addr] <= i_wdata;
+      end
+
+      if (i_en && !i_we) begin
+        o_rdata <= mem[i_addr];
+      end else if (DROP_READ_DATA) begin
+        o_rdata <= 'x;
       end
     end
   end else begin : g_macro
