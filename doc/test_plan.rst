@@ -358,9 +358,10 @@ Gate-level simulation
 
 ``make gls`` simulates the synthesized netlist of the full build, which is the output of
 ``make synth``, with the PDK's functional cell models and no timing. The SRAM macros run
-on our own models in ``dv/gls``. They register read data on the clock and hold it in
-every cycle that does not read, as the flop array of the RAM wrapper does. A cycle with
-an unknown enable, write or address makes the whole macro unknown.
+on our own models in ``dv/gls``. They register read data on the clock and give unknown
+data after every cycle that does not read, as the RAM wrapper's simulation does for an
+array that becomes a macro. A cycle with an unknown enable, write or address makes the
+whole macro unknown.
 
 Every register of the netlist starts unknown, and none is given a random or zero start.
 Two checks run, and either one failing fails the target.

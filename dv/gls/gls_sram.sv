@@ -14,9 +14,9 @@ module gls_sram #(
   logic [WIDTH-1:0] mem      [DEPTH];
   bit               reported;
 
-  // Read data is registered on the clock and holds in every cycle that does not read, writes
-  // included, like the flop array of the RAM wrapper. A cycle with an unknown enable, write or
-  // address may have written any row, so the whole array goes unknown.
+  // Read data is registered on the clock and is unknown after every cycle that does not read,
+  // writes included, as the wrapper's simulation gives it for a macro-sized array. A cycle with an
+  // unknown enable, write or address may have written any row, so the whole array goes unknown.
   always @(posedge i_clk) begin
     if ($isunknown(i_ce) || (i_ce && $isunknown({i_we, i_addr}))) begin
       if (i_we !== 1'b0) begin
@@ -25,12 +25,11 @@ module gls_sram #(
       o_rdata <= 'x;
       if (!reported) $display("%m: unknown enable, write or address at %0t", $time);
       reported = 1'b1;
-    end else if (i_ce) begin
-      if (i_we) begin
-        mem[i_addr] <= i_wdata;
-      end else begin
-        o_rdata <= mem[i_addr];
-      end
+    end else if (i_ce && !i_we) begin
+      o_rdata <= mem[i_addr];
+    end else begin
+      if (i_ce) mem[i_addr] <= i_wdata;
+      o_rdata <= 'x;
     end
   end
 endmodule
