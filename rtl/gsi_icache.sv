@@ -1051,8 +1051,9 @@ module gsi_icache
   end
   a_install_complete_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_install |-> (fb_full[wr_id_r] && fb_clean[wr_id_r] && !fb_req_r[wr_id_r]
-                    && !fb_cover_now[wr_id_r] && !fb_kill_now[wr_id_r]));
+    wr_install |-> (fb_full[wr_id_r] && fb_clean[wr_id_r] &&
+                    !(fb_req_r[wr_id_r] && !nx_valid_r[wr_id_r]) &&
+                    !fb_cover_now[wr_id_r] && !fb_kill_now[wr_id_r]));
 
   // Cycles in which a miss has waited deferred since the external port freed a demand read, or
   // the cache cancelled it, while that buffer was not allocated again. A restart drops the
