@@ -779,6 +779,18 @@ waiting prefetch read that a lookup has joined, because the fetch waits for each
 them. A prefetch read that no lookup has joined does not raise ``o_qactive``, because
 it is dropped (see `Prefetch`_).
 
+A join lasts only as long as the packets that made it. A redirect or a front-end
+correction in cycle r drops every packet in the fetch buffer, so from cycle r+1 no
+prefetch read counts as joined until a later lookup joins it again. A lookup in cycle
+r belongs to the dropped path and joins nothing. For example, a lookup joins a
+prefetch read that waits behind a read held by ``ARREADY`` low, and a redirect then
+sends the core to TCM code. A Q-Channel request then drops the prefetch read like any
+other that was never joined, and ``o_qactive`` stays low for it. If the channel is
+already stopped at the redirect, the read is dropped in cycle r+1 and ``o_qactive``
+falls in that cycle unless something else waits. Demand reads are not dropped this way,
+and a demand read that is not presented yet still waits for the exit with ``o_qactive``
+high.
+
 Misses
 ------
 
@@ -1003,7 +1015,7 @@ that line, and it would become a demand miss. We therefore let a prefetch ID tak
 next read as soon as the external port has freed it (rule 1), even when its buffer
 still holds the previous line. A prefetch ID takes an offered line in a cycle in which:
 
-* the port has freed the ID, and
+* the port has freed the ID in an earlier cycle, and
 * its buffer is free, or holds a complete line that waits to be installed or dropped
   and no later read of the ID is waiting.
 
@@ -1015,24 +1027,78 @@ takes over the buffer in the cycle after that (see `Reads`_ for the beat timing)
 line writer itself does not change, so lines are still installed one at a time, lowest
 ID first.
 
-In straight code that runs from a cold cache, L+1 has therefore been requested by the
-time the fetch looks up L, since it was the L+2 of the line before, and L+2 is
-requested in the cycle after the later of its offer and the freeing of a prefetch ID.
-That ID is the one that read L or L-1, so it is freed once the last beat of that line
-has left the port, without waiting for the install.
+Demand misses in straight code
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two prefetch IDs still bound how far ahead the prefetcher gets. A read holds its ID
-for its first-beat latency plus about seven cycles, so two IDs carry about one line
-every (latency + 7) / 2 cycles, while the fetch could take a line every three cycles.
-When the prefetch IDs fall behind, the lookup of a line that is not yet requested is a
-demand miss on a demand ID, which adds a third read in flight. So the rule removes
-about a fifth of the demand misses in straight code, but it does not raise the bytes
-per cycle, which at a first-beat latency of 16 cycles even drop slightly because fewer
-demand reads are in flight. The limit in straight code is the number of reads in
-flight, not the bus and not the line buffers. The test ``xip_straight_rate`` measures
-demand reads per line and bundles per cycle for plaintext and encrypted straight code
-at first-beat latencies of 8 and 16 cycles (``make test``), and the README lists the
-figures beside the bus limit of 8 bytes a cycle.
+A line is a demand miss when the fetch looks it up in A before a prefetch ID has taken
+it. A prefetch ID takes an offered line in the first cycle in which it can take a read
+as above. If the lookup in A misses the same line in that cycle, rule 3 drops the
+prefetch, and the demand read is presented in the next cycle, which is when the
+prefetch read would have been presented. So a demand miss of a line that the
+prefetcher has offered always means that neither prefetch ID could take a read from
+the offer until the cycle before the lookup. Seen at the ports in the steady state of
+straight plaintext code with ``ARREADY`` high, a demand read presented in cycle d means
+that the port freed each prefetch ID in cycle d-2 or later, or had not freed it by
+then.
+
+In straight code the fetch waits for the data of line X-2 while its four packets hold
+X-2 and X-1. It looks up X in the cycle after it cuts the last bundle that starts in
+the first packet of X-2. By then the prefetcher has offered X, as the line after X-1
+or the second after X-2. When the two prefetch IDs hold X-2 and X-1, the ID of X-2 can
+take X from the cycle after the last beat of X-2 leaves the port. That is no earlier than the lookup of X
+unless the last bundle that starts in the first packet of X-2 ends in its fourth beat,
+so X is usually a demand miss. The prefetch ID freed by X-2 then takes X+1 and the one
+freed by X-1 takes X+2, and X+3 is the next demand miss. Straight code from a cold
+cache therefore settles into groups of three lines, one demand read and two prefetch
+reads, and the second demand ID stays idle. When the last bundle that starts in the
+first packet of X+1 ends in its fourth beat, the lookup of X+3 comes a cycle after the
+ID of X+1 is free, X+3 is prefetched too, and that group has four lines.
+
+The table shows one group for plaintext code with a first-beat latency of 8 cycles and
+``ARREADY`` high. Encrypted code gives the same cycles for the data, because its reads,
+four cycles apart, still return their beats back to back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Event
+   * - 100
+     - The last beat of X-2 leaves the port, which frees its prefetch ID.
+   * - 101
+     - The fetch looks up X and misses. The offer of X is dropped (rule 3).
+   * - 102
+     - The demand read of X is presented.
+   * - 103
+     - The free prefetch ID takes X+1, the line after X.
+   * - 104
+     - The read of X+1 is presented, and the last beat of X-1 frees the other
+       prefetch ID.
+   * - 105, 106
+     - That ID takes X+2, and its read is presented.
+   * - 110 to 113
+     - The beats of X arrive.
+   * - 114 to 117
+     - The beats of X+1 arrive. The last bundle that starts in its first
+       packet ends in its third beat and is cut in cycle 118.
+   * - 118 to 121
+     - The beats of X+2 arrive. The last beat of X+1 leaves in cycle 118.
+   * - 119, 120
+     - The fetch looks up X+3 and misses, and its demand read is presented.
+
+With decode always ready, straight external code is limited by the reads in flight
+and not by the bus. The demand read of X+3 is presented Lat + 10 cycles after that of
+X, where Lat is the first-beat latency: Lat cycles to the first beat of X, six beats to
+the third beat of X+1, and four cycles to bring that beat to the cache, cut the bundle
+that ends in it, look up X+3 and present its read. A group of three lines therefore
+brings 96 bytes every Lat + 10 cycles, which is 5.3 bytes a cycle at a latency of 8
+and 3.7 at 16, while the R channel could carry 8. A group of four lines, as above,
+raises the mean a little. Bundles per cycle follow by dividing by the mean bundle
+length in bytes. The tests ``xip_straight_rate`` and
+``prefetch_ahead`` measure demand reads per line and bundles per cycle for plaintext
+and encrypted straight code at first-beat latencies of 8 and 16 cycles (``make test``),
+and the README lists the figures beside the bus limit.
 
 Stops
 ~~~~~
@@ -1077,7 +1143,9 @@ From cycle s until the stop ends:
 For a zeroize these rules apply to the lines and reads of that slot only. The stops
 differ in what happens to a dropped read that the fetch waits for. On a Q-Channel
 request, a prefetch read that a lookup has joined is not dropped. It waits like a demand
-read, keeps ``o_qactive`` high, and is presented after the exit. On a park, every
+read, keeps ``o_qactive`` high, and is presented after the exit. A redirect or a
+front-end correction ends the join (see `Lookup`_), so such a read is dropped at the
+stop like any other, or in the cycle after the restart when the stop came first. On a park, every
 packet that could have joined a prefetch read is dropped with the correction, so no
 read is kept. On a zeroize, a dropped read is killed, so its four beats complete in
 the cache with the key fault, and a bundle waiting for it is delivered with the key
