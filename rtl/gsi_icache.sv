@@ -505,7 +505,8 @@ module gsi_icache
       req_wanted[id] = nx_valid_r[id] ? nx_wanted_r[id] : fb_wanted_r[id];
       req_join[id] = 1'b0;
       for (int lane = 0; lane < 2; lane++) begin
-        if (i_lookup[lane] && lane_join[lane] && (lane_join_id[lane] == xid_t'(id)) &&
+        if (i_lookup[lane] && !i_lookup_drop[lane] && lane_join[lane] &&
+            (lane_join_id[lane] == xid_t'(id)) &&
             (lane_join_next[lane] == nx_valid_r[id])) begin
           req_join[id] = 1'b1;
         end
@@ -964,16 +965,24 @@ module gsi_icache
   end
 
   // A prefetch that a lookup joined and a deferred miss hold up the fetch just like a demand read,
-  // so they count as waiting too.
+  // so they count as waiting too. A restart drops every packet that joined a prefetch, and a
+  // lookup whose packet is dropped when it lands joins nothing, so a Q-Channel stop can still drop
+  // that read and o_qactive does not wait for it.
   always_comb begin
     fb_wanted_nxt = fb_wanted_r;
     nx_wanted_nxt = nx_wanted_r;
+    for (int id = DEMAND; id < XREADS; id++) begin
+      if (i_restart) begin
+        fb_wanted_nxt[id] = 1'b0;
+        nx_wanted_nxt[id] = 1'b0;
+      end
+    end
     for (int id = 0; id < XREADS; id++) begin
       if (fb_alloc[id]) fb_wanted_nxt[id] = (id < DEMAND);
       if (nx_alloc[id]) nx_wanted_nxt[id] = 1'b0;
     end
     for (int lane = 0; lane < 2; lane++) begin
-      if (i_lookup[lane] && lane_join[lane]) begin
+      if (i_lookup[lane] && !i_lookup_drop[lane] && lane_join[lane]) begin
         if (lane_join_next[lane]) nx_wanted_nxt[lane_join_id[lane]] = 1'b1;
         else fb_wanted_nxt[lane_join_id[lane]] = 1'b1;
       end
@@ -1036,6 +1045,9 @@ module gsi_icache
       assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_alloc[id] |-> nx_free[id]);
       a_next_move_keeps_id :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_move[id] |-> fb_id_busy_r[id]);
+      a_restart_ends_join :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_restart |=> !(fb_wanted_r[id] || nx_wanted_r[id]));
       a_next_beats_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_beat_valid && (i_beat.id == xid_t'(id))) |-> !nx_valid_r[id]);

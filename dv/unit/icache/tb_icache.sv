@@ -1309,6 +1309,47 @@ module tb_icache;
     expect_reads(pool_line(42, 0), 0, "dropped on a Q-Channel request");
     expect_reads(line, 1, "joined prefetch after run");
 
+    // Q-Channel: a restart drops the packets that joined a prefetch read, before the request and
+    // while stopped, so the read is dropped and nothing waits for it
+    issue_percent = 0;
+    line = pool_line(45, 0);
+    offer(line);
+    do_lookup({line, 1'b0}, 1'b1);
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    run = 1'b0;
+    @(negedge clk);
+    expect_shown(2, 1'b0, "Q-Channel stop after a restart");
+    if (demand_waiting) begin
+      errors++;
+      $error("cycle %0d: a prefetch joined before a restart raises demand_waiting", cycle);
+    end
+    run = 1'b1;
+    line = pool_line(46, 0);
+    offer(line);
+    do_lookup({line, 1'b0}, 1'b1);
+    run = 1'b0;
+    idle(3);
+    if (!demand_waiting) begin
+      errors++;
+      $error("cycle %0d: a joined prefetch does not raise demand_waiting", cycle);
+    end
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    @(negedge clk);
+    expect_shown(2, 1'b0, "restart while stopped");
+    if (demand_waiting) begin
+      errors++;
+      $error("cycle %0d: demand_waiting stays high after a restart", cycle);
+    end
+    issue_percent = 100;
+    run = 1'b1;
+    wait_quiet();
+    expect_reads(pool_line(45, 0), 0, "joined, restarted, then stopped");
+    expect_reads(line, 0, "joined, stopped, then restarted");
+
     // zeroize: a killed read that was not presented never issues, and the packet waiting for it
     // gets the key fault
     issue_percent = 0;
