@@ -398,3 +398,53 @@ Review of loops, the cache and the external path
        but it drives the top-level port.
      - ``make lint`` on the four builds, ``make elab``
      - Both pass.
+   * - R4-6
+     - The specification said under Staying two lines ahead that L+1 is
+       always requested by the time the fetch looks up L, which leaves no
+       demand miss in straight code, and in the next paragraph that the two
+       prefetch IDs fall behind. A traced run of straight plaintext code with
+       the first beat after 8 cycles showed a demand read about every third
+       line. Each came where both prefetch IDs held the two lines before it
+       and the fetch looked the line up no later than the first cycle in
+       which one of those IDs could take it, so rule 3 gave it to a demand
+       ID. No cycle was found in which a prefetch ID could take a read while
+       a line was offered and not taken.
+     - low
+     - No RTL change. Giving the tie to the prefetch would not raise the
+       rate, because the demand read is presented in the same cycle and
+       leaves the prefetch ID free for the next line. The specification
+       states when a line is a demand miss, with a rule that holds at the
+       ports, and derives the rate of straight code (96 bytes every
+       first-beat latency + 10 cycles) under Demand misses in straight code.
+     - ``xip_straight_rate`` (measures, no pass mark), ``prefetch_ahead``
+       (top level)
+     - Traced in a run of ``prefetch_ahead`` (seed 5001). Its steady state
+       took 5.43 bytes a cycle with the first beat after 8 cycles and 3.75
+       after 16, against 5.33 and 3.69 derived for groups of three lines,
+       and the groups of four account for the rest. The test still expects
+       no demand miss and fails.
+   * - R4-7
+     - A lookup joined a prefetch read held back behind a read that
+       ``ARREADY`` kept waiting, and a redirect then sent the core to TCM
+       code. At a later Q-Channel request the read still counted as joined,
+       so it was kept, ``o_qactive`` stayed high for the whole stopped period
+       although nothing waited for it, and it was presented after the exit.
+     - low
+     - A redirect or a front-end correction ends every join of a prefetch
+       read from the next cycle, and a lookup in the cycle of the restart,
+       whose packets are dropped, joins nothing. A Q-Channel stop then drops
+       the read like one that was never joined. Demand reads still wait for
+       the exit.
+     - Unit ``icache/prefetch_stop`` (restart before the request and while
+       stopped), assertion ``a_restart_ends_join`` in the cache
+     - Passes, and the unit test fails on the cache without the change.
+   * - R4-8
+     - After the merge of the queued prefetch reads with the cache
+       assertions, ``a_install_complete_clean`` fired whenever a prefetch ID
+       had its next read requested while its previous line was installed,
+       which is the intended case.
+     - low
+     - The assertion now allows a request that belongs to the next read.
+     - Unit ``icache/random*`` and ``icache/reset*``, ``xip_fetch.*``,
+       ``xip_straight_rate``
+     - These failed on the merged branch and pass with the change.

@@ -1174,8 +1174,10 @@ resource. Where it says the order is free, a test must accept either order.
        against a prefetch read that is allocated but not presented
      - The read is dropped in the first stopped cycle given under Prefetch in
        the specification and never goes on the bus. On a Q-Channel request a
-       read that a lookup has joined is kept and presented after the exit. On
-       a zeroize the bytes of the dropped read deliver the key fault.
+       read that a lookup has joined is kept and presented after the exit,
+       unless a redirect or a front-end correction has dropped the packets
+       that joined it. On a zeroize the bytes of the dropped read deliver the
+       key fault.
    * - The same stops against a prefetch read presented with ``i_m_arready``
        low
      - The read stays presented and unchanged until ``i_m_arready``. Its
