@@ -144,7 +144,7 @@ Corner cases
      - Buffered and from fetch, depth 1 to 3, the redirect in the exit cycle.
      - written
    * - A bus error on a prefetched line that is never used
-     - ``xip_prefetch_error``
+     - ``xip_prefetch_error``, ``prefetch_error_unused``
      - Errors in prefetched lines that are never demanded (no fault) and that
        are later used (a precise fault).
      - written
@@ -255,6 +255,23 @@ Features
      - ``smoke``, ``throughput``, ``redirect_latency``, ``static_timing``,
        ``random_dynamic``, ``regs``
      - The same tests on the build list ``full8k``.
+     - written
+   * - Loader WRAP bursts
+     - ``loader_wrap``
+     - WRAP writes and reads of 2, 4, 8 and 16 beats of 1, 2, 4 and 8 bytes,
+       each starting inside its window so that it wraps, into either bank while
+       fetch runs from the other, with and without gaps and backpressure. The
+       bytes are read back with WRAP and full-width reads, and fetch loses no
+       cycle. Builds ``full``, ``tcmonly`` and ``full8k``.
+     - written
+   * - Bus error on a prefetched line that is never used
+     - ``prefetch_error_unused``
+     - Straight external code from cache hits ends in a jump to TCM code in the
+       first packet of its line, and the line two ahead is prefetched with an
+       error beat. No fault is delivered, the read completes, and quiesce is
+       then accepted. A later redirect into the line reads it again and
+       delivers the bus-error fault, and once the error is gone reads it again
+       and delivers it clean, so the errored line was never installed.
      - written
 
 Design review
