@@ -137,7 +137,9 @@ module decode_bfm
   initial trace = $test$plusargs("TRACE");
 
   // Ready can be withheld from one address, so a test can keep a chosen bundle in D. Only this
-  // term is combinational.
+  // term is combinational. Tests write hold_en and hold_addr with nonblocking assignments after a
+  // clock edge (or at the falling edge), so the design's flops and its assertions see one ready
+  // value at that edge.
   logic            ready_r;
   bit              hold_en;
   int unsigned     hold_addr;

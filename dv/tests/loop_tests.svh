@@ -777,8 +777,8 @@ task automatic test_loop_redirect_exit();
     end
     wait_delivered_count(loop_first_addr(shapes[k]), 1);
     if (k >= 3) wait_delivered_count(exit_addr, 1 + k % 4);
-    u_core.hold_addr = exit_addr;
-    u_core.hold_en = 1'b1;
+    u_core.hold_addr <= exit_addr;
+    u_core.hold_en <= 1'b1;
     while (u_core.present_log[u_core.present_log.size() - 1].addr != exit_addr) @(posedge clk);
     presented_at = u_core.present_log[u_core.present_log.size() - 1].cycle;
     repeat (rng_range(0, 3)) @(posedge clk);
@@ -805,7 +805,7 @@ task automatic test_loop_redirect_exit();
     if (u_core.redirect_log[u_core.redirect_log.size() - 1].cycle <= presented_at) begin
       tb_fail($sformatf("loop %0d: the redirect came before the exit bundle was presented", k));
     end
-    u_core.hold_en = 1'b0;
+    u_core.hold_en <= 1'b0;
     u_core.resolve_min = 1;
     u_core.resolve_max = 3;
     cases++;
@@ -1303,13 +1303,13 @@ endtask
 task automatic interrupt_round(input string label, input int unsigned hold_at, input int unsigned handler_addr,
                                input int unsigned park_addr);
   string diff;
-  u_core.hold_addr = hold_at;
-  u_core.hold_en = 1'b1;
+  u_core.hold_addr <= hold_at;
+  u_core.hold_en <= 1'b1;
   while (u_core.present_log[u_core.present_log.size() - 1].addr != hold_at) @(posedge clk);
   u_core.drain();
   u_core.loop_save_request = 1'b1;
   u_core.redirect(handler_addr);
-  u_core.hold_en = 1'b0;
+  u_core.hold_en <= 1'b0;
   repeat (2) @(posedge clk);
   diff = loop_stack_diff(loop_stack, u_core.saved_loops);
   tb_measure($sformatf("loop_interrupt_%s_saved_levels", label), $sformatf("%0d", u_core.saved_loops.size()));
@@ -1597,8 +1597,8 @@ task automatic test_loop_redirect();
     end else begin
       wait_delivered_count(start_addr, (k == 0) ? 1 : 3);
     end
-    u_core.hold_addr = hold_at;
-    u_core.hold_en = 1'b1;
+    u_core.hold_addr <= hold_at;
+    u_core.hold_en <= 1'b1;
     while (u_core.present_log[u_core.present_log.size() - 1].addr != hold_at) @(posedge clk);
     case (k)
       0, 1: begin
@@ -1608,7 +1608,7 @@ task automatic test_loop_redirect();
       2: begin
         u_core.drain();
         u_core.redirect(prog.bundles[handler].addr);
-        u_core.hold_en = 1'b0;
+        u_core.hold_en <= 1'b0;
         wait_parked(prog.bundles[park].addr);
         u_core.redirect(hold_at);
       end
@@ -1622,7 +1622,7 @@ task automatic test_loop_redirect();
       end
     endcase
     at = u_core.last_redirect;
-    u_core.hold_en = 1'b0;
+    u_core.hold_en <= 1'b0;
     wait_delivered_count(loop_fall_addr(shapes[k]), 1);
     entry_latency.push_back(int'(u_core.present_log[present_after(at)].cycle - at));
     first_gap.push_back(loop_back_gap(end_addr, start_addr, at, 1));
@@ -1701,8 +1701,8 @@ task automatic test_loop_fault_retry();
     u_core.resolve_min = 30;
     u_core.resolve_max = 30;
     wait_delivered_count(start_addr, 2);
-    u_core.hold_addr = start_addr;
-    u_core.hold_en = 1'b1;
+    u_core.hold_addr <= start_addr;
+    u_core.hold_en <= 1'b1;
     presented = u_core.present_log.size();
     while (u_core.present_log.size() == presented
            || u_core.present_log[u_core.present_log.size() - 1].addr != start_addr) begin
@@ -1718,7 +1718,7 @@ task automatic test_loop_fault_retry();
     u_core.again_permille = 1000;
     while (u_core.agains == count_before) @(posedge clk);
     u_core.again_permille = 0;
-    u_core.hold_en = 1'b0;
+    u_core.hold_en <= 1'b0;
     u_core.resolve_min = 1;
     u_core.resolve_max = 3;
     wait_delivered_count(loop_fall_addr(shapes[k]), 1);

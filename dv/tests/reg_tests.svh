@@ -333,8 +333,8 @@ task automatic test_regs_fault_info();
   u_core.watchdog_limit = 2000;
   bring_up(prog, 1'b0, 1'b0);
   model.xip_built = XIP_EN;
-  u_core.hold_addr = illegal.addr;
-  u_core.hold_en = 1'b1;
+  u_core.hold_addr <= illegal.addr;
+  u_core.hold_en <= 1'b1;
   boot_at(prog.entry);
   reg_wait_presented(illegal.addr);
   u_apb.read_expect(REG_FAULT_INFO, 32'd0, 1'b0);
@@ -379,7 +379,7 @@ task automatic test_regs_fault_info();
       end
       if (found < 0) @(posedge clk);
     end
-    u_core.hold_en = 1'b1;
+    u_core.hold_en <= 1'b1;
     if (found < 0) tb_fail($sformatf("round %0d: illegal bundle not delivered after its release", round));
     distance = longint'(u_core.deliver_log[found].cycle) - longint'(write_cycle);
     if (distance == 0) same_cycle++;

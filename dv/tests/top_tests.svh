@@ -1399,15 +1399,15 @@ task automatic test_wake();
   u_core.resolve_max = 3;
   while (u_core.checked < indexes[9] - 10) @(posedge clk);
   u_core.pulse_wake();
-  u_core.hold_addr = prog.bundles[indexes[9]].addr;
-  u_core.hold_en = 1'b1;
+  u_core.hold_addr <= prog.bundles[indexes[9]].addr;
+  u_core.hold_en <= 1'b1;
   while (u_core.present_log[u_core.present_log.size() - 1].addr != prog.bundles[indexes[9]].addr) begin
     @(posedge clk);
   end
   @(posedge clk);
   u_core.redirect(prog.bundles[indexes[9]].addr);
   redirect_at = u_core.last_redirect;
-  u_core.hold_en = 1'b0;
+  u_core.hold_en <= 1'b0;
   repeat (20) @(posedge clk);
   wait_present = -1;
   foreach (u_core.present_log[i]) begin
