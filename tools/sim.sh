@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
-# Compile and run one test: sim.sh [--verilator] [--compile-only] [--seed N] [--random-init MODULE]..
-# --work DIR --top TOP ARGS, where ARGS are the compile's lists and options and the run's +plusargs
+# Compile and run one test: sim.sh [--verilator [--coverage]] [--compile-only] [--seed N]
+# [--random-init MODULE].. --work DIR --top TOP ARGS, where ARGS are the compile's lists and options
+# and the run's +plusargs
 set -euo pipefail
 
 engine=poppy
+coverage=0
 compile_only=0
 seed=1
 random_modules=()
@@ -15,6 +17,7 @@ run_args=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --verilator) engine=verilator ;;
+    --coverage) coverage=1 ;;
     --compile-only) compile_only=1 ;;
     --seed) seed=$2; shift ;;
     --random-init) random_modules+=("$2"); shift ;;
@@ -48,15 +51,38 @@ if [ "$engine" = poppy ]; then
   exec poppy sim "${options[@]}" "${compile_args[@]}" "${run_args[@]}"
 fi
 
-# Verilator, with every register and unset variable drawn at random from the seed. The tests are
-# inlined into one initial block of several hundred thousand lines, which the C++ compiler takes
-# over half an hour to optimize, so the generated code is compiled without optimization.
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0" \
-  --top-module "$top" -Mdir "$work/obj" -o "V$top" -j "${SIM_BUILD_JOBS:-$(nproc)}" \
-  "${compile_args[@]}" > "$work/verilator_build.log" 2>&1 \
-  || { cat "$work/verilator_build.log"; exit 3; }
+# Verilator, with every register and unset variable drawn at random from the seed. One build serves
+# every test with the same top, lists and options: it sits in the cache under a key made from them,
+# and a lock lets the first test build it while the others wait. Verilator and make skip what is
+# up to date. Every test runs in a process of its own, and these test processes are most of the
+# C++ but run only once, so their files are compiled at -O0 and the rest at -O1 (SIM_OPT).
+options=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 20000)
+if [ "$coverage" = 1 ]; then
+  options+=(--coverage-line --coverage-user)
+fi
+key=$(printf '%s\n' "$top" "${options[@]}" "${compile_args[@]}" | md5sum | cut -c1-16)
+build="${SIM_CACHE:-$work/cache}/verilator-$key"
+jobs="${SIM_BUILD_JOBS:-$(nproc)}"
+mkdir -p "$build"
+(
+  flock 9
+  {
+    verilator "${options[@]}" --top-module "$top" -Mdir "$build/obj" -o "V$top" \
+      --verilate-jobs "$jobs" --output-groups 0 \
+      "${compile_args[@]}" \
+      && { grep -l '^VlCoroutine .*__Vfork_.*{$' "$build"/obj/*.cpp | xargs -r -n1 basename \
+        | sed 's/\.cpp$/.o: override OPT_FAST = -O0/' > "$build/obj/opt.mk" || true; } \
+      && make -C "$build/obj" -f "V$top.mk" -f opt.mk -j "$jobs" \
+        OPT_FAST="${SIM_OPT:--O1}" OPT_SLOW=-O0 OPT_GLOBAL=-O1
+  } > "$build/build.log" 2>&1 || { cat "$build/build.log"; exit 3; }
+) 9> "$build/lock"
 if [ "$compile_only" = 1 ]; then
   exit 0
 fi
-exec "$work/obj/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" "${run_args[@]}"
+run_args+=(+verilator+rand+reset+2 "+verilator+seed+$seed")
+if [ "$coverage" = 1 ]; then
+  rm -f "$work/coverage.dat"
+  run_args+=("+verilator+coverage+file+$work/coverage.dat")
+fi
+exec "$build/obj/V$top" "${run_args[@]}"
