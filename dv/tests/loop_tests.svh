@@ -1826,22 +1826,22 @@ endtask
 task automatic run_loop_test(input string test, output bit found);
   found = 1'b1;
   case (test)
-    "loop_zero_overhead": test_loop_zero_overhead();
-    "loop_from_fetch":    test_loop_from_fetch();
-    "loop_shared_end":    test_loop_shared_end();
-    "loop_random":        test_loop_random();
-    "loop_static":        test_loop_static();
-    "loop_fetch_restore": test_loop_fetch_restore();
-    "loop_redirect_exit": test_loop_redirect_exit();
-    "loop_wait":          test_loop_wait();
-    "quiesce_replay":     test_quiesce_replay();
-    "loop_pop":           test_loop_pop();
-    "loop_fault":         test_loop_fault();
-    "loop_interrupt":     test_loop_interrupt();
-    "loop_dict_write":    test_loop_dict_write();
-    "loop_redirect":      test_loop_redirect();
-    "loop_fault_retry":   test_loop_fault_retry();
-    "loop_reset":         test_loop_reset();
+    "loop_zero_overhead": fork test_loop_zero_overhead(); join
+    "loop_from_fetch":    fork test_loop_from_fetch(); join
+    "loop_shared_end":    fork test_loop_shared_end(); join
+    "loop_random":        fork test_loop_random(); join
+    "loop_static":        fork test_loop_static(); join
+    "loop_fetch_restore": fork test_loop_fetch_restore(); join
+    "loop_redirect_exit": fork test_loop_redirect_exit(); join
+    "loop_wait":          fork test_loop_wait(); join
+    "quiesce_replay":     fork test_quiesce_replay(); join
+    "loop_pop":           fork test_loop_pop(); join
+    "loop_fault":         fork test_loop_fault(); join
+    "loop_interrupt":     fork test_loop_interrupt(); join
+    "loop_dict_write":    fork test_loop_dict_write(); join
+    "loop_redirect":      fork test_loop_redirect(); join
+    "loop_fault_retry":   fork test_loop_fault_retry(); join
+    "loop_reset":         fork test_loop_reset(); join
     default: found = 1'b0;
   endcase
 endtask

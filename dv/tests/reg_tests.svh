@@ -1288,13 +1288,13 @@ endtask
 task automatic run_reg_test(input string test, output bit found);
   found = 1'b1;
   case (test)
-    "regs_access":       test_regs_access();
-    "regs_fault_info":   test_regs_fault_info();
-    "interrupt_returns": test_interrupt_returns();
-    "regs_reset":        test_regs_reset();
-    "regs_ctrl":         test_regs_ctrl();
-    "regs_cache":        test_regs_cache();
-    "build_faults":      test_build_faults();
+    "regs_access":       fork test_regs_access(); join
+    "regs_fault_info":   fork test_regs_fault_info(); join
+    "interrupt_returns": fork test_interrupt_returns(); join
+    "regs_reset":        fork test_regs_reset(); join
+    "regs_ctrl":         fork test_regs_ctrl(); join
+    "regs_cache":        fork test_regs_cache(); join
+    "build_faults":      fork test_build_faults(); join
     default: found = 1'b0;
   endcase
 endtask

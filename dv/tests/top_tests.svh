@@ -1911,26 +1911,29 @@ endtask
 
 // dispatch
 
+// Every test runs in a process of its own (fork ... join), so Verilator turns each test into a
+// C++ function of its own instead of inlining the whole suite into one function, which the C++
+// compiler can't optimize in reasonable time.
 task automatic run_test(input string test);
   case (test)
-    "smoke":             test_smoke();
-    "throughput":        test_throughput();
-    "redirect_latency":  test_redirect_latency();
-    "btb_bubble":        test_btb_bubble();
-    "static_timing":     test_static_timing();
-    "random_dynamic":    test_random_dynamic();
-    "loader_other_bank": test_loader_other_bank();
-    "loader_same_bank":  test_loader_same_bank();
-    "reset_mid_traffic": test_reset_mid_traffic();
-    "regs":              test_regs();
-    "illegal":           test_illegal();
-    "wake":              test_wake();
-    "inflight_limit":    test_inflight_limit();
-    "random_mixed":      test_random_mixed();
-    "loader_errors":     test_loader_errors();
-    "btb_cold_target":   test_btb_cold_target();
-    "wake_interrupt":    test_wake_interrupt();
-    "quiesce_wake":      test_quiesce_wake();
+    "smoke":             fork test_smoke(); join
+    "throughput":        fork test_throughput(); join
+    "redirect_latency":  fork test_redirect_latency(); join
+    "btb_bubble":        fork test_btb_bubble(); join
+    "static_timing":     fork test_static_timing(); join
+    "random_dynamic":    fork test_random_dynamic(); join
+    "loader_other_bank": fork test_loader_other_bank(); join
+    "loader_same_bank":  fork test_loader_same_bank(); join
+    "reset_mid_traffic": fork test_reset_mid_traffic(); join
+    "regs":              fork test_regs(); join
+    "illegal":           fork test_illegal(); join
+    "wake":              fork test_wake(); join
+    "inflight_limit":    fork test_inflight_limit(); join
+    "random_mixed":      fork test_random_mixed(); join
+    "loader_errors":     fork test_loader_errors(); join
+    "btb_cold_target":   fork test_btb_cold_target(); join
+    "wake_interrupt":    fork test_wake_interrupt(); join
+    "quiesce_wake":      fork test_quiesce_wake(); join
     default: begin
       bit found;
       run_loop_test(test, found);

@@ -2305,27 +2305,27 @@ endtask
 task automatic run_xip_test(input string test, output bit found);
   found = 1'b1;
   case (test)
-    "xip_fetch":          test_xip_fetch();
-    "xip_latency":        test_xip_latency();
-    "xip_random":         test_xip_random();
-    "xip_bus_error":      test_xip_bus_error();
-    "xip_prefetch_error": test_xip_prefetch_error();
-    "xip_cache_timing":   test_xip_cache_timing();
-    "xip_decrypt_latency": test_xip_decrypt_latency();
-    "xip_quiesce":        test_xip_quiesce();
-    "xip_quiesce_wake":   test_xip_quiesce_wake();
-    "xip_zeroize":        test_xip_zeroize();
-    "xip_keys":           test_xip_keys();
-    "xip_cache_invalidate": test_xip_cache_invalidate();
-    "xip_region_boundary": test_xip_region_boundary();
-    "xip_reset":          test_xip_reset();
-    "xip_keystream":      test_xip_keystream();
-    "xip_xfetch_1":       test_xip_xfetch_1();
-    "xip_xfetch_2":       test_xip_xfetch_2();
-    "xip_xfetch_3":       test_xip_xfetch_3();
-    "xip_xfetch_4":       test_xip_xfetch_4();
-    "xip_xfetch_5":       test_xip_xfetch_5();
-    "xip_tcm_boundary":   test_xip_tcm_boundary();
+    "xip_fetch":          fork test_xip_fetch(); join
+    "xip_latency":        fork test_xip_latency(); join
+    "xip_random":         fork test_xip_random(); join
+    "xip_bus_error":      fork test_xip_bus_error(); join
+    "xip_prefetch_error": fork test_xip_prefetch_error(); join
+    "xip_cache_timing":   fork test_xip_cache_timing(); join
+    "xip_decrypt_latency": fork test_xip_decrypt_latency(); join
+    "xip_quiesce":        fork test_xip_quiesce(); join
+    "xip_quiesce_wake":   fork test_xip_quiesce_wake(); join
+    "xip_zeroize":        fork test_xip_zeroize(); join
+    "xip_keys":           fork test_xip_keys(); join
+    "xip_cache_invalidate": fork test_xip_cache_invalidate(); join
+    "xip_region_boundary": fork test_xip_region_boundary(); join
+    "xip_reset":          fork test_xip_reset(); join
+    "xip_keystream":      fork test_xip_keystream(); join
+    "xip_xfetch_1":       fork test_xip_xfetch_1(); join
+    "xip_xfetch_2":       fork test_xip_xfetch_2(); join
+    "xip_xfetch_3":       fork test_xip_xfetch_3(); join
+    "xip_xfetch_4":       fork test_xip_xfetch_4(); join
+    "xip_xfetch_5":       fork test_xip_xfetch_5(); join
+    "xip_tcm_boundary":   fork test_xip_tcm_boundary(); join
     default: found = 1'b0;
   endcase
 endtask
