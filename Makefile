@@ -10,7 +10,7 @@ RTL_LIST := rtl/gsi_ifu.f
 OUT := build
 MODELS := $(wildcard dv/murphi/*.m)
 
-.PHONY: lint lint-list test elab mutants synth model clean
+.PHONY: lint lint-list test elab mutants coverage synth model clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # lint of every shipped build
@@ -39,6 +39,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		|| { cat $(OUT)/elab/$*.log; echo "elab $*: failed"; exit 1; }
 	@if grep -E "$(ELAB_LOG_ERRORS)" $(OUT)/elab/$*.log; then echo "elab $*: warnings"; exit 1; fi
 
+# line, branch and cover-point coverage of the whole suite, on Verilator
+coverage:
+	python3 scripts/coverage.py --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/coverage
+
 # planted faults of the units listed in dv/mutants/units.txt
 mutants:
 	python3 scripts/mutants.py run --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/mutants
@@ -64,4 +68,4 @@ model:
 	done
 
 clean:
-	rm -rf $(addprefix $(OUT)/,elab sim mutants synth model)
+	rm -rf $(addprefix $(OUT)/,elab sim mutants coverage synth model)

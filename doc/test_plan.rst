@@ -352,3 +352,139 @@ Design review
      - Redirects into and out of a buffered loop, the fixed cost of the restart
        and the recapture.
      - written
+
+Coverage
+========
+
+``make coverage`` runs every unit testbench and every top-level test of
+``dv/tests/tests.list`` on Verilator, one build per testbench and build list, and
+merges the coverage of each test. The model self-test holds no RTL and is not run
+there. The figures count ``rtl/*.sv`` only, for each build list (the unit
+testbenches together count as ``unit``) and over all of them together. The target is
+90% of the lines and 90% of the branches over all builds together, and the target
+fails below either figure. It also fails on a failing test that is not marked
+``known``, a test that leaves no coverage data, a line of the data that it cannot
+read, an empty report, an exclusion that matches nothing, and a cover point that no
+test hits unless the point is listed in ``dv/tests/known_issues.txt`` (``cover NAME:
+reason``).
+
+A line is a source line that Verilator places in a block or in an arm of a
+decision, and it is covered when one of its points ran. A branch is an arm of an
+``if`` (an implicit ``else`` included), of a ``?:`` or a ``case`` item. The report
+(``build/coverage/report.txt``) lists every uncovered line and branch.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as the file,
+the lines and the reason. The lines are given as numbers or as a pattern range
+(``/start/ .. /end/``), so that an exclusion follows its code when lines move. Only
+assertions and the checkers between ```ifndef SYNTHESIS`` and ```endif`` are
+excluded.
+
+Cover points
+------------
+
+Port-level points sit in ``dv/coverage/gsi_ifu_port_cover.sv``, which is bound to
+the ports of ``gsi_ifu``. The others are cover properties and covergroups in a cover
+module for each unit (``dv/coverage/gsi_<unit>_cover.sv``), bound to the unit's
+internals by ``dv/coverage/gsi_cover_bind.sv``. They are compiled only into the
+coverage builds, so the design files are unchanged. A name below is the covergroup
+or the cover property as the report prints it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Cover point
+     - Hit when
+     - Defined in
+   * - ``cg_bundle.x_length_parcel``
+     - A bundle of each length 2 to 9 is delivered at each start parcel 0 to 7
+       (64 bins), without a fault.
+     - port cover
+   * - ``cg_bundle.cp_compressed``
+     - A bundle with 0, 1, 2, 3 and 4 compressed slots is delivered.
+     - port cover
+   * - ``cg_bundle.cp_fault``
+     - A bundle is delivered with each fault code 1 to 5.
+     - port cover
+   * - ``c_straddle_tcm``, ``c_straddle_cache_hit``,
+       ``c_straddle_line_buffer``, ``c_straddle_deferred_miss``
+     - A bundle is cut across two packets, and the second packet came from the
+       TCM, from a cache hit (both beats present on arrival), from a line buffer
+       that a fill is still filling, or from a miss that waited for a buffer.
+     - aligner cover
+   * - ``cg_ftq_at_flush``
+     - The FTQ is empty, partly filled and full at a full flush (execute redirect
+       or loop restart) and at a partial flush (front-end correction).
+     - FTQ cover
+   * - ``c_inflight_full``, ``c_inflight_full_redirect``
+     - 16 bundles are unresolved, and a redirect arrives then.
+     - in-flight cover
+   * - ``cg_loop_setup.x_level_mode_count``
+     - A loop setup pushes level 1, 2 and 3, buffered and from fetch, with a
+       count of one and above one (12 bins).
+     - loop cover
+   * - ``c_loop_back_level0_replay`` to ``c_loop_back_level2_fetch``
+     - A loop-back at each level (0 is the outermost), from the loop buffer and
+       from fetch.
+     - loop cover
+   * - ``c_capture_drop_overflow``, ``_transfer``, ``_unbuffered_setup``,
+       ``_redirect``, ``_config_write``
+     - A capture is dropped for each of its reasons.
+     - loop cover
+   * - ``c_exit_redirect_same_cycle``, ``_next_cycle``, ``_second_cycle``
+     - A redirect comes in the cycle a loop with count one exits (the exit
+       bundle is presented), and one and two cycles after the exit is
+       delivered.
+     - loop cover
+   * - ``c_lookup_hit``, ``c_lookup_join_demand``, ``c_lookup_join_prefetch``,
+       ``c_lookup_miss``, ``c_lookup_deferred_miss``,
+       ``c_both_demand_buffers_busy``, ``c_all_buffers_busy``
+     - A cache lookup hits, joins a demand or a prefetch fill, misses with a free
+       buffer, and misses with both demand buffers busy. Both demand buffers, and
+       all four read buffers, are busy at once.
+     - cache cover
+   * - ``c_invalidate_line_during_fill``, ``c_invalidate_all_during_fill``
+     - An invalidate by line and of all lines takes effect while a fill is in
+       flight.
+     - cache cover
+   * - ``c_install_way0_locked``, ``c_install_way1_locked``,
+       ``c_miss_both_ways_locked``
+     - A line is installed while only way 0 or only way 1 is locked, and a miss
+       allocates while both ways are locked.
+     - cache cover
+   * - ``c_key_missing_slot0``, ``c_key_missing_slot1``
+     - A lookup in an encrypted region finds its key slot empty or zeroized.
+     - cache cover
+   * - ``cg_read.cp_issue_id``, ``cg_read.cp_in_flight``
+     - A read of each ID 0 to 3 is issued, and one to four reads are in flight.
+     - port cover
+   * - ``c_reordered_id0`` to ``c_reordered_id3``
+     - A beat of each ID arrives while a read issued before it is still open.
+     - port cover
+   * - ``c_bus_error_demand``, ``c_bus_error_prefetch``,
+       ``cg_prefetch_error.cp_use``
+     - A bus error on a demand read and on a prefetch read, and a prefetched line
+       with an error that is used (a bundle of the line is delivered with the bus
+       fault) and that is never used before the run ends.
+     - port cover
+   * - ``c_zeroize_fill_in_flight``
+     - ``KEY_ZEROIZE`` is written while a read is outstanding.
+     - port cover
+   * - ``c_qreq_idle``, ``c_qreq_address_waiting``,
+       ``c_qreq_reads_outstanding``, ``c_qreq_demand_waiting``,
+       ``c_qreq_withdrawn``, ``c_qactive_stopped``, ``c_qreq_replay``,
+       ``c_qaccept_replay``
+     - ``QREQn`` falls with the read port idle, with an address waiting for
+       ``ARREADY``, with reads outstanding and with a demand miss waiting. The
+       request is withdrawn before it is accepted. ``QACTIVE`` is high while
+       stopped. ``QREQn`` falls and the channel is stopped while the loop buffer
+       replays.
+     - port cover
+   * - ``c_slot0_loaded`` to ``c_slot1_issue``
+     - Each key slot is loaded, zeroized while loaded and while empty, and
+       serves an encrypted read.
+     - keystream cover
+   * - ``cg_register_write.cp_offset``
+     - Every register is written, read-only ones included, and a dictionary
+       word.
+     - port cover

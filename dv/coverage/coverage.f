@@ -1,0 +1,9 @@
+coverage.vlt
+gsi_ifu_port_cover.sv
+gsi_aligner_cover.sv
+gsi_ftq_cover.sv
+gsi_inflight_cover.sv
+gsi_loop_cover.sv
+gsi_icache_cover.sv
+gsi_keystream_cover.sv
+gsi_cover_bind.sv

@@ -1,0 +1,115 @@
+// Cover modules bound into the design
+
+bind gsi_ifu gsi_ifu_port_cover u_port_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_bundle_valid (o_bundle_valid),
+    .i_bundle_ready (i_bundle_ready),
+    .i_bundle_addr  (o_bundle_addr),
+    .i_bundle_len   (o_bundle_len),
+    .i_bundle_header(o_bundle_header),
+    .i_bundle_fault (o_bundle_fault),
+    .i_exe_redirect (i_exe_redirect),
+    .i_m_arid       (o_m_arid),
+    .i_m_araddr     (o_m_araddr),
+    .i_m_arvalid    (o_m_arvalid),
+    .i_m_arready    (i_m_arready),
+    .i_m_rid        (i_m_rid),
+    .i_m_rresp      (i_m_rresp),
+    .i_m_rlast      (i_m_rlast),
+    .i_m_rvalid     (i_m_rvalid),
+    .i_psel         (i_psel),
+    .i_penable      (i_penable),
+    .i_pwrite       (i_pwrite),
+    .i_paddr        (i_paddr),
+    .i_pwdata       (i_pwdata),
+    .i_pready       (o_pready),
+    .i_qreq_n       (i_qreq_n),
+    .i_qaccept_n    (o_qaccept_n),
+    .i_qactive      (o_qactive),
+    .i_replay       (u_loop.rep_r)
+);
+
+bind gsi_aligner gsi_aligner_cover u_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cut         (cut),
+    .i_straddle    (straddle),
+    .i_head        (head_r),
+    .i_occupancy   (occ_r),
+    .i_live        (live_r),
+    .i_req_in_tcm  ({i_req_attr[1].in_tcm, i_req_attr[0].in_tcm}),
+    .i_l_beat_valid(i_l_beat_valid),
+    .i_l_defer     (i_l_defer)
+);
+
+bind gsi_ftq gsi_ftq_cover u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_flush    (i_flush),
+    .i_fix_valid(i_fix_valid),
+    .i_count    (count)
+);
+
+bind gsi_inflight gsi_inflight_cover u_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_full        (o_full),
+    .i_exe_redirect(i_exe_redirect)
+);
+
+bind gsi_loop gsi_loop_cover u_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_valid         (o_valid),
+    .i_deliver_ok    (deliver_ok),
+    .i_setup_push    (setup_push),
+    .i_depth         (depth),
+    .i_setup_buffered(setup.buffered),
+    .i_setup_count   (setup.count),
+    .i_lbuf_en       (i_lbuf_en),
+    .i_back          (back_mask),
+    .i_pops          (pops),
+    .i_replay        (rep_r),
+    .i_drop_capture  (drop_capture),
+    .i_overflow      (overflow),
+    .i_is_transfer   (is_xfer),
+    .i_is_setup      (is_setup),
+    .i_capture_valid (cap_valid_r),
+    .i_config_drop   (cfg_drop || (i_cfg_write && !rep_r && (gate_r == GATE_NONE))),
+    .i_exe_redirect  (i_exe_redirect)
+);
+
+bind gsi_icache gsi_icache_cover u_cover (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_lookup            (i_lookup),
+    .i_lane_fault        (lane_fault),
+    .i_lane_hit          (lane_hit),
+    .i_lane_join         (lane_join),
+    .i_lane_join_prefetch({lane_join_id[1][1], lane_join_id[0][1]}),
+    .i_lane_new          (lane_new),
+    .i_lane_alloc        (lane_alloc),
+    .i_lane_defer        (lane_defer),
+    .i_lane_key_missing  ({
+      i_lookup_attr[1].hit && i_lookup_attr[1].encrypted && !i_key_loaded[i_lookup_attr[1].key_slot],
+      i_lookup_attr[0].hit && i_lookup_attr[0].encrypted && !i_key_loaded[i_lookup_attr[0].key_slot]
+    }),
+    .i_lane_key_slot     ({i_lookup_attr[1].key_slot, i_lookup_attr[0].key_slot}),
+    .i_buffer_busy       (fb_busy_r),
+    .i_inv_valid         (inv_valid_r),
+    .i_inv_line          (inv_r.inv_line),
+    .i_inv_all           (inv_r.inv_all),
+    .i_lock              (i_lock),
+    .i_install           (wr_start && victim_ok)
+);
+
+bind gsi_keystream gsi_keystream_cover u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_loaded     (o_key_loaded),
+    .i_zeroized   (o_key_zeroized),
+    .i_zeroize    (i_zeroize),
+    .i_issue_valid(i_issue_valid && i_issue.encrypted),
+    .i_issue_slot (i_issue.key_slot)
+);
