@@ -55,7 +55,9 @@ fi
 # every test with the same top, lists and options: it sits in the cache under a key made from them,
 # and a lock lets the first test build it while the others wait. Verilator and make skip what is
 # up to date. Every test runs in a process of its own, and these test processes are most of the
-# C++ but run only once, so their files are compiled at -O0 and the rest at -O1 (SIM_OPT).
+# C++ but run only once, so their files are compiled at -O0 and the rest at -O1 (SIM_OPT). The -O0
+# files take the precompiled header of the slow files, which is also built at -O0, because the
+# compiler refuses a header built at another level.
 options=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 20000)
 if [ "$coverage" = 1 ]; then
@@ -72,7 +74,9 @@ mkdir -p "$build"
       --verilate-jobs "$jobs" --output-groups 0 \
       "${compile_args[@]}" \
       && { grep -l '^VlCoroutine .*__Vfork_.*{$' "$build"/obj/*.cpp | xargs -r -n1 basename \
-        | sed 's/\.cpp$/.o: override OPT_FAST = -O0/' > "$build/obj/opt.mk" || true; } \
+        | sed 's/\.cpp$/.o/' | awk '{ print $0 ": override OPT_FAST = -O0";
+          print $0 ": override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)"; print $0 ": $(VK_PCH_H).slow.gch" }' \
+        > "$build/obj/opt.mk" || true; } \
       && make -C "$build/obj" -f "V$top.mk" -f opt.mk -j "$jobs" \
         OPT_FAST="${SIM_OPT:--O1}" OPT_SLOW=-O0 OPT_GLOBAL=-O1
   } > "$build/build.log" 2>&1 || { cat "$build/build.log"; exit 3; }
