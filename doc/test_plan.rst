@@ -387,7 +387,9 @@ the ports of ``gsi_ifu``. The others are cover properties and covergroups in a c
 module for each unit (``dv/coverage/gsi_<unit>_cover.sv``), bound to the unit's
 internals by ``dv/coverage/gsi_cover_bind.sv``. They are compiled only into the
 coverage builds, so the design files are unchanged. A name below is the covergroup
-or the cover property as the report prints it.
+or the cover property as the report prints it. Covergroups are sampled by explicit
+``sample()`` calls from ``always_ff`` blocks, because Verilator samples a covergroup
+with a clocking event after the edge's register updates in the top-level build.
 
 .. list-table::
    :header-rows: 1
@@ -403,7 +405,7 @@ or the cover property as the report prints it.
    * - ``cg_bundle.cp_compressed``
      - A bundle with 0, 1, 2, 3 and 4 compressed slots is delivered.
      - port cover
-   * - ``cg_bundle.cp_fault``
+   * - ``cg_fault.cp_fault``
      - A bundle is delivered with each fault code 1 to 5.
      - port cover
    * - ``c_straddle_tcm``, ``c_straddle_cache_hit``,
@@ -412,7 +414,7 @@ or the cover property as the report prints it.
        TCM, from a cache hit (both beats present on arrival), from a line buffer
        that a fill is still filling, or from a miss that waited for a buffer.
      - aligner cover
-   * - ``cg_ftq_at_flush``
+   * - ``cg_ftq_at_flush``, ``cg_ftq_at_fix``, ``c_flush_ftq_full``
      - The FTQ is empty, partly filled and full at a full flush (execute redirect
        or loop restart) and at a partial flush (front-end correction).
      - FTQ cover
@@ -455,7 +457,7 @@ or the cover property as the report prints it.
    * - ``c_key_missing_slot0``, ``c_key_missing_slot1``
      - A lookup in an encrypted region finds its key slot empty or zeroized.
      - cache cover
-   * - ``cg_read.cp_issue_id``, ``cg_read.cp_in_flight``
+   * - ``cg_read.cp_issue_id``, ``cg_in_flight.cp_in_flight``
      - A read of each ID 0 to 3 is issued, and one to four reads are in flight.
      - port cover
    * - ``c_reordered_id0`` to ``c_reordered_id3``
@@ -471,14 +473,13 @@ or the cover property as the report prints it.
      - ``KEY_ZEROIZE`` is written while a read is outstanding.
      - port cover
    * - ``c_qreq_idle``, ``c_qreq_address_waiting``,
-       ``c_qreq_reads_outstanding``, ``c_qreq_demand_waiting``,
-       ``c_qreq_withdrawn``, ``c_qactive_stopped``, ``c_qreq_replay``,
-       ``c_qaccept_replay``
+       ``c_qreq_reads_outstanding``, ``c_qactive_requested``,
+       ``c_qactive_stopped``, ``c_qexit``, ``c_qreq_replay``, ``c_qaccept_replay``
      - ``QREQn`` falls with the read port idle, with an address waiting for
-       ``ARREADY``, with reads outstanding and with a demand miss waiting. The
-       request is withdrawn before it is accepted. ``QACTIVE`` is high while
-       stopped. ``QREQn`` falls and the channel is stopped while the loop buffer
-       replays.
+       ``ARREADY`` and with reads outstanding. A demand miss waits (``QACTIVE``)
+       while the request is pending and while stopped. ``QREQn`` rises to leave
+       the stopped state. ``QREQn`` falls and the channel is stopped while the
+       loop buffer replays.
      - port cover
    * - ``c_slot0_loaded`` to ``c_slot1_issue``
      - Each key slot is loaded, zeroized while loaded and while empty, and

@@ -29,12 +29,15 @@ BRANCH_CASE = "case"
 
 def coverage_tests():
     """Every unit and top-level test on Verilator with the cover points. The model self-test holds no
-    RTL and is left out."""
+    RTL and is left out. A test that fails on Verilator alone is listed in the known issues as
+    'verilator NAME: reason'."""
+    known = known_names("verilator")
     tests = []
     for test in run_tests.unit_tests(ROOT) + run_tests.top_tests(ROOT):
         if test.name.startswith("verilator"):
             continue
         test.verilator = True
+        test.known = test.known or test.name in known
         if not test.problem:
             test.compile_args = test.compile_args + run_tests.list_args(ROOT / COVER_LIST)
         tests.append(test)
@@ -182,11 +185,11 @@ def resolve(text, spec):
     return found
 
 
-def known_covers():
+def known_names(kind):
     names = set()
     if KNOWN_ISSUES.exists():
         for line in KNOWN_ISSUES.read_text().splitlines():
-            match = re.match(r"cover (\S+):\s*\S", line)
+            match = re.match(kind + r" (\S+):\s*\S", line)
             if match:
                 names.add(match.group(1))
     return names
@@ -359,7 +362,7 @@ def main():
         if not count:
             report.append(f"  {key[0]}:{key[1]}:{key[2]} {key[3]}")
 
-    known = known_covers()
+    known = known_names("cover")
     report += ["", "Cover points"]
     for name, count in sorted(total.covers.items()):
         state = "hit" if count else ("KNOWN" if name in known else "MISSED")

@@ -8,15 +8,23 @@ module gsi_ftq_cover (
     input logic [3:0] i_count
 );
 
-  covergroup cg_ftq_at_flush @(posedge i_clk);
-    cp_full_flush: coverpoint i_count iff (i_rst_n && i_flush) {
-      bins empty = {0}; bins partial = {[1 : 7]}; bins full = {8};
-    }
-    cp_partial_flush: coverpoint i_count iff (i_rst_n && i_fix_valid && !i_flush) {
-      bins empty = {0}; bins partial = {[1 : 7]}; bins full = {8};
-    }
+  covergroup cg_ftq_at_flush with function sample (logic [3:0] count);
+    cp_count: coverpoint count {bins empty = {0}; bins partial = {[1 : 7]}; bins full = {8};}
   endgroup
 
-  cg_ftq_at_flush ftq_cover = new();
+  covergroup cg_ftq_at_fix with function sample (logic [3:0] count);
+    cp_count: coverpoint count {bins empty = {0}; bins partial = {[1 : 7]}; bins full = {8};}
+  endgroup
+
+  cg_ftq_at_flush flush_cover = new();
+  cg_ftq_at_fix   fix_cover = new();
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_flush) flush_cover.sample(i_count);
+    if (i_rst_n && i_fix_valid && !i_flush) fix_cover.sample(i_count);
+  end
+
+  c_flush_ftq_full : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush && (i_count == 4'd8));
 
 endmodule

@@ -48,25 +48,40 @@ module gsi_ifu_port_cover (
     end
   end
 
-  covergroup cg_bundle @(posedge i_clk);
-    cp_length: coverpoint i_bundle_len iff (deliver && i_bundle_fault == 3'd0) {
+  // Covergroups are sampled from always_ff blocks, because Verilator samples a covergroup with a
+  // clocking event after the edge's nonblocking updates when the cover module is bound deep in
+  // the top-level testbench.
+  covergroup cg_bundle with function sample (logic [3:0] length, logic [2:0] parcel,
+                                             logic [2:0] count);
+    cp_length: coverpoint length {
       bins len2 = {2}; bins len3 = {3}; bins len4 = {4}; bins len5 = {5};
       bins len6 = {6}; bins len7 = {7}; bins len8 = {8}; bins len9 = {9};
     }
-    cp_parcel: coverpoint start_parcel iff (deliver && i_bundle_fault == 3'd0) {
+    cp_parcel: coverpoint parcel {
       bins p0 = {0}; bins p1 = {1}; bins p2 = {2}; bins p3 = {3};
       bins p4 = {4}; bins p5 = {5}; bins p6 = {6}; bins p7 = {7};
     }
     x_length_parcel: cross cp_length, cp_parcel;
-    cp_compressed: coverpoint compressed iff (deliver && i_bundle_fault == 3'd0) {
+    cp_compressed: coverpoint count {
       bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
     }
-    cp_fault: coverpoint i_bundle_fault iff (deliver) {
+  endgroup
+
+  covergroup cg_fault with function sample (logic [2:0] fault);
+    cp_fault: coverpoint fault {
       bins bus = {1}; bins key = {2}; bins region = {3}; bins loop = {4}; bins illegal = {5};
     }
   endgroup
 
   cg_bundle bundle_cover = new();
+  cg_fault  fault_cover = new();
+
+  always_ff @(posedge i_clk) begin
+    if (deliver && i_bundle_fault == 3'd0) begin
+      bundle_cover.sample(i_bundle_len, start_parcel, compressed);
+    end
+    if (deliver && i_bundle_fault != 3'd0) fault_cover.sample(i_bundle_fault);
+  end
 
   // external reads: order of issue per ID, and how many are outstanding
   logic [3:0]      busy_r;
@@ -111,16 +126,23 @@ module gsi_ifu_port_cover (
     end
   end
 
-  covergroup cg_read @(posedge i_clk);
-    cp_issue_id: coverpoint i_m_arid iff (ar_done) {
+  covergroup cg_read with function sample (logic [1:0] id);
+    cp_issue_id: coverpoint id {
       bins demand0 = {0}; bins demand1 = {1}; bins prefetch2 = {2}; bins prefetch3 = {3};
-    }
-    cp_in_flight: coverpoint outstanding iff (i_rst_n) {
-      bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
     }
   endgroup
 
-  cg_read read_cover = new();
+  covergroup cg_in_flight with function sample (logic [2:0] count);
+    cp_in_flight: coverpoint count {bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
+  endgroup
+
+  cg_read      read_cover = new();
+  cg_in_flight in_flight_cover = new();
+
+  always_ff @(posedge i_clk) begin
+    if (ar_done) read_cover.sample(i_m_arid);
+    if (i_rst_n) in_flight_cover.sample(outstanding);
+  end
 
   c_reordered_id0 : cover property (@(posedge i_clk) reordered[0]);
   c_reordered_id1 : cover property (@(posedge i_clk) reordered[1]);
@@ -166,8 +188,8 @@ module gsi_ifu_port_cover (
 
   assign apb_write = i_rst_n && i_psel && i_penable && i_pready && i_pwrite;
 
-  covergroup cg_register_write @(posedge i_clk);
-    cp_offset: coverpoint i_paddr iff (apb_write) {
+  covergroup cg_register_write with function sample (logic [11:0] offset);
+    cp_offset: coverpoint offset {
       bins id = {12'h000};
       bins build = {12'h004};
       bins ctrl = {12'h008};
@@ -195,10 +217,15 @@ module gsi_ifu_port_cover (
 
   cg_register_write register_write_cover = new();
 
+  always_ff @(posedge i_clk) begin
+    if (apb_write) register_write_cover.sample(i_paddr);
+  end
+
   c_zeroize_fill_in_flight : cover property (@(posedge i_clk)
       apb_write && (i_paddr == REG_KEY_ZEROIZE) && (i_pwdata[1:0] != 2'b00) && (busy_r != '0));
 
-  // Q-Channel request against the state of the read port, and while the loop buffer replays
+  // Q-Channel request against the state of the read port and while the loop buffer replays, a
+  // demand miss while requested and while stopped, and the exit
   logic qreq_r;
   logic qreq_fall;
 
@@ -213,9 +240,10 @@ module gsi_ifu_port_cover (
   c_qreq_address_waiting : cover property (@(posedge i_clk)
       qreq_fall && i_m_arvalid && !i_m_arready);
   c_qreq_reads_outstanding : cover property (@(posedge i_clk) qreq_fall && (busy_r != '0));
-  c_qreq_demand_waiting : cover property (@(posedge i_clk) qreq_fall && i_qactive);
-  c_qreq_withdrawn : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      !qreq_r && i_qreq_n && i_qaccept_n);
+  c_qactive_requested : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qactive && !i_qreq_n && i_qaccept_n);
+  c_qexit : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      !qreq_r && i_qreq_n && !i_qaccept_n);
   c_qactive_stopped : cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qactive && !i_qaccept_n);
   c_qreq_replay : cover property (@(posedge i_clk) qreq_fall && i_replay);

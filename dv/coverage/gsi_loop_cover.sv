@@ -31,20 +31,18 @@ module gsi_loop_cover (
   assign count_one = i_setup_count == 16'd1;
   assign loop_exit = i_deliver_ok && (i_pops != '0) && (i_back == '0);
 
-  covergroup cg_loop_setup @(posedge i_clk);
-    cp_level: coverpoint i_depth iff (i_rst_n && i_setup_push) {
-      bins level1 = {0}; bins level2 = {1}; bins level3 = {2};
-    }
-    cp_mode: coverpoint buffered iff (i_rst_n && i_setup_push) {
-      bins fetched = {0}; bins buffered = {1};
-    }
-    cp_count: coverpoint count_one iff (i_rst_n && i_setup_push) {
-      bins above_one = {0}; bins one = {1};
-    }
+  covergroup cg_loop_setup with function sample (logic [1:0] level, logic mode, logic one);
+    cp_level: coverpoint level {bins level1 = {0}; bins level2 = {1}; bins level3 = {2};}
+    cp_mode: coverpoint mode {bins fetched = {0}; bins buffered = {1};}
+    cp_count: coverpoint one {bins above_one = {0}; bins one = {1};}
     x_level_mode_count: cross cp_level, cp_mode, cp_count;
   endgroup
 
   cg_loop_setup setup_cover = new();
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_setup_push) setup_cover.sample(i_depth, buffered, count_one);
+  end
 
   // loop-backs at every level, from the buffer and from fetch (level 0 is the outermost)
   c_loop_back_level0_replay : cover property (@(posedge i_clk) disable iff (!i_rst_n)
