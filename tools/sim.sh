@@ -54,10 +54,10 @@ fi
 # Verilator, with every register and unset variable drawn at random from the seed. One build serves
 # every test with the same top, lists and options: it sits in the cache under a key made from them,
 # and a lock lets the first test build it while the others wait. Verilator and make skip what is
-# up to date. Every test runs in a process of its own, and these test processes are most of the
-# C++ but run only once, so their files are compiled at -O0 and the rest at -O1 (SIM_OPT). The -O0
-# files take the precompiled header of the slow files, which is also built at -O0, because the
-# compiler refuses a header built at another level.
+# up to date. Every test runs in a process of its own. These test processes, like all testbench
+# code that waits, become coroutines, which are most of the C++ but run only once, so their files
+# are compiled at -O0 and the design's at -O1 (SIM_OPT). The -O0 files take the precompiled header
+# of the slow files, which is built at -O0 too, because the compiler refuses one of another level.
 options=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 20000)
 if [ "$coverage" = 1 ]; then
@@ -73,7 +73,7 @@ mkdir -p "$build"
     verilator "${options[@]}" --top-module "$top" -Mdir "$build/obj" -o "V$top" \
       --verilate-jobs "$jobs" --output-groups 0 \
       "${compile_args[@]}" \
-      && { grep -l '^VlCoroutine .*__Vfork_.*{$' "$build"/obj/*.cpp | xargs -r -n1 basename \
+      && { grep -l '^VlCoroutine .*{$' "$build"/obj/*.cpp | xargs -r -n1 basename \
         | sed 's/\.cpp$/.o/' | awk '{ print $0 ": override OPT_FAST = -O0";
           print $0 ": override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)"; print $0 ": $(VK_PCH_H).slow.gch" }' \
         > "$build/obj/opt.mk" || true; } \
