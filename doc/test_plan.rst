@@ -388,8 +388,9 @@ module for each unit (``dv/coverage/gsi_<unit>_cover.sv``), bound to the unit's
 internals by ``dv/coverage/gsi_cover_bind.sv``. They are compiled only into the
 coverage builds, so the design files are unchanged. A name below is the covergroup
 or the cover property as the report prints it. Covergroups are sampled by explicit
-``sample()`` calls from ``always_ff`` blocks, because Verilator samples a covergroup
-with a clocking event after the edge's register updates in the top-level build.
+``sample()`` calls from ``always_ff`` blocks. In the top-level build, a covergroup
+with a clocking event saw the FTQ count of after the flush, always zero, where the
+design's own assertion on the same count held.
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +417,8 @@ with a clocking event after the edge's register updates in the top-level build.
      - aligner cover
    * - ``cg_ftq_at_flush``, ``cg_ftq_at_fix``, ``c_flush_ftq_full``
      - The FTQ is empty, partly filled and full at a full flush (execute redirect
-       or loop restart) and at a partial flush (front-end correction).
+       or loop restart), and partly filled and full at a partial flush (front-end
+       correction), which always finds the correcting block in the queue.
      - FTQ cover
    * - ``c_inflight_full``, ``c_inflight_full_redirect``
      - 16 bundles are unresolved, and a redirect arrives then.

@@ -12,8 +12,10 @@ module gsi_ftq_cover (
     cp_count: coverpoint count {bins empty = {0}; bins partial = {[1 : 7]}; bins full = {8};}
   endgroup
 
+  // A correction comes from a bundle whose block the FTQ still holds, so it never meets an empty
+  // queue.
   covergroup cg_ftq_at_fix with function sample (logic [3:0] count);
-    cp_count: coverpoint count {bins empty = {0}; bins partial = {[1 : 7]}; bins full = {8};}
+    cp_count: coverpoint count {bins partial = {[1 : 7]}; bins full = {8};}
   endgroup
 
   cg_ftq_at_flush flush_cover = new();

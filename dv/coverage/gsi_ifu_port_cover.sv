@@ -48,9 +48,8 @@ module gsi_ifu_port_cover (
     end
   end
 
-  // Covergroups are sampled from always_ff blocks, because Verilator samples a covergroup with a
-  // clocking event after the edge's nonblocking updates when the cover module is bound deep in
-  // the top-level testbench.
+  // Covergroups are sampled from always_ff blocks. In the top-level build, Verilator sampled a
+  // covergroup with a clocking event after the edge's register updates.
   covergroup cg_bundle with function sample (logic [3:0] length, logic [2:0] parcel,
                                              logic [2:0] count);
     cp_length: coverpoint length {
