@@ -2,6 +2,7 @@
 """Runs the unit and top-level suite on Verilator with coverage and reports the RTL's figures."""
 
 import argparse
+import fnmatch
 import json
 import os
 import re
@@ -235,6 +236,7 @@ def run_suite(tests, sim, out, jobs):
 
     def one(test):
         start = time.monotonic()
+        (out / test.name / "coverage.dat").unlink(missing_ok=True)
         passed, reason = built[test.group]
         if passed:
             try:
@@ -278,7 +280,6 @@ def main():
     problems = []
     tests = coverage_tests()
     if args.patterns:
-        import fnmatch
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, p) for p in args.patterns)]
     if not tests:
         print("coverage: no test matched")
@@ -322,6 +323,7 @@ def main():
     total = Figures()
     for build_figures in figures.values():
         total.merge(build_figures)
+    # all builds in one file, for verilator_coverage --annotate
     if figures:
         merge_dat([out / f"{build}.dat" for build in figures], out / "all.dat")
 
