@@ -365,19 +365,23 @@ testbenches together count as ``unit``) and over all of them together. The targe
 fails below either figure. It also fails on a failing test that is not marked
 ``known``, a test that leaves no coverage data, a line of the data that it cannot
 read, an empty report, an exclusion that matches nothing, and a cover point that no
-test hits unless the point is listed in ``dv/tests/known_issues.txt`` (``cover NAME:
-reason``).
+test hits. A test that fails on Verilator alone, and a cover point that no test hits,
+can be listed in ``dv/tests/known_issues.txt`` with a reason (``verilator NAME:
+reason`` and ``cover NAME: reason``), and then they do not fail the target.
 
 A line is a source line that Verilator places in a block or in an arm of a
 decision, and it is covered when one of its points ran. A branch is an arm of an
-``if`` (an implicit ``else`` included), of a ``?:`` or a ``case`` item. The report
+``if`` (an implicit ``else`` included), of a ``?:`` or a ``case`` item. Note that
+Verilator gives a continuous assignment no line point, so ``assign`` logic counts
+only through the branches of its ``?:`` operators. The report
 (``build/coverage/report.txt``) lists every uncovered line and branch.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as the file,
 the lines and the reason. The lines are given as numbers or as a pattern range
-(``/start/ .. /end/``), so that an exclusion follows its code when lines move. Only
-assertions and the checkers between ```ifndef SYNTHESIS`` and ```endif`` are
-excluded.
+(``/start/ .. /end/``), so that an exclusion follows its code when lines move. The
+assertions and checkers between ```ifndef SYNTHESIS`` and ```endif`` are excluded,
+and so is the ``default`` arm of the loop buffer's release gate, which only takes
+unused state codes.
 
 Cover points
 ------------
