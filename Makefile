@@ -10,7 +10,7 @@ RTL_LIST := rtl/gsi_ifu.f
 OUT := build
 MODELS := $(wildcard dv/murphi/*.m)
 
-.PHONY: lint lint-list test elab mutants formal synth model clean
+.PHONY: lint lint-list test elab mutants formal coverage synth model clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # lint of every shipped build
@@ -38,6 +38,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(ELAB) -F $(RTL_LIST) -f rtl/build/$*.f > $(OUT)/elab/$*.log 2>&1 \
 		|| { cat $(OUT)/elab/$*.log; echo "elab $*: failed"; exit 1; }
 	@if grep -E "$(ELAB_LOG_ERRORS)" $(OUT)/elab/$*.log; then echo "elab $*: warnings"; exit 1; fi
+
+# line, branch and cover-point coverage of the whole suite, on Verilator
+coverage:
+	python3 scripts/coverage.py --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/coverage
 
 # planted faults of the units listed in dv/mutants/units.txt
 mutants:
@@ -68,7 +72,7 @@ model:
 	done
 
 clean:
-	rm -rf $(addprefix $(OUT)/,elab sim mutants formal synth model gls)
+	rm -rf $(addprefix $(OUT)/,elab sim mutants formal coverage synth model gls)
 
 # Gate-level simulation of the synthesized full build, outside CI. GLS_NETLIST and GLS_BUILD can
 # name another netlist and the build list that it was synthesized from.

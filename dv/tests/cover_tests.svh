@@ -275,8 +275,8 @@ endtask
 task automatic run_cover_test(input string test, output bit found);
   found = 1'b1;
   case (test)
-    "loader_wrap":           test_loader_wrap();
-    "prefetch_error_unused": test_prefetch_error_unused();
+    "loader_wrap":           fork test_loader_wrap(); join
+    "prefetch_error_unused": fork test_prefetch_error_unused(); join
     default: found = 1'b0;
   endcase
 endtask
