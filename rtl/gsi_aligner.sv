@@ -156,6 +156,7 @@ module gsi_aligner
   fault_e                                x_fault;
   pc_t                                   x_next;
   logic                                  x_taken;
+  logic                                  x_corrected;
   logic                                  x_btb_hit;
   logic                                  x_relocate;
   logic                                  x_kill_cut;
@@ -419,6 +420,7 @@ module gsi_aligner
       raw_r.fault <= cut_fault_code;
       raw_r.pred_next <= '0;
       raw_r.pred_taken <= 1'b0;
+      raw_r.corrected <= 1'b0;
       raw_r.static_mode <= window_meta[0].static_mode;
       raw_r.lbuf_en <= i_lbuf_en;
       raw_r.btb_hit <= 1'b0;
@@ -471,6 +473,7 @@ module gsi_aligner
       .o_fault          (x_fault),
       .o_next           (x_next),
       .o_taken          (x_taken),
+      .o_corrected      (x_corrected),
       .o_btb_hit        (x_btb_hit),
       .o_fix_valid      (o_fix_valid),
       .o_fix            (o_fix),
@@ -492,6 +495,7 @@ module gsi_aligner
     o_raw.fault      = x_fault;
     o_raw.pred_next  = x_next;
     o_raw.pred_taken = x_taken;
+    o_raw.corrected  = x_corrected;
     o_raw.btb_hit    = x_btb_hit;
     o_raw.btb_way    = x_exit_pred_r.btb_way;
   end

@@ -475,16 +475,34 @@ module gsi_loop
   // the replay.
   logic rep_last;
   logic gate_last;
+  logic release_cut;
   logic taken_next;
+  logic corrected_next;
+  logic late_hold_r;
   logic cut_hold;
   logic decomp_hold;
 
   assign rep_last = rep_r && deliver_ok && !next_buf && !gate_start && !restart_loop;
   assign gate_last = (gate_r == GATE_REL2) && !gate_buf_r;
+  assign release_cut = rep_last || (gate_hold_r && gate_last);
   assign taken_next = i_d_valid ? i_d_bundle.pred_taken : (i_x_valid && i_x_pred_taken);
   assign decomp_hold = (rep_r && !rep_last) || (gate_hold_r && !gate_last);
-  assign cut_hold = decomp_hold || ((rep_last || (gate_hold_r && gate_last)) && taken_next) ||
+
+  // A fall-through that raised its correction while the loop end waited in D already has its
+  // successor fetched. We hold the cut for one more cycle, so the successor is still cut three
+  // cycles after the fall-through's virtual cut, as after any correction. A fall-through still in
+  // X here was cut when the replay started, and the replay holds its correction back anyway.
+  assign corrected_next = i_d_valid && i_d_bundle.corrected;
+  assign cut_hold = decomp_hold || (release_cut && (taken_next || corrected_next)) || late_hold_r ||
       (rd_now && !rep_r && i_x_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_exe_redirect) begin
+      late_hold_r <= 1'b0;
+    end else begin
+      late_hold_r <= release_cut && corrected_next;
+    end
+  end
 
   // read one cycle ahead of delivery
   always_comb begin
@@ -723,7 +741,7 @@ module gsi_loop
   assign unused_fields = ^{i_d_load_bundle.fault, i_d_load_bundle.pred_next,
                            i_d_load_bundle.pred_taken, i_d_load_bundle.btb_hit,
                            i_d_load_bundle.btb_way, i_d_load_bundle.ckpt.lpred,
-                           i_d_load_bundle.lbuf_en,
+                           i_d_load_bundle.lbuf_en, i_d_load_bundle.corrected,
                            cur_header.decode, cur_header.hint, cur_header.cmask, setup.rsvd};
 
   // assertions

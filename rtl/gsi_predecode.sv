@@ -37,6 +37,7 @@ module gsi_predecode
     output fault_e                        o_fault,
     output pc_t                           o_next,
     output logic                          o_taken,
+    output logic                          o_corrected,
     output logic                          o_btb_hit,
     output logic                          o_fix_valid,
     output restart_t                      o_fix,
@@ -188,7 +189,8 @@ module gsi_predecode
       pop_fix;
 
   // actions of the first X cycle
-  assign o_fix_valid = i_first && !faulted && (fix_needed || refetch);
+  assign o_corrected = !faulted && (fix_needed || refetch);
+  assign o_fix_valid = i_first && o_corrected;
   assign o_relocate = i_first && !faulted && exit_match && !fix_needed;
   assign o_kill_cut = i_first && (faulted || fix_needed || exit_match);
   assign o_stop = i_first && faulted;
