@@ -612,7 +612,9 @@ redirect that leaves it on the stack while ``CTRL.LBUF_EN`` is set (an interrupt
 return, for example) and once after
 a dictionary or region write while parked in replay. A level whose capture was dropped
 for a control transfer or for overflow also takes one loop restart, and from then on
-runs from fetch until the next redirect.
+runs from fetch until the next redirect. This holds for every level of the dropped
+capture, the nested buffered levels included. Each takes its own loop restart at its
+next loop-back, even when another level of the capture has restarted in the meantime.
 
 For example, an interrupt taken in a buffered loop of 10 bundles returns with 40
 iterations left. The rest of the interrupted iteration runs from fetch, its loop-back

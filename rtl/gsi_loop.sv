@@ -165,6 +165,8 @@ module gsi_loop
   logic        [LOOP_LEVELS-1:0] ftg_fetch;
   logic        [LOOP_LEVELS-1:0] back_mask;
   logic        [LOOP_LEVELS-1:0] root_mask;
+  logic        [LOOP_LEVELS-1:0] capture_mask;
+  logic        [LOOP_LEVELS-1:0] overflow_mask;
   logic        [LOOP_LEVELS-1:0] drop_mask;
   logic                          back_any;
   level_t                        back_level;
@@ -192,11 +194,14 @@ module gsi_loop
 
   always_comb begin
     for (int level = 0; level < LOOP_LEVELS; level++) begin
-      root_mask[level] = (cap_root_r == level_t'(level));
+      root_mask[level]    = (cap_root_r == level_t'(level));
+      capture_mask[level] = (level_t'(level) >= cap_root_r);
     end
   end
 
-  assign drop_mask = drop_capture ? root_mask : '0;
+  // The nested buffered levels were captured with the root, so a capture dropped for its content
+  // leaves every one of them to one loop restart and then to fetch.
+  assign drop_mask = drop_capture ? capture_mask : '0;
 
   gsi_loop_stack u_stack (
       .i_clk             (i_clk),
@@ -217,7 +222,7 @@ module gsi_loop
       .o_eligible        (eligible),
       .o_ftg_fetch       (ftg_fetch),
       .i_update          (deliver_ok),
-      .i_fetch_only      (drop_mask),
+      .i_drop            (drop_mask),
       .i_restart         (restart_loop),
       .i_restart_live    (cfg_drop),
       .o_stack           (stack),
@@ -256,6 +261,10 @@ module gsi_loop
   pc_t  next_pc;
 
   assign overflow = capturing_r && !rep_r && (del_idx_r >= cnt_t'(LOOP_BUF_BUNDLES));
+
+  // An overflow found at a loop end drops the capture there, so that loop-back is not captured.
+  assign overflow_mask = overflow ? capture_mask : '0;
+
   assign in_capture = back_any && cap_valid_r && (back_level >= cap_root_r) && !overflow &&
       !i_cfg_write;
   assign root_pops = cap_valid_r && ((pops & root_mask) != '0);
@@ -284,7 +293,7 @@ module gsi_loop
     fix_needed  = 1'b0;
     arm_capture = 1'b0;
     if (back_any && !in_capture) begin
-      arm_capture = (eligible & back_mask) != '0;
+      arm_capture = (eligible & back_mask & ~overflow_mask) != '0;
       if (rep_r) begin
         fix_needed = (ftg_fetch & back_mask) == '0;
       end else begin

@@ -24,7 +24,7 @@ module gsi_loop_stack
     output logic        [LOOP_LEVELS-1:0] o_eligible,
     output logic        [LOOP_LEVELS-1:0] o_ftg_fetch,
     input  logic                          i_update,
-    input  logic        [LOOP_LEVELS-1:0] i_fetch_only,
+    input  logic        [LOOP_LEVELS-1:0] i_drop,
     input  logic                          i_restart,
     input  logic                          i_restart_live,
     output loop_stack_t                   o_stack,
@@ -92,11 +92,14 @@ module gsi_loop_stack
     return lpred;
   endfunction
 
-  // A level is fetch only when its setup or the last redirect saw LBUF_EN clear, or once its
-  // capture was dropped for its content. The FTG bit says whether the FTG loop predictor takes the
-  // level's loop-backs, as it was last told.
+  // A level is fetch only when its setup or the last redirect saw LBUF_EN clear, or from the
+  // loop restart that follows the drop of its capture for its content. Until that restart a
+  // dropped level is neither captured again nor handed to the FTG, so a restart of another level
+  // leaves it buffered in the FTG's view. The FTG bit says whether the FTG loop predictor takes
+  // the level's loop-backs, as it was last told.
   loop_stack_t                   stack_r;
   logic        [LOOP_LEVELS-1:0] fetch_only_r;
+  logic        [LOOP_LEVELS-1:0] dropped_r;
   logic        [LOOP_LEVELS-1:0] ftg_fetch_r;
   loop_stack_t                   saved_r;
 
@@ -118,7 +121,7 @@ module gsi_loop_stack
   always_comb begin
     for (int level = 0; level < LOOP_LEVELS; level++) begin
       match[level]      = stack_r[level].valid && (stack_r[level].loop_end == i_seq_next);
-      o_eligible[level] = stack_r[level].buffered && !fetch_only_r[level];
+      o_eligible[level] = stack_r[level].buffered && !fetch_only_r[level] && !dropped_r[level];
     end
   end
 
@@ -167,12 +170,14 @@ module gsi_loop_stack
   // stack after the bundle
   loop_stack_t                   stack_after;
   logic        [LOOP_LEVELS-1:0] fetch_only_after;
+  logic        [LOOP_LEVELS-1:0] dropped_after;
   logic        [LOOP_LEVELS-1:0] ftg_fetch_after;
   logic        [LOOP_LEVELS-1:0] ftg_fetch_restart;
 
   always_comb begin
     stack_after      = stack_r;
     fetch_only_after = fetch_only_r;
+    dropped_after    = dropped_r;
     ftg_fetch_after  = ftg_fetch_r;
     if (is_setup) begin
       for (int level = 0; level < LOOP_LEVELS; level++) begin
@@ -183,6 +188,7 @@ module gsi_loop_stack
           stack_after[level].loop_end = setup_end;
           stack_after[level].count    = i_setup.count;
           fetch_only_after[level]     = !(i_setup.buffered && i_setup_lbuf);
+          dropped_after[level]        = 1'b0;
           ftg_fetch_after[level]      = !(i_setup.buffered && i_setup_lbuf);
         end
       end
@@ -194,10 +200,15 @@ module gsi_loop_stack
         if (back[level]) stack_after[level].count = stack_r[level].count - 1'b1;
       end
     end
-    fetch_only_after = fetch_only_after | i_fetch_only;
+
+    // The FTG predicts fall-through at a dropped level's end, so its loop-back is a loop restart
+    // and runs from fetch from there. An overflow found at the loop end is that restart already.
+    fetch_only_after = fetch_only_after | ((dropped_r | i_drop) & back);
+    dropped_after    = (dropped_after | i_drop) & ~fetch_only_after;
     for (int level = 0; level < LOOP_LEVELS; level++) begin
       if (!stack_after[level].valid) begin
         fetch_only_after[level] = 1'b0;
+        dropped_after[level]    = 1'b0;
         ftg_fetch_after[level]  = 1'b0;
       end
     end
@@ -267,10 +278,12 @@ module gsi_loop_stack
     if (!i_rst_n) begin
       stack_r      <= '0;
       fetch_only_r <= '0;
+      dropped_r    <= '0;
       ftg_fetch_r  <= '0;
       saved_r      <= '0;
     end else if (i_exe_redirect) begin
-      stack_r <= restored_live;
+      stack_r   <= restored_live;
+      dropped_r <= '0;
       for (int level = 0; level < LOOP_LEVELS; level++) begin
         fetch_only_r[level] <= restored_live[level].valid && restored_fetch[level];
         ftg_fetch_r[level]  <= restored_live[level].valid && restored_fetch[level];
@@ -280,6 +293,7 @@ module gsi_loop_stack
       if (i_update) begin
         stack_r      <= stack_after;
         fetch_only_r <= fetch_only_after;
+        dropped_r    <= dropped_after;
         ftg_fetch_r  <= ftg_fetch_after;
       end
       if (i_restart) ftg_fetch_r <= ftg_fetch_restart;
@@ -318,7 +332,10 @@ module gsi_loop_stack
     (i_update && is_setup) |-> (depth != 2'd3));
 
   a_fetch_only_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fetch_only_r & ~{stack_r[2].valid, stack_r[1].valid, stack_r[0].valid}) == '0);
+    ((fetch_only_r | dropped_r) & ~{stack_r[2].valid, stack_r[1].valid, stack_r[0].valid}) == '0);
+
+  a_dropped_buffered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dropped_r & fetch_only_r) == '0);
   // verilog_format: on
 `endif
 

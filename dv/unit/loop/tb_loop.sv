@@ -1157,11 +1157,46 @@ module tb_loop;
     end
   endtask
 
+  // An unbuffered setup inside a nested buffered loop drops the outer capture while the nested
+  // level is live. Each of the two levels takes one loop restart and then runs from fetch, and in
+  // the later outer iterations the nested level starts a capture of its own, which the setup
+  // drops again, so it takes one restart there as well: 2 + 1 + 1 restarts.
+  task automatic test_drop_nested();
+    int a;
+    int b;
+    int c;
+    int restarts_at_start;
+    for (int pass = 0; pass < 2; pass++) begin
+      defaults();
+      p_ready = (pass == 0) ? 100 : 70;
+      prog.delete();
+      cursor = 32'hb00;
+      plains(2);
+      a = setup(3, 1'b1);
+      void'(plain(1));
+      b = setup(3, 1'b1);
+      void'(plain(2));
+      c = setup(2, 1'b0);
+      plains(2);
+      close_loop(c);
+      void'(plain(1));
+      close_loop(b);
+      void'(plain(1));
+      close_loop(a);
+      plains(4);
+      prog_end = cursor;
+      restarts_at_start = n_restarts;
+      run_program(32'hb00, prog_end);
+      check(n_restarts - restarts_at_start == 4, $sformatf(
+            "dropped nested capture took %0d loop restarts, expected 4", n_restarts - restarts_at_start));
+    end
+  endtask
+
   // CTRL.LBUF_EN flipped at random while loops capture, replay and run from fetch, with
   // interrupts, redirects, waits and configuration writes in replay
   task automatic test_lbuf_live();
     int rates[3] = '{15, 40, 120};
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < 24; round++) begin
       int bundles;
       defaults();
       prog.delete();
@@ -1204,6 +1239,7 @@ module tb_loop;
       "redirect":   test_redirect();
       "random":     test_random();
       "lbuf_live":  test_lbuf_live();
+      "drop_nested": test_drop_nested();
       default: begin
         $display("unknown test %s", test_name);
         errors++;
