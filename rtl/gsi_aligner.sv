@@ -57,6 +57,7 @@ module gsi_aligner
     input  loop_stack_t                        i_lpred,
     input  logic                               i_lbuf_en,
     output logic                               o_x_held,
+    output logic                               o_x_corrected,
     output logic                               o_x_wait_parked
 );
 
@@ -420,7 +421,6 @@ module gsi_aligner
       raw_r.fault <= cut_fault_code;
       raw_r.pred_next <= '0;
       raw_r.pred_taken <= 1'b0;
-      raw_r.corrected <= 1'b0;
       raw_r.static_mode <= window_meta[0].static_mode;
       raw_r.lbuf_en <= i_lbuf_en;
       raw_r.btb_hit <= 1'b0;
@@ -488,6 +488,7 @@ module gsi_aligner
 
   assign o_btb_inval_way = x_exit_pred_r.btb_way;
   assign o_x_held        = raw_valid_r;
+  assign o_x_corrected   = x_corrected;
   assign o_fix_ptr       = x_last_ptr_r;
 
   always_comb begin
@@ -495,7 +496,6 @@ module gsi_aligner
     o_raw.fault      = x_fault;
     o_raw.pred_next  = x_next;
     o_raw.pred_taken = x_taken;
-    o_raw.corrected  = x_corrected;
     o_raw.btb_hit    = x_btb_hit;
     o_raw.btb_way    = x_exit_pred_r.btb_way;
   end

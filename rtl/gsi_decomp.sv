@@ -117,7 +117,6 @@ module gsi_decomp
     bundle_nxt.fault       = i_raw.fault;
     bundle_nxt.pred_next   = i_raw.pred_next;
     bundle_nxt.pred_taken  = i_raw.pred_taken;
-    bundle_nxt.corrected   = i_raw.corrected;
     bundle_nxt.static_mode = i_raw.static_mode;
     bundle_nxt.lbuf_en     = i_raw.lbuf_en;
     bundle_nxt.btb_hit     = i_raw.btb_hit;

@@ -61,6 +61,7 @@ module gsi_fetch
     output logic              o_front_valid,
     output pred_ckpt_t        o_front_ckpt,
     output logic              o_x_held,
+    output logic              o_x_corrected,
     output logic              o_x_wait_parked
 );
 
@@ -261,6 +262,7 @@ module gsi_fetch
       .i_lpred          (i_lpred),
       .i_lbuf_en        (i_lbuf_en),
       .o_x_held         (o_x_held),
+      .o_x_corrected    (o_x_corrected),
       .o_x_wait_parked  (o_x_wait_parked)
   );
 

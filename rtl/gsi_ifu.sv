@@ -272,6 +272,7 @@ module gsi_ifu
   logic                      front_valid;
   pred_ckpt_t                front_ckpt;
   logic                      x_held;
+  logic                      x_corrected;
   logic                      x_wait_parked;
   loop_stack_t               x_lpred;
   logic                      wake_pending;
@@ -383,6 +384,7 @@ module gsi_ifu
     .o_front_valid    (front_valid),
     .o_front_ckpt     (front_ckpt),
     .o_x_held         (x_held),
+    .o_x_corrected    (x_corrected),
     .o_x_wait_parked  (x_wait_parked)
   );
 
@@ -451,6 +453,7 @@ module gsi_ifu
     .i_d_load_bundle   (d_load_bundle),
     .i_x_valid         (raw_valid),
     .i_x_pred_taken    (raw.pred_taken),
+    .i_x_corrected     (x_corrected),
     .o_d_ready         (d_ready),
     .o_hold            (replay_hold),
     .o_cut_hold        (cut_hold),

@@ -167,8 +167,7 @@ module gsi_inflight
   logic unused_inputs;
   assign unused_inputs = ^{i_exe_target[0], i_deliver_bundle.slot, i_deliver_bundle.slot_valid,
                            i_deliver_bundle.pred_next, i_deliver_bundle.pred_taken,
-                           i_deliver_bundle.lbuf_en, i_deliver_bundle.corrected,
-                           deliver_header.decode,
+                           i_deliver_bundle.lbuf_en, deliver_header.decode,
                            deliver_header.hint, deliver_header.cmask,
                            deliver_header.slots_m1};
 

@@ -17,6 +17,7 @@ module gsi_loop
     input  bundle_t           i_d_load_bundle,
     input  logic              i_x_valid,
     input  logic              i_x_pred_taken,
+    input  logic              i_x_corrected,
     output logic              o_d_ready,
     output logic              o_hold,
     output logic              o_cut_hold,
@@ -487,6 +488,7 @@ module gsi_loop
   logic release_cut;
   logic taken_next;
   logic corrected_next;
+  logic d_corrected_r;
   logic late_hold_r;
   logic cut_hold;
   logic decomp_hold;
@@ -501,7 +503,7 @@ module gsi_loop
   // successor fetched. We hold the cut for one more cycle, so the successor is still cut three
   // cycles after the fall-through's virtual cut, as after any correction. A fall-through still in
   // X here was cut when the replay started, and the replay holds its correction back anyway.
-  assign corrected_next = i_d_valid && i_d_bundle.corrected;
+  assign corrected_next = i_d_valid && d_corrected_r;
   assign cut_hold = decomp_hold || (release_cut && (taken_next || corrected_next)) || late_hold_r ||
       (rd_now && !rep_r && i_x_valid);
 
@@ -510,6 +512,15 @@ module gsi_loop
       late_hold_r <= 1'b0;
     end else begin
       late_hold_r <= release_cut && corrected_next;
+    end
+  end
+
+  // correction mark of the bundle in D
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_corrected_r <= 1'b0;
+    end else if (i_d_load) begin
+      d_corrected_r <= i_x_corrected;
     end
   end
 
@@ -750,7 +761,7 @@ module gsi_loop
   assign unused_fields = ^{i_d_load_bundle.fault, i_d_load_bundle.pred_next,
                            i_d_load_bundle.pred_taken, i_d_load_bundle.btb_hit,
                            i_d_load_bundle.btb_way, i_d_load_bundle.ckpt.lpred,
-                           i_d_load_bundle.lbuf_en, i_d_load_bundle.corrected,
+                           i_d_load_bundle.lbuf_en,
                            cur_header.decode, cur_header.hint, cur_header.cmask, setup.rsvd};
 
   // assertions

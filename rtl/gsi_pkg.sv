@@ -195,7 +195,6 @@ package gsi_pkg;
     fault_e                     fault;
     pc_t                        pred_next;
     logic                       pred_taken;  // pred_next is not the sequential address
-    logic                       corrected;   // predecode restarted the front end behind it
     logic                       static_mode;
     logic                       lbuf_en;     // CTRL.LBUF_EN in the cycle the bundle was cut
     logic                       btb_hit;     // a BTB entry predicted this bundle's exit
@@ -214,7 +213,6 @@ package gsi_pkg;
     fault_e                     fault;
     pc_t                        pred_next;
     logic                       pred_taken;
-    logic                       corrected;
     logic                       static_mode;
     logic                       lbuf_en;
     logic                       btb_hit;

@@ -163,6 +163,7 @@ module tb_loop;
       .i_d_load_bundle     (d_load_bundle),
       .i_x_valid           (raw_valid),
       .i_x_pred_taken      (raw.pred_taken),
+      .i_x_corrected       (1'b0),
       .o_d_ready           (d_ready),
       .o_hold              (hold),
       .o_cut_hold          (cut_hold),

@@ -1068,7 +1068,6 @@ module tb_regs_decomp;
     e.fault = r.fault;
     e.pred_next = r.pred_next;
     e.pred_taken = r.pred_taken;
-    e.corrected = r.corrected;
     e.static_mode = r.static_mode;
     e.lbuf_en = r.lbuf_en;
     e.btb_hit = r.btb_hit;
