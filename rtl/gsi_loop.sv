@@ -517,11 +517,7 @@ module gsi_loop
 
   // correction mark of the bundle in D
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d_corrected_r <= 1'b0;
-    end else if (i_d_load) begin
-      d_corrected_r <= i_x_corrected;
-    end
+    if (i_d_load) d_corrected_r <= i_x_corrected;
   end
 
   // read one cycle ahead of delivery
