@@ -57,6 +57,7 @@ module gsi_aligner
     input  loop_stack_t                        i_lpred,
     input  logic                               i_lbuf_en,
     output logic                               o_x_held,
+    output logic                               o_x_corrected,
     output logic                               o_x_wait_parked
 );
 
@@ -156,6 +157,7 @@ module gsi_aligner
   fault_e                                x_fault;
   pc_t                                   x_next;
   logic                                  x_taken;
+  logic                                  x_corrected;
   logic                                  x_btb_hit;
   logic                                  x_relocate;
   logic                                  x_kill_cut;
@@ -471,6 +473,7 @@ module gsi_aligner
       .o_fault          (x_fault),
       .o_next           (x_next),
       .o_taken          (x_taken),
+      .o_corrected      (x_corrected),
       .o_btb_hit        (x_btb_hit),
       .o_fix_valid      (o_fix_valid),
       .o_fix            (o_fix),
@@ -485,6 +488,7 @@ module gsi_aligner
 
   assign o_btb_inval_way = x_exit_pred_r.btb_way;
   assign o_x_held        = raw_valid_r;
+  assign o_x_corrected   = x_corrected;
   assign o_fix_ptr       = x_last_ptr_r;
 
   always_comb begin

@@ -17,6 +17,7 @@ module gsi_loop
     input  bundle_t           i_d_load_bundle,
     input  logic              i_x_valid,
     input  logic              i_x_pred_taken,
+    input  logic              i_x_corrected,
     output logic              o_d_ready,
     output logic              o_hold,
     output logic              o_cut_hold,
@@ -166,6 +167,8 @@ module gsi_loop
   logic        [LOOP_LEVELS-1:0] ftg_fetch;
   logic        [LOOP_LEVELS-1:0] back_mask;
   logic        [LOOP_LEVELS-1:0] root_mask;
+  logic        [LOOP_LEVELS-1:0] capture_mask;
+  logic        [LOOP_LEVELS-1:0] overflow_mask;
   logic        [LOOP_LEVELS-1:0] drop_mask;
   logic                          back_any;
   level_t                        back_level;
@@ -193,11 +196,14 @@ module gsi_loop
 
   always_comb begin
     for (int level = 0; level < LOOP_LEVELS; level++) begin
-      root_mask[level] = (cap_root_r == level_t'(level));
+      root_mask[level]    = (cap_root_r == level_t'(level));
+      capture_mask[level] = (level_t'(level) >= cap_root_r);
     end
   end
 
-  assign drop_mask = drop_capture ? root_mask : '0;
+  // The nested buffered levels were captured with the root, so a capture dropped for its content
+  // leaves every one of them to one loop restart and then to fetch.
+  assign drop_mask = drop_capture ? capture_mask : '0;
 
   gsi_loop_stack u_stack (
       .i_clk             (i_clk),
@@ -218,7 +224,7 @@ module gsi_loop
       .o_eligible        (eligible),
       .o_ftg_fetch       (ftg_fetch),
       .i_update          (deliver_ok),
-      .i_fetch_only      (drop_mask),
+      .i_drop            (drop_mask),
       .i_restart         (restart_loop),
       .i_restart_live    (cfg_drop),
       .o_stack           (stack),
@@ -257,6 +263,10 @@ module gsi_loop
   pc_t  next_pc;
 
   assign overflow = capturing_r && !rep_r && (del_idx_r >= cnt_t'(LOOP_BUF_BUNDLES));
+
+  // An overflow found at a loop end drops the capture there, so that loop-back is not captured.
+  assign overflow_mask = overflow ? capture_mask : '0;
+
   assign in_capture = back_any && cap_valid_r && (back_level >= cap_root_r) && !overflow &&
       !i_cfg_write;
   assign root_pops = cap_valid_r && ((pops & root_mask) != '0);
@@ -285,7 +295,7 @@ module gsi_loop
     fix_needed  = 1'b0;
     arm_capture = 1'b0;
     if (back_any && !in_capture) begin
-      arm_capture = (eligible & back_mask) != '0;
+      arm_capture = (eligible & back_mask & ~overflow_mask) != '0;
       if (rep_r) begin
         fix_needed = (ftg_fetch & back_mask) == '0;
       end else begin
@@ -476,16 +486,40 @@ module gsi_loop
   // the replay.
   logic rep_last;
   logic gate_last;
+  logic release_cut;
   logic taken_next;
+  logic corrected_next;
+  logic d_corrected_r;
+  logic late_hold_r;
   logic cut_hold;
   logic decomp_hold;
 
   assign rep_last = rep_r && deliver_ok && !next_buf && !gate_start && !restart_loop;
   assign gate_last = (gate_r == GATE_REL2) && !gate_buf_r;
+  assign release_cut = rep_last || (gate_hold_r && gate_last);
   assign taken_next = i_d_valid ? i_d_bundle.pred_taken : (i_x_valid && i_x_pred_taken);
   assign decomp_hold = (rep_r && !rep_last) || (gate_hold_r && !gate_last);
-  assign cut_hold = decomp_hold || ((rep_last || (gate_hold_r && gate_last)) && taken_next) ||
+
+  // A fall-through that raised its correction while the loop end waited in D already has its
+  // successor fetched. We hold the cut for one more cycle, so the successor is still cut three
+  // cycles after the fall-through's virtual cut, as after any correction. A fall-through still in
+  // X here was cut when the replay started, and the replay holds its correction back anyway.
+  assign corrected_next = i_d_valid && d_corrected_r;
+  assign cut_hold = decomp_hold || (release_cut && (taken_next || corrected_next)) || late_hold_r ||
       (rd_now && !rep_r && i_x_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_exe_redirect) begin
+      late_hold_r <= 1'b0;
+    end else begin
+      late_hold_r <= release_cut && corrected_next;
+    end
+  end
+
+  // correction mark of the bundle in D
+  always_ff @(posedge i_clk) begin
+    if (i_d_load) d_corrected_r <= i_x_corrected;
+  end
 
   // read one cycle ahead of delivery
   always_comb begin
