@@ -5,7 +5,10 @@
 // transfer and invalidates stale entries, with a per-set bit naming the way to replace next.
 module gsi_btb
   import gsi_pkg::*;
-(
+#(
+    parameter  int unsigned SETS  = BTB_SETS,
+    localparam int unsigned SET_W = $clog2(SETS)
+) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  pkt_addr_t                       i_first_pkt,
@@ -25,28 +28,28 @@ module gsi_btb
   localparam int unsigned BANKS = 2;
   localparam int unsigned TAG_LSB = BTB_SET_W + 1;
 
-  typedef logic [BTB_SET_W-1:0] set_t;
+  typedef logic [SET_W-1:0] set_t;
   typedef logic [BTB_TAG_W-1:0] tag_t;
 
   // storage
-  logic        [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] valid_r;
-  logic        [BANKS-1:0][BTB_SETS-1:0]               victim_r;
-  tag_t        [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] tag_r;
-  parcel_idx_t [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] exit_r;
-  ctrl_kind_e  [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] kind_r;
-  pc_t         [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] target_r;
-  logic        [BANKS-1:0][BTB_SETS-1:0][BTB_WAYS-1:0] two_packets_r;
+  logic        [BANKS-1:0][SETS-1:0][BTB_WAYS-1:0] valid_r;
+  logic        [BANKS-1:0][SETS-1:0]               victim_r;
+  tag_t        [BANKS-1:0][SETS-1:0][BTB_WAYS-1:0] tag_r;
+  parcel_idx_t [BANKS-1:0][SETS-1:0][BTB_WAYS-1:0] exit_r;
+  ctrl_kind_e  [BANKS-1:0][SETS-1:0][BTB_WAYS-1:0] kind_r;
+  pc_t         [BANKS-1:0][SETS-1:0][BTB_WAYS-1:0] target_r;
+  logic        [BANKS-1:0][SETS-1:0][BTB_WAYS-1:0] two_packets_r;
 
   // lookup of both packets
-  logic        [      1:0]                             look_bank;
-  set_t        [      1:0]                             look_set;
-  tag_t        [      1:0]                             look_tag;
+  logic        [      1:0]                         look_bank;
+  set_t        [      1:0]                         look_set;
+  tag_t        [      1:0]                         look_tag;
 
   assign look_bank[0] = i_first_pkt[0];
-  assign look_set[0]  = i_first_pkt[BTB_SET_W:1];
+  assign look_set[0]  = i_first_pkt[SET_W:1];
   assign look_tag[0]  = i_first_pkt[TAG_LSB+BTB_TAG_W-1:TAG_LSB];
   assign look_bank[1] = i_second_pkt[0];
-  assign look_set[1]  = i_second_pkt[BTB_SET_W:1];
+  assign look_set[1]  = i_second_pkt[SET_W:1];
   assign look_tag[1]  = i_second_pkt[TAG_LSB+BTB_TAG_W-1:TAG_LSB];
 
   always_comb begin
@@ -78,7 +81,7 @@ module gsi_btb
 
   assign train_pkt  = i_train.exit_pc[PC_W-1:3];
   assign train_bank = train_pkt[0];
-  assign train_set  = train_pkt[BTB_SET_W:1];
+  assign train_set  = train_pkt[SET_W:1];
   assign train_tag  = train_pkt[TAG_LSB+BTB_TAG_W-1:TAG_LSB];
 
   always_comb begin
@@ -110,7 +113,7 @@ module gsi_btb
   end
 
   assign inval_bank = i_inval_pkt[0];
-  assign inval_set  = i_inval_pkt[BTB_SET_W:1];
+  assign inval_set  = i_inval_pkt[SET_W:1];
 
   // valid and replacement bits; training is applied after the fetch-side invalidate
   always_ff @(posedge i_clk) begin

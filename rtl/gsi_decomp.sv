@@ -8,7 +8,9 @@
 module gsi_decomp
   import gsi_pkg::*;
 #(
-    parameter bit DECOMP_EN = 1'b1
+    parameter  bit          DECOMP_EN  = 1'b1,
+    parameter  int unsigned DICT_DEPTH = DICT_ENTRIES,
+    localparam int unsigned DICT_W     = $clog2(DICT_DEPTH)
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -64,11 +66,11 @@ module gsi_decomp
   if (DECOMP_EN) begin : g_dict
     // The dictionary is a packed array of flops, so that it is never mapped to a single-port macro.
     // It is not reset, and its contents are undefined until software writes them.
-    slot_t [DICT_ENTRIES-1:0] dict_r;
+    slot_t [DICT_DEPTH-1:0] dict_r;
 
     always_ff @(posedge i_clk) begin
       if (i_dict_we) begin
-        dict_r[i_dict_addr] <= i_dict_wdata;
+        dict_r[i_dict_addr[DICT_W-1:0]] <= i_dict_wdata;
       end
     end
 
@@ -76,12 +78,12 @@ module gsi_decomp
       for (int slot = 0; slot < MAX_SLOTS; slot++) begin
         cslot_t cslot;
         cslot = cslot_t'(slot_low[slot]);
-        expanded[slot] = dict_r[cslot.index] ^ {24'b0, cslot.operand};
+        expanded[slot] = dict_r[cslot.index[DICT_W-1:0]] ^ {24'b0, cslot.operand};
       end
     end
 
     assign compressed   = header.cmask;
-    assign o_dict_rdata = dict_r[i_dict_addr];
+    assign o_dict_rdata = dict_r[i_dict_addr[DICT_W-1:0]];
 
   end else begin : g_no_dict
     // The aligner faults every compressed slot in this build, so slots are located as full ones.

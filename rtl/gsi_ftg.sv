@@ -11,7 +11,8 @@ module gsi_ftg
 #(
     parameter bit                 XIP_EN         = 1'b1,
     parameter int unsigned        TCM_BANK_BYTES = 65536,
-    parameter logic        [31:0] TCM_BASE       = 32'h0000_0000
+    parameter logic        [31:0] TCM_BASE       = 32'h0000_0000,
+    parameter int unsigned        BTB_BANK_SETS  = BTB_SETS
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -190,7 +191,9 @@ module gsi_ftg
   assign first_pkt  = t_pkt_r;
   assign second_pkt = t_second_r;
 
-  gsi_btb u_btb (
+  gsi_btb #(
+      .SETS(BTB_BANK_SETS)
+  ) u_btb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_first_pkt  (first_pkt),
