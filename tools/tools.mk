@@ -34,3 +34,5 @@ SYNTH = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THRE
 # An SDC line that can't be run is only a warning (SDC-002), and a clock out of reach only a note
 # (FLOW-042), so the log is searched for both.
 SYNTH_LOG_ERRORS = SDC-002|FLOW-042
+
+include tools/pnr.mk
