@@ -10,7 +10,7 @@ RTL_LIST := rtl/gsi_ifu.f
 OUT := build
 MODELS := $(wildcard dv/murphi/*.m)
 
-.PHONY: lint lint-list test elab mutants synth model clean
+.PHONY: lint lint-list test elab mutants synth model pnr clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # lint of every shipped build
@@ -63,5 +63,23 @@ model:
 		timeout 300 $(OUT)/model/$$name || { echo "model $$name: failed or ran past 5 minutes"; exit 1; }; \
 	done
 
+# layout of each unit of the 8 KiB-bank build, outside CI
+# The external path is laid out as its four units, because it is about 61,000 cells as one. The
+# BTB is laid out alone too, larger than it is inside the FTG's layout.
+PNR_UNITS ?= regs ftg btb fetch tcm loop decomp inflight icache prefetch xfetch keystream qchannel
+PNR_AFTER ?=
+
+.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 scripts/check_layout.py $(OUT)/pnr $(PNR_UNITS)
+	$(if $(PNR_AFTER),$(MAKE) $(PNR_AFTER))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@$(PNR_CHECK_TOOLS)
+	$(call PNR_SYNTH,$*)
+	$(call PNR_LAYOUT,$*)
+	$(call PNR_LEC,$*)
+
 clean:
-	rm -rf $(addprefix $(OUT)/,elab sim mutants synth model)
+	rm -rf $(addprefix $(OUT)/,elab sim mutants synth model pnr)
