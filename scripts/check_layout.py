@@ -12,6 +12,7 @@ SLACK = re.compile(r"slack (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)$
 NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
 SIZE = re.compile(r"cells (\d+) area ([\d.]+)$")
 UNROUTED = re.compile(r"unrouted_net (\S+)$")
+SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+[\d.]+\s+cells$")
 DRC_ENTRY = re.compile(r"^\s*violation type:")
 DRC_METRIC = "detailedroute__route__drc_errors"
 
@@ -22,9 +23,20 @@ def read_unit(work, unit):
     faults = []
     row = {"unit": unit}
 
+    synth_report = reports / "synth_stat.txt"
+    if not synth_report.is_file():
+        faults.append(f"{unit}: missing {synth_report}")
+    else:
+        for line in synth_report.read_text().splitlines():
+            if match := SYNTH_CELLS.match(line):
+                row["synth cells"] = int(match[1])
+                break
+        else:
+            faults.append(f"{unit}: no cell count in {synth_report}")
+
     unit_report = reports / "6_unit.rpt"
     if not unit_report.is_file():
-        return row, [f"{unit}: missing {unit_report}"]
+        return row, faults + [f"{unit}: missing {unit_report}"]
     slack = {}
     for line in unit_report.read_text().splitlines():
         line = line.strip()
@@ -107,10 +119,10 @@ def main():
         rows.append(row)
         faults += unit_faults
 
-    columns = [("unit", "{}"), ("cells", "{:,}"), ("area", "{:,.1f}")]
+    columns = [("unit", "{}"), ("synth cells", "{:,}"), ("cells", "{:,}"), ("area", "{:,.1f}")]
     columns += [(f"{corner} {check}", "") for corner in CORNERS for check in CHECKS]
     columns += [("drc", "{}"), ("lec", "{}")]
-    heads = ["unit", "cells", "area um2"]
+    heads = ["unit", "synthesized", "laid out", "area um2"]
     heads += [f"{corner} {check} WNS / TNS ps" for corner in CORNERS for check in CHECKS]
     heads += ["DRC", "equivalence"]
     table = [heads] + [[cell(row, key, form) for key, form in columns] for row in rows]

@@ -45,8 +45,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # floorplan
-UTILIZATION_tcm  := 30
-UTILIZATION_loop := 35
+# The fetch side, loop control and the external port have about 1,600 to 3,900 port bits for few
+# cells, so their cores are left sparse to give every pin a place on the edge.
+UTILIZATION_fetch  := 35
+UTILIZATION_loop   := 20
+UTILIZATION_xfetch := 35
+UTILIZATION_tcm    := 30
 UTILIZATION_icache := 40
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
 export CORE_ASPECT_RATIO = 1
