@@ -67,6 +67,8 @@ model:
 # The external path is laid out as its four units, because it is about 61,000 cells as one. The
 # BTB is laid out alone too, larger than it is inside the FTG's layout.
 PNR_UNITS ?= regs ftg btb fetch tcm loop decomp inflight icache prefetch xfetch keystream qchannel
+
+# targets run once every layout passes, such as the gate-level simulation
 PNR_AFTER ?=
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS))
