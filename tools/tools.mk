@@ -41,3 +41,5 @@ ASAP7_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))
 GLS = $(SIM) -nospecify --timescale 1ns/1ps --threads $(JOBS) --build-threads $(JOBS) \
 	$(addprefix -v ,$(GLS_CELL_MODELS))
+
+include tools/pnr.mk
