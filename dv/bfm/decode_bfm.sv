@@ -87,6 +87,7 @@ module decode_bfm
   bit              wrong_path;
   longint unsigned last_delivery;
   longint unsigned wake_at[$];
+  longint unsigned resume_at[$];  // interrupts that resume at the oldest unresolved bundle
   bit              wake_request;
   bit              redirect_request;
   int unsigned     redirect_request_target;
@@ -403,6 +404,14 @@ module decode_bfm
     end
     if (!active) return;
 
+    // an interrupt planned for this cycle
+    if (resume_at.size() != 0 && resume_at[0] <= cycle + 1) begin
+      void'(resume_at.pop_front());
+      interrupts++;
+      plan_interrupt((pending.size() != 0) ? pending[0].addr : model.pc());
+      return;
+    end
+
     // interrupt return with the stack the entry saved
     if (return_request) begin
       return_request = 1'b0;
@@ -545,6 +554,7 @@ module decode_bfm
     if (!i_rst_n) begin
       pending.delete();
       wake_at.delete();
+      resume_at.delete();
       wrong_path = 1'b0;
       after_fault = 1'b0;
       presenting = 1'b0;

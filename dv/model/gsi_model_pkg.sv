@@ -124,7 +124,7 @@ package gsi_model_pkg;
     bit [31:0]   loop_end;
     int unsigned count;
     bit          buffered;
-    bit          from_fetch;  // unbuffered, or set up while CTRL.LBUF_EN was clear
+    bit          from_fetch;  // unbuffered, or CTRL.LBUF_EN clear when the level was set up
   } model_loop_level_t;
 
   typedef model_loop_level_t model_loop_stack_t[$];
@@ -732,6 +732,14 @@ package gsi_model_pkg;
     protected bit d_logged;
     protected int unsigned inflight[$];
 
+    // The fall-through bundle of a replay is fetched before the replay starts. It reads
+    // CTRL.LBUF_EN there, in the cycle the first replayed bundle is cut here, and a wait bundle
+    // there parks only from its first presentation.
+    protected bit ft_sample_pending;
+    protected bit ft_lbuf_en;
+    protected bit ft_next;
+    protected bit park_at_present;
+
     // Loops in fetch order. A bundle that needs a loop restart carries the stack to resume with.
     protected timing_loop_level_t fstack[$];
     protected int unsigned capture_bundles;
@@ -784,6 +792,10 @@ package gsi_model_pkg;
       restart_floor = 0;
       x_restart = 0;
       d_restart = 0;
+      ft_sample_pending = 0;
+      ft_lbuf_en = 1;
+      ft_next = 0;
+      park_at_present = 0;
       loop_restarts = 0;
       captures_dropped = 0;
       replay_loop_backs = 0;
@@ -840,7 +852,7 @@ package gsi_model_pkg;
     endfunction
 
     // After a redirect the stack is the architectural one, and every buffered level has lost
-    // its capture.
+    // its capture. The redirect reads CTRL.LBUF_EN for each level, in its own cycle.
     protected function void fstack_from_model();
       model_loop_stack_t levels;
       timing_loop_level_t level;
@@ -851,7 +863,7 @@ package gsi_model_pkg;
         level.loop_end = levels[i].loop_end;
         level.count = levels[i].count;
         level.buffered = levels[i].buffered;
-        level.mode = levels[i].from_fetch ? LOOP_FROM_FETCH : LOOP_RESTART;
+        level.mode = (levels[i].buffered && model.lbuf_en) ? LOOP_RESTART : LOOP_FROM_FETCH;
         level.looped = 0;
         fstack.push_back(level);
       end
@@ -888,13 +900,24 @@ package gsi_model_pkg;
 
     // Loop rules at the cut of a bundle that is not faulted. Returns the next fetch address and
     // sets the gap to its earliest cut.
-    protected function bit [31:0] cut_loops(exp_bundle_t bundle, bit predicted_taken, output int unsigned gap);
-      bit [31:0] last_slot;
+    protected function bit [31:0] cut_loops(exp_bundle_t bundle, bit predicted_taken, bit fall_through,
+                                            output int unsigned gap);
       bit replayed;
-      int level;
-      timing_loop_level_t pushed;
+      bit lbuf_en;
+      bit [31:0] next;
       gap = 1;
       replayed = replaying();
+      lbuf_en = fall_through ? ft_lbuf_en : model.lbuf_en;
+      next = cut_levels(bundle, predicted_taken, replayed, lbuf_en, gap);
+      if (replayed && !replaying()) ft_next = 1;
+      return next;
+    endfunction
+
+    protected function bit [31:0] cut_levels(exp_bundle_t bundle, bit predicted_taken, bit replayed, bit lbuf_en,
+                                             inout int unsigned gap);
+      bit [31:0] last_slot;
+      int level;
+      timing_loop_level_t pushed;
 
       // capture size and content
       if (capture_active() && !replayed) begin
@@ -909,12 +932,13 @@ package gsi_model_pkg;
         pushed.count = int'(last_slot[15:0]);
         pushed.buffered = last_slot[26];
         pushed.looped = 0;
-        if (capture_active() && !last_slot[26] && !replaying()) begin
+        // a setup that runs from fetch drops a capture in progress, not a replay
+        if (capture_active() && !(last_slot[26] && lbuf_en) && !replaying()) begin
           drop_capture(1);
         end
         if (capture_active()) begin
           pushed.mode = LOOP_CAPTURED;
-        end else if (last_slot[26] && model.lbuf_en) begin
+        end else if (last_slot[26] && lbuf_en) begin
           pushed.mode = LOOP_CAPTURED;
           capture_bundles = 0;
         end else begin
@@ -943,6 +967,7 @@ package gsi_model_pkg;
       fstack[level].count = fstack[level].count - 1;
       case (fstack[level].mode)
         LOOP_CAPTURED: begin
+          if (!replayed) ft_sample_pending = 1;
           fstack[level].looped = 1;
           replay_loop_backs = replay_loop_backs + 1;
           return fstack[level].start;
@@ -971,6 +996,13 @@ package gsi_model_pkg;
       exp_bundle_t bundle;
       bit [31:0] next;
       int unsigned gap;
+      bit fall_through;
+      if (ft_sample_pending) begin
+        ft_lbuf_en = model.lbuf_en;
+        ft_sample_pending = 0;
+      end
+      fall_through = ft_next;
+      ft_next = 0;
       bundle = model.decode(fetch_pc);
       if (model.loops_enabled && (model.loop_fault_in(bundle, fstack_as_model()) != FAULT_CODE_NONE)) begin
         bundle = model.faulted_bundle(fetch_pc, FAULT_CODE_LOOP);
@@ -985,7 +1017,7 @@ package gsi_model_pkg;
       next = bundle.seq_next;
       gap = 1;
       if (model.loops_enabled && (bundle.fault == FAULT_CODE_NONE) && bundle.static_mode) begin
-        next = cut_loops(bundle, kind_is_direct(bundle.kind) && bundle.hint, gap);
+        next = cut_loops(bundle, kind_is_direct(bundle.kind) && bundle.hint, fall_through, gap);
       end
 
       if (bundle.fault != FAULT_CODE_NONE) begin
@@ -999,7 +1031,8 @@ package gsi_model_pkg;
         // the predicted successor. A replayed wait bundle parks the replay in the same cycle.
         fetch_pc = next;
         parked = 1;
-        park_start = cycle + 2;
+        park_start = fall_through ? '1 : cycle + 2;
+        park_at_present = fall_through;
         park_serial = x_serial;
         earliest_cut = cycle + 3;
       end else if (kind_is_direct(bundle.kind) && bundle.hint) begin
@@ -1050,6 +1083,9 @@ package gsi_model_pkg;
       x_valid = 0;
       x_restart = 0;
       d_restart = 0;
+      ft_sample_pending = 0;
+      ft_next = 0;
+      park_at_present = 0;
       parked = still_parked;
       fetch_ended = 0;
       fetch_pc = d_restart_target;
@@ -1085,6 +1121,10 @@ package gsi_model_pkg;
       if (presented && !d_logged) begin
         presented_log.push_back('{addr: d_bundle.addr, cycle: cycle});
         d_logged = 1;
+        if (park_at_present && parked && (d_serial == park_serial)) begin
+          park_start = cycle;
+          park_at_present = 0;
+        end
       end
 
       // A wake in a redirect cycle is taken first. The redirect then drops every stage,
@@ -1100,6 +1140,9 @@ package gsi_model_pkg;
         d_logged = 0;
         x_restart = 0;
         d_restart = 0;
+        ft_sample_pending = 0;
+        ft_next = 0;
+        park_at_present = 0;
         inflight.delete();
         parked = 0;
         fetch_ended = 0;
