@@ -352,3 +352,58 @@ Design review
      - Redirects into and out of a buffered loop, the fixed cost of the restart
        and the recapture.
      - written
+
+Prefetch stops, wake after replay and live loop buffer enable
+==============================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 40 12
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - No prefetch read is presented from the first stopped cycle of a park
+     - ``prefetch_stop_sleep``, ``prefetch_stop_wait``
+     - Sleep and wait-for-frame bundles near the end of a cached line,
+       plaintext and encrypted, reached 2 to 9 bundles after a redirect. The
+       prefetch reads of the next lines are allocated behind a demand read
+       held on AR, presented with ``ARREADY`` low, or issued with their beats
+       held. The bus is released while parked, and a monitor checks that only
+       a read presented before the stopped cycle is accepted until the wake.
+       The code after the wake runs through the lines whose reads were dropped.
+     - written
+   * - No prefetch read is presented from the first stopped cycle of a
+       Q-Channel request
+     - ``prefetch_stop_qchannel``
+     - The same three states, then the core spins in the TCM and the channel
+       is requested, released, stopped and exited. No prefetch read may be
+       presented from the stopped cycle to 40 cycles after the exit, and the
+       accept comes two cycles after the last beat or three after the request.
+     - written
+   * - A prefetch stays two lines ahead of straight external code
+     - ``prefetch_ahead``
+     - One cold pass through 1,000 straight bundles, plaintext and encrypted, at
+       first-beat latencies of 8 and 16 cycles. Demand misses per line in the
+       steady state must be zero. Bundles and bytes per cycle are measured
+       beside the rate that the bus limit of 8 bytes a cycle allows.
+     - written
+   * - A wait bundle after a replay keeps its wake across a redirect
+     - ``wake_after_replay``
+     - A buffered loop whose fall-through is a wait bundle, in static TCM code.
+       A wake in each of the replay's last three cycles and in the cycle the
+       wait bundle is first presented, with and without a wake latched before
+       the park, and an interrupt in each cycle from the wake until the wait
+       bundle is resolved. The timing model checks every bundle's cycle and the
+       watchdog catches a lost wake.
+     - written
+   * - ``CTRL.LBUF_EN`` written with live loop levels
+     - ``lbuf_en_live``, ``lbuf_en_live_random``
+     - One write in each cycle of a lap with a nested buffered loop, a buffered
+       loop as the fall-through of its replay with a wait bundle in its body,
+       and a loop run from fetch, clearing and setting, in static TCM code.
+       Random loop programs with writes every 2 to 60 cycles, backpressure,
+       interrupts with loop-stack saves, re-executes and completed redirects.
+       The model checks the stream and the timing model every bundle's cycle.
+     - written

@@ -553,6 +553,7 @@ module tb_top
   `include "loop_tests.svh"
   `include "reg_tests.svh"
   `include "top_tests.svh"
+  `include "stop_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", name) && !$value$plusargs("test=%s", name)) name = "smoke";

@@ -1936,6 +1936,7 @@ task automatic run_test(input string test);
       run_loop_test(test, found);
       if (!found) run_xip_test(test, found);
       if (!found) run_reg_test(test, found);
+      if (!found) run_stop_test(test, found);
       if (!found) tb_fail($sformatf("no test named %s", test));
     end
   endcase

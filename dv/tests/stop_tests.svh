@@ -1,0 +1,825 @@
+// Prefetch stop, wake after replay, live loop buffer enable and prefetch distance tests
+
+// AR monitor
+// Every read presented on the external port, with the first cycle it was presented and the cycle of
+// its handshake. The count runs on the same edges as the decode model's, so the numbers compare
+// with its logs.
+typedef struct {
+  int unsigned     id;
+  logic [31:0]     addr;
+  longint unsigned presented;
+  longint unsigned issued;
+} stop_ar_t;
+
+longint unsigned stop_cycle;
+stop_ar_t        stop_ar_log[$];
+bit              stop_ar_open;
+
+always @(posedge clk) begin
+  stop_cycle++;
+  if (!rst_n) begin
+    stop_ar_open = 1'b0;
+  end else if (m_arvalid === 1'b1) begin
+    if (!stop_ar_open) begin
+      stop_ar_log.push_back('{id: 32'(m_arid), addr: m_araddr, presented: stop_cycle, issued: 0});
+      stop_ar_open = 1'b1;
+    end
+    if (m_arready === 1'b1) begin
+      stop_ar_log[stop_ar_log.size() - 1].issued = stop_cycle;
+      stop_ar_open = 1'b0;
+    end
+  end
+end
+
+function automatic bit stop_is_prefetch(input stop_ar_t read);
+  return read.id >= 2;
+endfunction
+
+// prefetch stop
+
+// the state a trial sets up for the prefetch reads of the lines after the stop
+typedef enum int {
+  STOP_ALLOCATED,  // a demand read of an unrelated line holds AR, so prefetches wait behind it
+  STOP_PRESENTED,  // ARREADY low, so the first prefetch stays presented and the next waits
+  STOP_ISSUED      // ARREADY high, beats held, so the prefetch reads are on the bus
+} stop_state_e;
+
+// The first stopped cycle s of each stop. For a park it is the cycle after the wait bundle is
+// first in X, which with decode ready is the cycle it is first presented. For a Q-Channel request
+// it is two cycles after the cycle at whose end i_qreq_n is first sampled low. A prefetch read
+// presented before s is held until ARREADY as AXI requires, and no other may be presented from s.
+localparam int STOP_QREQ_OFFSET = 2;
+
+int unsigned stop_reached[3];
+int unsigned stop_held_reads;
+int unsigned stop_violations;
+int unsigned stop_trials;
+
+function automatic string stop_state_name(input stop_state_e state);
+  case (state)
+    STOP_ALLOCATED: return "allocated";
+    STOP_PRESENTED: return "presented";
+    default:        return "issued";
+  endcase
+endfunction
+
+// Prefetch reads presented from cycle first_forbidden to cycle last are violations. A read
+// presented earlier and accepted later is counted as held.
+function automatic void stop_check(input string label, input int from, input longint unsigned first_forbidden,
+                                   input longint unsigned last);
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (!stop_is_prefetch(stop_ar_log[i])) continue;
+    if (stop_ar_log[i].presented < first_forbidden) begin
+      if (stop_ar_log[i].issued == 0 || stop_ar_log[i].issued >= first_forbidden) stop_held_reads++;
+      continue;
+    end
+    if (stop_ar_log[i].presented > last) continue;
+    stop_violations++;
+    $display("%s: prefetch read ID %0d at 0x%08h presented in cycle %0d, issued in cycle %0d, stop from cycle %0d",
+             label, stop_ar_log[i].id, stop_ar_log[i].addr, stop_ar_log[i].presented, stop_ar_log[i].issued,
+             first_forbidden);
+  end
+endfunction
+
+// Whether the prefetch reads were in the trial's state in the cycle before the stop
+function automatic bit stop_state_seen(input stop_state_e state, input int from, input longint unsigned stop);
+  bit prefetch_presented;
+  bit prefetch_waiting;
+  bit prefetch_in_flight;
+  bit demand_waiting;
+  prefetch_presented = 1'b0;
+  prefetch_waiting = 1'b0;
+  prefetch_in_flight = 1'b0;
+  demand_waiting = 1'b0;
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (stop_ar_log[i].presented >= stop) continue;
+    if (stop_is_prefetch(stop_ar_log[i])) begin
+      prefetch_presented = 1'b1;
+      if (stop_ar_log[i].issued == 0 || stop_ar_log[i].issued >= stop) prefetch_waiting = 1'b1;
+    end else if (stop_ar_log[i].issued == 0 || stop_ar_log[i].issued >= stop) begin
+      demand_waiting = 1'b1;
+    end
+  end
+  foreach (u_xmem.log[i]) begin
+    if (u_xmem.log[i].id >= 2 && u_xmem.log[i].issued < stop && (!u_xmem.log[i].done || u_xmem.log[i].last_beat >= stop)) begin
+      prefetch_in_flight = 1'b1;
+    end
+  end
+  case (state)
+    STOP_ALLOCATED: return demand_waiting && !prefetch_presented;
+    STOP_PRESENTED: return prefetch_waiting;
+    default:        return prefetch_in_flight;
+  endcase
+endfunction
+
+// straight external code with one wait bundle near the end of a line, every line cached
+function automatic code_image stop_program(input logic [31:0] start, input wait_kind_e kind,
+                                           output int wait_index);
+  gen_cfg    cfg;
+  code_image p;
+  cfg = default_cfg();
+  p = new();
+  p.build_straight(cfg, start + 2 * rng_range(0, 15), 160);
+  wait_index = -1;
+  if (kind != WAIT_NONE) begin
+    for (int i = 40; i < p.bundles.size() - 40 && wait_index < 0; i++) begin
+      if ((p.bundles[i].addr & 32'h1F) >= 16 && !xip_straddles(p.bundles[i])
+          && (p.bundles[i].addr + 2 * p.bundles[i].len()) % 32 >= 24) begin
+        wait_index = i;
+      end
+    end
+    if (wait_index < 0) tb_fail("prefetch stop: no bundle near the end of a line for the wait bundle");
+    p.bundles[wait_index].wait_kind = kind;
+    p.encode_all();
+  end
+  return p;
+endfunction
+
+// Clears the lines after the stop and sets up the trial's state. For the allocated state a demand
+// miss on a cold line that no one needs is left presented with ARREADY low. For the presented state
+// the first lines after the stop line stay cached, so that a prefetch is presented before the
+// fetch looks its line up.
+task automatic stop_prepare(input stop_state_e state, input logic [31:0] stop_line, input logic [31:0] cold_line,
+                            input int cached = 1);
+  int first;
+  first = (state == STOP_PRESENTED) ? cached + 1 : 1;
+  u_xmem.clear_stats();
+  for (int n = first; n < first + 4; n++) xip_invalidate_line(stop_line + 32 * n);
+  case (state)
+    STOP_ALLOCATED: begin
+      xip_invalidate_line(cold_line);
+      u_xmem.arready_block = 1'b1;
+      xip_redirect(cold_line);
+      for (int n = 0; n < 20 && m_arvalid !== 1'b1; n++) @(posedge clk);
+      if (XIP_EN && m_arvalid !== 1'b1) tb_fail("prefetch stop: the cold miss was not presented");
+    end
+    STOP_PRESENTED: u_xmem.arready_block = 1'b1;
+    default: for (int n = first; n < first + 4; n++) u_xmem.gate_line(stop_line + 32 * n, 0);
+  endcase
+endtask
+
+// Park on the wait bundle with the prefetch reads of the next lines in the given state, release
+// the bus while parked, and check that no prefetch read is presented park_end the wake
+task automatic stop_park_trial(input string label, input code_image p, input int wait_index, input int lead,
+                               input stop_state_e state, input int hold);
+  logic [31:0]     wait_addr;
+  logic [31:0]     cold_line;
+  int              from_ar;
+  int              from_present;
+  int              seen;
+  longint unsigned stop;
+  longint unsigned park_end;
+
+  wait_addr = p.bundles[wait_index].addr;
+  cold_line = xip_line(p.limit) + 32'h400;
+  u_core.prog = p;
+  stop_prepare(state, xip_line(wait_addr), cold_line);
+  from_ar = stop_ar_log.size();
+  from_present = u_core.present_log.size();
+  xip_redirect(p.bundles[wait_index - lead].addr);
+
+  // stop: the cycle the wait bundle is first presented, decode being ready
+  seen = -1;
+  for (int n = 0; n < 200 && seen < 0; n++) begin
+    @(posedge clk);
+    for (int i = from_present; i < u_core.present_log.size(); i++) begin
+      if (u_core.present_log[i].addr == wait_addr) seen = i;
+    end
+  end
+  if (seen < 0) tb_fail({label, ": the wait bundle was not presented"});
+  stop = u_core.present_log[seen].cycle;
+  if (stop_state_seen(state, from_ar, stop)) stop_reached[state]++;
+
+  // release the bus while parked, then let any read that is left go
+  repeat (hold) @(posedge clk);
+  u_xmem.release_all();
+  repeat (40) @(posedge clk);
+  park_end = stop_cycle;
+  if (present_after(u_core.present_log[seen].cycle) >= 0) tb_fail({label, ": a bundle presented while parked"});
+  stop_check(label, from_ar, stop, park_end);
+  stop_trials++;
+
+  // the wake resumes at the successor, through the lines whose prefetches were dropped
+  u_core.pulse_wake();
+  xip_run(40);
+  xip_park();
+endtask
+
+task automatic stop_report(input string name);
+  foreach (stop_reached[s]) begin
+    tb_measure($sformatf("%s_trials_in_state_%s", name, stop_state_name(stop_state_e'(s))),
+               $sformatf("%0d", stop_reached[s]));
+  end
+  tb_measure({name, "_trials"}, $sformatf("%0d", stop_trials));
+  tb_measure({name, "_held_prefetch_reads"}, $sformatf("%0d", stop_held_reads));
+  tb_measure({name, "_late_prefetch_reads"}, $sformatf("%0d", stop_violations));
+  if (!XIP_EN) return;
+  foreach (stop_reached[s]) begin
+    if (stop_reached[s] == 0) begin
+      tb_fail($sformatf("%s: no trial had its prefetch reads %s at the stop", name, stop_state_name(stop_state_e'(s))));
+    end
+  end
+  if (stop_violations != 0) tb_fail($sformatf("%s: %0d prefetch reads presented after the stop", name, stop_violations));
+endtask
+
+// Plaintext and encrypted copies, the three states, and the wait bundle 2 to 9 bundles after the
+// redirect target
+task automatic stop_park_test(input string name, input wait_kind_e kind);
+  code_image plain;
+  code_image encrypted;
+  code_image images[2];
+  int        wait_index;
+
+  plain = stop_program(XIP_BASE + 32'h100, kind, wait_index);
+  encrypted = xip_clone(plain, XIP_PAGE);
+  images = '{plain, encrypted};
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + XIP_PAGE - 1, 1'b1, 1'b0, 1'b0, 1'b0, rng32());
+  xip_set_region(1, XIP_BASE + XIP_PAGE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b0, rng32());
+  xip_set_key(0, xip_random_key());
+  xip_ext_images = {plain, encrypted};
+  use_core_defaults();
+  u_core.watchdog_limit = 1000;
+  u_xmem.latency_min = 6;
+  u_xmem.latency_max = 6;
+  xip_setup(plain, 32'd0);
+
+  // a warm lap of each copy caches every line
+  foreach (images[k]) begin
+    u_core.prog = images[k];
+    xip_redirect(images[k].entry);
+    xip_run(images[k].bundles.size() + 2);
+    xip_park();
+  end
+  u_core.auto_wake = 1'b0;
+  stop_reached = '{0, 0, 0};
+  stop_held_reads = 0;
+  stop_violations = 0;
+  stop_trials = 0;
+  foreach (images[k]) begin
+    for (int s = 0; s < 3; s++) begin
+      for (int lead = 2; lead <= 9; lead++) begin
+        stop_park_trial($sformatf("%s %s %s lead %0d", name, (k == 0) ? "plain" : "encrypted",
+                                  stop_state_name(stop_state_e'(s)), lead),
+                        images[k], wait_index, lead, stop_state_e'(s), rng_range(4, 16));
+      end
+    end
+  end
+  stop_core();
+  stop_report(name);
+endtask
+
+task automatic test_prefetch_stop_sleep();
+  stop_park_test("prefetch_stop_sleep", WAIT_SLEEP);
+endtask
+
+task automatic test_prefetch_stop_wait();
+  stop_park_test("prefetch_stop_wait", WAIT_FRAME);
+endtask
+
+// o_qaccept_n falls three cycles after the request, or two after the last beat, whichever is later
+task automatic stop_check_accept(input string label);
+  longint unsigned expected;
+  @(negedge clk);
+  expected = xip_qreq_low_cycle + 3;
+  if (xip_last_beat_cycle > xip_qreq_low_cycle && xip_last_beat_cycle + 2 > expected) expected = xip_last_beat_cycle + 2;
+  if (xip_qaccept_fall_cycle != expected) begin
+    tb_fail($sformatf("%s: o_qaccept_n fell in cycle %0d, expected %0d (request %0d, last beat %0d)", label,
+                      xip_qaccept_fall_cycle, expected, xip_qreq_low_cycle, xip_last_beat_cycle));
+  end
+endtask
+
+// The core runs into the lines, then spins in the TCM so that no lookup restarts the prefetcher,
+// and the Q-Channel is requested. No prefetch read may be presented from the stop park_end the end
+// of the trial, after the exit.
+task automatic stop_qchannel_trial(input string label, input code_image p, input int index, input int run,
+                                   input stop_state_e state, input int hold);
+  logic [31:0] line;
+  logic [31:0] cold_line;
+  int          from_ar;
+  bit          done;
+  longint unsigned stop;
+
+  line = xip_line(p.bundles[index].addr);
+  cold_line = xip_line(p.limit) + 32'h400;
+  u_core.prog = p;
+  stop_prepare(state, line, cold_line, 2);
+  from_ar = stop_ar_log.size();
+  xip_redirect(p.bundles[index].addr);
+  repeat (run) @(posedge clk);
+  xip_redirect(XIP_PARK);
+  repeat (2) @(posedge clk);
+  fork
+    u_q.request(done);
+    begin
+      repeat (hold) @(posedge clk);
+      u_xmem.release_all();
+    end
+  join
+  if (!done) tb_fail({label, ": request not accepted"});
+  stop_check_accept(label);
+  stop = xip_qreq_low_cycle + STOP_QREQ_OFFSET;
+  if (stop_state_seen(state, from_ar, stop)) stop_reached[state]++;
+  repeat (10) @(posedge clk);
+  xip_exit(label);
+  repeat (40) @(posedge clk);
+  stop_check(label, from_ar, stop, stop_cycle);
+  stop_trials++;
+  xip_park();
+endtask
+
+task automatic test_prefetch_stop_qchannel();
+  code_image plain;
+  code_image encrypted;
+  code_image images[2];
+  int        unused;
+  int        index;
+
+  plain = stop_program(XIP_BASE + 32'h100, WAIT_NONE, unused);
+  encrypted = xip_clone(plain, XIP_PAGE);
+  images = '{plain, encrypted};
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + XIP_PAGE - 1, 1'b1, 1'b0, 1'b0, 1'b0, rng32());
+  xip_set_region(1, XIP_BASE + XIP_PAGE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b0, rng32());
+  xip_set_key(0, xip_random_key());
+  xip_ext_images = {plain, encrypted};
+  use_core_defaults();
+  u_core.watchdog_limit = 1000;
+  u_xmem.latency_min = 6;
+  u_xmem.latency_max = 6;
+  xip_setup(plain, 32'd0);
+  foreach (images[k]) begin
+    u_core.prog = images[k];
+    xip_redirect(images[k].entry);
+    xip_run(images[k].bundles.size() + 2);
+    xip_park();
+  end
+  stop_reached = '{0, 0, 0};
+  stop_held_reads = 0;
+  stop_violations = 0;
+  stop_trials = 0;
+  foreach (images[k]) begin
+    for (int s = 0; s < 3; s++) begin
+      for (int run = 3; run <= 10; run++) begin
+        index = 40 + rng_range(0, 60);
+        while ((images[k].bundles[index].addr & 32'h1F) >= 16) index++;
+        stop_qchannel_trial($sformatf("prefetch_stop_qchannel %s %s run %0d", (k == 0) ? "plain" : "encrypted",
+                                      stop_state_name(stop_state_e'(s)), run),
+                            images[k], index, run, stop_state_e'(s), rng_range(4, 16));
+      end
+    end
+  end
+  stop_core();
+  stop_report("prefetch_stop_qchannel");
+endtask
+
+// prefetch distance
+
+// Reads of one pass by kind, over the lines from first to last
+function automatic void ahead_reads(input logic [31:0] first, input logic [31:0] last, input int from,
+                                    output int lines, output int demand, output int prefetch);
+  bit seen[logic [31:0]];
+  lines = 0;
+  demand = 0;
+  prefetch = 0;
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (stop_ar_log[i].issued == 0) continue;
+    if (xip_line(stop_ar_log[i].addr) < first || xip_line(stop_ar_log[i].addr) > last) continue;
+    if (stop_is_prefetch(stop_ar_log[i])) prefetch++;
+    else demand++;
+    seen[xip_line(stop_ar_log[i].addr)] = 1'b1;
+  end
+  lines = 32'((last - first) / 32 + 1);
+  if (seen.size() != lines) begin
+    tb_fail($sformatf("prefetch_ahead: %0d of %0d lines read", seen.size(), lines));
+  end
+endfunction
+
+// One cold pass through straight code. The steady state leaves out the first four and the last
+// four lines, where the pass starts with demand misses and the prefetcher runs into the end.
+task automatic ahead_pass(input string label, input code_image p, output real bundles_per_cycle,
+                          output real demand_per_line);
+  int              from_read;
+  int              from_log;
+  int              first;
+  int              last;
+  logic [31:0]     first_line;
+  logic [31:0]     last_line;
+  longint unsigned bytes;
+  longint unsigned cycles;
+  int              lines;
+  int              demand;
+  int              prefetch;
+  real             bus_limit;
+
+  xip_invalidate_all();
+  u_core.prog = p;
+  from_read = stop_ar_log.size();
+  from_log = u_core.deliver_log.size();
+  xip_redirect(p.entry);
+  xip_run(p.bundles.size());
+  xip_park();
+
+  first_line = xip_line(p.base) + 4 * 32;
+  last_line = xip_line(p.limit - 1) - 4 * 32;
+  first = -1;
+  last = -1;
+  for (int i = from_log; i < u_core.deliver_log.size(); i++) begin
+    if (u_core.deliver_log[i].addr < first_line || u_core.deliver_log[i].addr >= last_line + 32) continue;
+    if (first < 0) first = i;
+    last = i;
+  end
+  if (first < 0 || last <= first) tb_fail({label, ": no steady state in the pass"});
+  bytes = 0;
+  for (int i = first; i < last; i++) bytes += 2 * p.at[u_core.deliver_log[i].addr].len();
+  cycles = u_core.deliver_log[last].cycle - u_core.deliver_log[first].cycle;
+  bundles_per_cycle = real'(last - first) / real'(cycles);
+  bus_limit = 8.0 * real'(last - first) / real'(bytes);
+  if (bus_limit > 1.0) bus_limit = 1.0;
+
+  ahead_reads(first_line, last_line, from_read, lines, demand, prefetch);
+  demand_per_line = real'(demand) / real'(lines);
+  tb_measure({label, "_lines"}, $sformatf("%0d", lines));
+  tb_measure({label, "_demand_reads"}, $sformatf("%0d", demand));
+  tb_measure({label, "_prefetch_reads"}, $sformatf("%0d", prefetch));
+  tb_measure({label, "_demand_misses_per_line"}, $sformatf("%0.3f", demand_per_line));
+  tb_measure({label, "_bundles_per_cycle"}, $sformatf("%0.3f", bundles_per_cycle));
+  tb_measure({label, "_bytes_per_cycle"}, $sformatf("%0.3f", real'(bytes) / real'(cycles)));
+  tb_measure({label, "_bus_limit_bundles_per_cycle"}, $sformatf("%0.3f", bus_limit));
+endtask
+
+// Straight plaintext and encrypted code from a cold cache at first-beat latencies of 8 and 16
+// cycles, prefetch on. Line L+1 is requested by the time the fetch looks up L, so no line of the
+// steady state may be a demand miss.
+task automatic test_prefetch_ahead();
+  gen_cfg      cfg;
+  code_image   plain;
+  code_image   encrypted;
+  code_image   images[2];
+  int unsigned latencies[2];
+  real         rate;
+  real         demand;
+  string       label;
+  int          missed;
+
+  cfg = default_cfg();
+  plain = new();
+  plain.build_straight(cfg, XIP_BASE + 32'h40 + 2 * rng_range(0, 15), 1000);
+  if (plain.limit > XIP_BASE + 4 * XIP_PAGE) tb_fail("prefetch_ahead: the program does not fit its region");
+  encrypted = xip_clone(plain, 4 * XIP_PAGE);
+  images = '{plain, encrypted};
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + 4 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b0, 1'b0, rng32());
+  xip_set_region(1, XIP_BASE + 4 * XIP_PAGE, XIP_BASE + 8 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b0, rng32());
+  xip_set_key(0, xip_random_key());
+  xip_ext_images = {plain, encrypted};
+  use_core_defaults();
+  u_core.watchdog_limit = 1000;
+  xip_setup(plain, 32'd0);
+
+  latencies = '{8, 16};
+  missed = 0;
+  foreach (latencies[l]) begin
+    u_xmem.latency_min = latencies[l];
+    u_xmem.latency_max = latencies[l];
+    foreach (images[k]) begin
+      label = $sformatf("prefetch_ahead_%s_L%0d", (k == 0) ? "plain" : "encrypted", latencies[l]);
+      ahead_pass(label, images[k], rate, demand);
+      if (demand != 0.0) missed++;
+    end
+  end
+  stop_core();
+  if (XIP_EN && missed != 0) tb_fail($sformatf("prefetch_ahead: demand misses in the steady state of %0d passes", missed));
+endtask
+
+// wake after replay
+
+// A buffered loop whose fall-through is a wait bundle, in static TCM code, so the timing model
+// checks every bundle's cycle. Each lap of the program runs the loop once from its setup.
+int unsigned replay_setup_addr;
+int unsigned replay_wait_addr;
+int unsigned replay_last_addr;
+int          replay_last_offset;  // presentation of the last replayed bundle after the setup's
+int          replay_laps;
+int          replay_redirects;
+int          replay_latched_laps;
+
+// presentation of the next loop setup from log index from on
+task automatic replay_next_setup(inout int from, output longint unsigned presented);
+  forever begin
+    for (int i = from; i < u_core.present_log.size(); i++) begin
+      if (u_core.present_log[i].addr == replay_setup_addr) begin
+        from = i + 1;
+        presented = u_core.present_log[i].cycle;
+        return;
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+// The wait bundle of this lap leaves its park on its own or with a wake given once the timing
+// model has it parked, so no wake is left latched after it.
+task automatic replay_drain_lap(inout int from);
+  longint unsigned setup_at;
+  int              delivered;
+  replay_next_setup(from, setup_at);
+  delivered = u_core.deliver_log.size();
+  wait_delivered_since(replay_wait_addr, delivered);
+  repeat (8) @(posedge clk);
+  if (timing.expect_parked()) u_core.pulse_wake();
+  repeat (8) @(posedge clk);
+  if (timing.expect_wake_latch()) tb_fail("wake_after_replay: a wake is still latched after the drain lap");
+endtask
+
+// One lap: a wake at the given offset from the replay's last cycle, with a wake latched before
+// the park or not, and an interrupt that resumes at the oldest unresolved bundle at the given
+// offset from the wake (none when negative)
+task automatic replay_lap(input string label, inout int from, input int wake_offset, input bit latched,
+                          input int redirect_offset);
+  longint unsigned setup_at;
+  longint unsigned wake_cycle;
+  int              delivered;
+  replay_next_setup(from, setup_at);
+  delivered = u_core.deliver_log.size();
+  if (timing.expect_wake_latch()) tb_fail({label, ": a wake is latched at the start of the lap"});
+  wake_cycle = setup_at + longint'(replay_last_offset + wake_offset);
+  if (latched) u_core.wake_at.push_back(setup_at + 2);
+  u_core.wake_at.push_back(wake_cycle);
+  if (redirect_offset >= 0) begin
+    u_core.resume_at.push_back(wake_cycle + longint'(redirect_offset));
+    replay_redirects++;
+  end
+  replay_laps++;
+  if (latched) replay_latched_laps++;
+  if (u_core.trace) $display("%s: setup presented in cycle %0d, wake in cycle %0d", label, setup_at, wake_cycle);
+
+  // the lap ends when the wait bundle's successor follows it without a further wake
+  wait_delivered_since(replay_wait_addr, delivered);
+  wait_delivered_since(prog.bundles[prog.at[replay_wait_addr].index + 1].addr, delivered);
+endtask
+
+task automatic test_wake_after_replay();
+  gen_cfg          cfg;
+  loop_shape       shapes[$];
+  loop_shape       loop;
+  int              from;
+  int              last;
+  int              wait_index;
+  longint unsigned setup_at;
+  int              wait_present;
+
+  cfg = default_cfg();
+  loop = make_loop(4, rng_range(3, 6));
+  shapes.push_back(loop);
+  build_loop_program(cfg, shapes, TCM_BASE + 32'h2400 + 2 * rng_range(0, 7));
+  wait_index = loop.last_index + 1;
+  prog.bundles[wait_index].wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
+  prog.place(prog.base);
+  replay_setup_addr = prog.bundles[loop.setup_index].addr;
+  replay_wait_addr = prog.bundles[wait_index].addr;
+  replay_last_addr = prog.bundles[loop.last_index].addr;
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.resolve_min = 3;
+  u_core.resolve_max = 3;
+  u_core.watchdog_limit = 300;
+  loop_bring_up(1'b1);
+
+  // first lap: where the replay ends, with the wake well after the park
+  from = 0;
+  replay_next_setup(from, setup_at);
+  wait_delivered_since(replay_wait_addr, 0);
+  wait_present = present_index(replay_wait_addr, from);
+  last = wait_present - 1;
+  if (u_core.present_log[last].addr != replay_last_addr) tb_fail("wake_after_replay: the loop's last bundle is not before the wait bundle");
+  replay_last_offset = int'(u_core.present_log[last].cycle - setup_at);
+  tb_measure("wake_after_replay_last_replay_cycle_after_setup", $sformatf("%0d", replay_last_offset));
+  tb_measure("wake_after_replay_wait_bundle_after_last_replay_cycles",
+             $sformatf("%0d", u_core.present_log[wait_present].cycle - u_core.present_log[last].cycle));
+  repeat (6) @(posedge clk);
+  u_core.pulse_wake();
+
+  // wakes in the replay's last three cycles and when the wait bundle is presented, with and
+  // without a latched wake, and interrupts from the wake until the wait bundle is resolved
+  replay_laps = 0;
+  replay_redirects = 0;
+  replay_latched_laps = 0;
+  for (int wake_offset = -2; wake_offset <= 1; wake_offset++) begin
+    for (int redirect_offset = -1; redirect_offset <= 5 - wake_offset; redirect_offset++) begin
+      for (int latched = 0; latched < 2; latched++) begin
+        replay_lap($sformatf("wake_after_replay wake %0d redirect %0d latched %0d", wake_offset, redirect_offset, latched),
+                   from, wake_offset, latched, redirect_offset);
+        if (latched) replay_drain_lap(from);
+      end
+    end
+  end
+  run_until_checked(u_core.checked + 20);
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+  tb_measure("wake_after_replay_laps", $sformatf("%0d", replay_laps));
+  tb_measure("wake_after_replay_latched_laps", $sformatf("%0d", replay_latched_laps));
+  tb_measure("wake_after_replay_interrupts", $sformatf("%0d", replay_redirects));
+  tb_measure("wake_after_replay_loop_restarts", $sformatf("%0d", timing.loop_restarts));
+  tb_measure("wake_after_replay_replay_loop_backs", $sformatf("%0d", timing.replay_loop_backs));
+  check_loop_predictions("wake_after_replay");
+endtask
+
+// live loop buffer enable
+
+// The models follow every accepted write of CTRL.LBUF_EN from the cycle after its access phase.
+// The write is seen at the clock edge that ends the access phase and applied at the falling edge
+// after it, so a bundle delivered in the access phase still sees the old value.
+bit lbuf_track;
+bit lbuf_written;
+bit lbuf_value;
+int unsigned lbuf_writes;
+
+always @(posedge clk) begin
+  lbuf_written = 1'b0;
+  if (rst_n && lbuf_track && psel && penable && pwrite && pready && !pslverr && paddr == REG_CTRL) begin
+    lbuf_written = 1'b1;
+    lbuf_value = pwdata[2];
+  end
+end
+
+always @(negedge clk) begin
+  if (lbuf_written) begin
+    model.set_lbuf_en(lbuf_value);
+    lbuf_writes++;
+    lbuf_written = 1'b0;
+  end
+end
+
+// CTRL with the loop buffer enable as given and static mode on, its access phase in the given
+// cycle. The call is made at the falling edge two cycles before.
+task automatic lbuf_write_at(input longint unsigned access, input bit value);
+  if (stop_cycle + 3 > access) tb_fail($sformatf("lbuf_en_live: write for cycle %0d asked in cycle %0d", access, stop_cycle));
+  do @(negedge clk); while (stop_cycle + 3 < access);
+  u_apb.write_expect(REG_CTRL, {29'd0, value, 1'b1, 1'b1}, 1'b0);
+endtask
+
+// A lap: an outer buffered loop around a nested buffered loop, a buffered loop as its
+// fall-through with a wait bundle in its body, and a loop that runs from fetch
+function automatic void lbuf_program(output loop_shape outer, output loop_shape follow);
+  gen_cfg    cfg;
+  loop_shape shapes[$];
+  loop_shape plain;
+  cfg = default_cfg();
+  outer = wrap_loop(3, make_loop(3, rng_range(2, 4)), 2, 1);
+  follow = make_loop(3, rng_range(3, 5));
+  follow.wait_item = 1;
+  plain = make_loop(3, rng_range(2, 4), 1'b0);
+  shapes = '{outer, follow, plain};
+  build_loop_program(cfg, shapes, TCM_BASE + 32'h2C00 + 2 * rng_range(0, 7));
+
+  // the second loop directly after the first, so its setup is the fall-through of the replay
+  prog.bundles.delete();
+  prog = new();
+  for (int i = 0; i < 3; i++) void'(prog.plain_bundle(cfg));
+  emit_loop(cfg, outer);
+  emit_loop(cfg, follow);
+  void'(prog.plain_bundle(cfg));
+  emit_loop(cfg, plain);
+  void'(prog.plain_bundle(cfg));
+  begin
+    bundle_desc b;
+    b = prog.new_bundle(cfg, 1'b1);
+    b.ctrl = CTRL_JUMP;
+    b.hint = 1'b1;
+    b.target_index = 0;
+  end
+  prog.main_count = prog.bundles.size();
+  prog.place(TCM_BASE + 32'h2C00 + 2 * rng_range(0, 7));
+endfunction
+
+// One write of CTRL.LBUF_EN in every cycle of a lap, clearing and setting, in static TCM code,
+// so the timing model checks the cycle of every bundle
+task automatic test_lbuf_en_live();
+  loop_shape       outer;
+  loop_shape       follow;
+  int unsigned     setup_addr;
+  int unsigned     last_addr;
+  int              from;
+  longint unsigned setup_at;
+  longint unsigned lap_cycles;
+  bit              value;
+
+  lbuf_program(outer, follow);
+  setup_addr = prog.bundles[outer.setup_index].addr;
+  last_addr = prog.bundles[prog.bundles.size() - 1].addr;
+  use_core_defaults();
+  u_core.watchdog_limit = 1000;
+  lbuf_track = 1'b0;
+  loop_bring_up(1'b1);
+  lbuf_track = 1'b1;
+  lbuf_writes = 0;
+
+  // length of a lap with the loop buffer on
+  from = 0;
+  wait_delivered_count(setup_addr, 1);
+  setup_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+  wait_delivered_count(setup_addr, 1);
+  lap_cycles = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle - setup_at;
+  tb_measure("lbuf_en_live_lap_cycles", $sformatf("%0d", lap_cycles));
+
+  // a write in each cycle of the lap, from three cycles after the outer setup is delivered
+  value = 1'b1;
+  for (longint unsigned offset = 3; offset < lap_cycles + 3; offset++) begin
+    for (int direction = 0; direction < 2; direction++) begin
+      wait_delivered_count(setup_addr, 1);
+      setup_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+      value = !value;
+      lbuf_write_at(setup_at + offset, value);
+    end
+  end
+  wait_delivered_count(setup_addr, 1);
+  run_until_checked(u_core.checked + 20);
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+  lbuf_track = 1'b0;
+  check_apb("CTRL.LBUF_EN writes");
+  tb_measure("lbuf_en_live_writes", $sformatf("%0d", lbuf_writes));
+  tb_measure("lbuf_en_live_bundles", $sformatf("%0d", u_core.checked));
+  tb_measure("lbuf_en_live_loop_restarts", $sformatf("%0d", timing.loop_restarts));
+  tb_measure("lbuf_en_live_captures_dropped", $sformatf("%0d", timing.captures_dropped));
+  tb_measure("lbuf_en_live_replay_loop_backs", $sformatf("%0d", timing.replay_loop_backs));
+  tb_measure("lbuf_en_live_fetch_loop_backs", $sformatf("%0d", timing.fetch_loop_backs));
+  check_loop_predictions("lbuf_en_live");
+endtask
+
+// random loop programs in static mode with CTRL.LBUF_EN written at random times, backpressure,
+// interrupts with loop-stack saves, re-executes and completed redirects
+bit lbuf_random_stop;
+
+task automatic lbuf_random_writes();
+  while (!lbuf_random_stop) begin
+    repeat (rng_range(2, 60)) @(posedge clk);
+    if (lbuf_random_stop) break;
+    u_apb.write_expect(REG_CTRL, {29'd0, rng_chance(50) ? 1'b1 : 1'b0, 1'b1, 1'b1}, 1'b0);
+  end
+endtask
+
+task automatic test_lbuf_en_live_random();
+  gen_cfg cfg;
+  int     handler_first;
+  int     handler_last;
+  for (int phase = 0; phase < 3; phase++) begin
+    cfg = loop_random_cfg(phase != 0);
+    cfg.pct_wait = 2;
+    prog = new();
+    prog.build(cfg, TCM_BASE + 32'h800 + 2 * rng_range(0, 7));
+    if (phase == 2) begin
+      add_loop_handler(cfg, handler_first, handler_last);
+      prog.place(prog.base);
+    end
+    use_core_defaults();
+    loop_core_random(30, (phase == 0) ? 0 : 3);
+    if (phase == 2) begin
+      u_core.loop_interrupt_permille = 2;
+      u_core.loop_handler = prog.bundles[handler_first].addr;
+      u_core.loop_handler_end = prog.bundles[handler_last].addr;
+    end
+    lbuf_track = 1'b0;
+    loop_bring_up(1'b1, 1'b1, 1'b0);
+    lbuf_track = 1'b1;
+    lbuf_writes = 0;
+    lbuf_random_stop = 1'b0;
+    boot_at(prog.entry);
+    fork
+      lbuf_random_writes();
+      begin
+        run_until_checked(3000);
+        lbuf_random_stop = 1'b1;
+      end
+    join
+    stop_core();
+    repeat (4) @(posedge clk);
+    u_core.timing_check = 1'b0;
+    lbuf_track = 1'b0;
+    check_apb("CTRL.LBUF_EN writes");
+    loop_run_measures($sformatf("lbuf_en_live_random_phase%0d", phase));
+    tb_measure($sformatf("lbuf_en_live_random_phase%0d_writes", phase), $sformatf("%0d", lbuf_writes));
+    tb_measure($sformatf("lbuf_en_live_random_phase%0d_loop_restarts", phase), $sformatf("%0d", timing.loop_restarts));
+    tb_measure($sformatf("lbuf_en_live_random_phase%0d_replay_loop_backs", phase), $sformatf("%0d", timing.replay_loop_backs));
+    tb_measure($sformatf("lbuf_en_live_random_phase%0d_fetch_loop_backs", phase), $sformatf("%0d", timing.fetch_loop_backs));
+    check_loop_predictions($sformatf("lbuf_en_live_random_phase%0d", phase));
+  end
+endtask
+
+// dispatch
+task automatic run_stop_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    "prefetch_stop_sleep":    test_prefetch_stop_sleep();
+    "prefetch_stop_wait":     test_prefetch_stop_wait();
+    "prefetch_stop_qchannel": test_prefetch_stop_qchannel();
+    "prefetch_ahead":         test_prefetch_ahead();
+    "wake_after_replay":      test_wake_after_replay();
+    "lbuf_en_live":           test_lbuf_en_live();
+    "lbuf_en_live_random":    test_lbuf_en_live_random();
+    default: found = 1'b0;
+  endcase
+endtask
