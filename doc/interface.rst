@@ -837,8 +837,10 @@ CTRL
      -
 
 ``CTRL`` can be written at any time. ``STATIC_ALL`` applies to blocks the FTG selects
-after the write, ``LBUF_EN`` to loop setups delivered after it, and ``PREFETCH_EN`` to
-prefetches not yet issued. Software that needs exact timing writes ``CTRL`` while
+after the write, and ``PREFETCH_EN`` to prefetches not yet issued. ``LBUF_EN`` applies
+to loop setups cut from the cycle after the write and to the loop stack that a later
+redirect restores. A capture, a replay or a live level is not changed by the write
+(see Loop buffer enable in the specification). Software that needs exact timing writes ``CTRL`` while
 delivery is held.
 
 STATUS
@@ -1168,6 +1170,20 @@ resource. Where it says the order is free, a test must accept either order.
      - The miss waits with ``o_qactive`` high and issues after the exit.
    * - Demand miss and prefetch ready to issue in one cycle
      - The demand miss goes first.
+   * - Park on a sleep or wait-for-frame bundle, Q-Channel request or zeroize
+       against a prefetch read that is allocated but not presented
+     - The read is dropped in the first stopped cycle given under Prefetch in
+       the specification and never goes on the bus. On a Q-Channel request a
+       read that a lookup has joined is kept and presented after the exit. On
+       a zeroize the bytes of the dropped read deliver the key fault.
+   * - The same stops against a prefetch read presented with ``i_m_arready``
+       low
+     - The read stays presented and unchanged until ``i_m_arready``. Its
+       handshake is the only prefetch handshake from the first stopped cycle
+       on.
+   * - Prefetch read and the install of the previous line of its ID
+     - The read can be presented first. Its beats are accepted and wait in the
+       port until the line is installed or dropped.
    * - Fetch read and line write on one cache data macro
      - The fetch goes first, and the write waits in its fill buffer.
 

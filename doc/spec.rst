@@ -521,8 +521,9 @@ The setup or transfer bundle is delivered with the loop fault in these cases:
 Loops run from fetch
 --------------------
 
-A loop without the buffered flag, a buffered loop set up while ``CTRL.LBUF_EN`` is
-clear, and a buffered loop whose capture was dropped run from fetch. Their loop-backs
+A loop without the buffered flag, a buffered loop whose setup was cut while
+``CTRL.LBUF_EN`` was clear (see `Loop buffer enable`_), and a buffered loop whose
+capture was dropped run from fetch. Their loop-backs
 are predicted by the FTG loop predictor, a copy of the loop stack that the FTG keeps in
 fetch order. Every block carries the levels that hold before it. When the last body
 parcel of a level lies in the block, at or after its entry parcel, the FTG applies the
@@ -593,7 +594,7 @@ fills eight words of the buffer during the first outer iteration. The inner loop
 replays from its second iteration on, and the outer loop from its second.
 
 A capture is dropped when its body turns out to hold more than 64 bundles, a control
-transfer or a loop setup without the buffered flag, on any redirect, and on a
+transfer or a loop setup that runs from fetch, on any redirect, and on a
 dictionary or region write while it is held (see `Wait bundles in replay`_). Its levels
 stay on the loop stack, and every bundle delivered after the write is expanded with the
 new words.
@@ -607,7 +608,8 @@ front end at the loop start from D, as an execute redirect would. The loop start
 presented 4 cycles after the cycle in which the loop-end bundle is delivered, which
 costs three bubbles. The iteration after the loop restart is captured, and replay
 starts at the loop-back after that. A buffered level meets this once after every
-redirect that leaves it on the stack (an interrupt return, for example) and once after
+redirect that leaves it on the stack while ``CTRL.LBUF_EN`` is set (an interrupt
+return, for example) and once after
 a dictionary or region write while parked in replay. A level whose capture was dropped
 for a control transfer or for overflow also takes one loop restart, and from then on
 runs from fetch until the next redirect.
@@ -641,6 +643,63 @@ fall-through bundle as usual. The wake then releases the front end, and the repl
 presents the loop start in cycle w+3. A wait bundle whose delivery in cycle d takes a
 loop restart parks on the loop start, which is then presented in cycle w+3 or d+4,
 whichever is later.
+
+A wait bundle that is the fall-through bundle of a replay is fetched, but its park
+begins in the cycle in which it is first presented, after the replay, as if it had been
+cut two cycles before. A wake during the replay, or while the loop-end bundle that
+starts the replay is still in D, is therefore latched, and the park uses the latched
+wake in its first parked cycle. The successor of the wait bundle is then presented
+three cycles after the wait bundle is first presented, or in the cycle after it is
+accepted if that is later. For example, with decode always ready, a replay whose last
+bundle is presented in cycle 50 presents the wait bundle in cycle 51 and its successor
+in cycle 54 when the wake came in cycle 51 or during the replay (in cycle 48, 49 or
+50, say), and in cycle w+3 for a wake in a cycle w after 51. A redirect that drops the
+wait bundle follows the rules in `Sleep and wake`_. It sets the latch again when the
+park used the latched wake, and it leaves a latched wake in place when it comes before
+the park begins.
+
+Loop buffer enable
+~~~~~~~~~~~~~~~~~~
+
+``CTRL.LBUF_EN`` is read in two places only: when a loop setup is cut and when a
+redirect restores the loop stack. A write to it takes effect from the cycle after its
+access phase and costs no cycle by itself.
+
+A loop setup from fetch reads ``LBUF_EN`` in the cycle in which it is cut. When both
+``LBUF_EN`` and the setup's buffered flag are set, the level is buffered. Otherwise it
+runs from fetch, with the costs given in `Loops run from fetch`_. The setup keeps this
+choice until it is delivered, even if ``LBUF_EN`` changes while it waits in X or D. The
+fall-through bundle of a replay is cut before the replay starts, as the sequential
+successor of the loop-end bundle, so a setup there reads ``LBUF_EN`` before any write
+made during the replay. A setup replayed from the loop buffer belongs to the capture
+and does not read ``LBUF_EN``.
+
+A live level keeps its mode when ``LBUF_EN`` changes:
+
+* A capture in progress goes on, and the first loop-back of its level starts the
+  replay as usual. A buffered setup cut into the body after ``LBUF_EN`` is cleared runs
+  from fetch, so it drops the capture like an unbuffered setup, and the capture's level
+  then takes one loop restart and runs from fetch (see `Loop restart`_).
+* A replay in progress runs to its exit, also when it is parked on a wait bundle. A
+  write in the cycle in which a replay would start does not stop it. Only the
+  dictionary and region writes turn that loop-back into a loop restart.
+* A buffered level without a capture, after a dictionary or region write for example,
+  takes its loop restart at the next loop-back and is captured there, whatever
+  ``LBUF_EN`` is at that point.
+* A level that runs from fetch keeps running from fetch after ``LBUF_EN`` is set.
+
+A redirect reads ``LBUF_EN`` in its own cycle for every level it leaves on the stack,
+for an interrupt return as well. With ``LBUF_EN`` set, a level with the buffered flag
+has no capture and takes one loop restart at its next loop-back, as `Loop restart`_
+describes. With ``LBUF_EN`` clear, it runs from fetch, and every loop-back costs one
+bubble from the first one on, because the redirect hands the level to the FTG loop
+predictor directly. A level whose capture was dropped for its content is read again in
+the same way.
+
+As an example, ``LBUF_EN`` is cleared while a buffered loop of 8 bundles with a count
+of 100 replays. The replay goes on, and the loop still takes exactly 800 cycles. A
+buffered setup with a count of 5 that is cut after the write runs from fetch. Its first
+body bundle is cut two cycles late, and each of its four loop-backs costs one bubble.
 
 Interrupts
 ----------
@@ -695,8 +754,10 @@ these outcomes:
 
 There are four line buffers, one for each read ID: IDs 0 and 1 are the demand fill
 buffers and IDs 2 and 3 hold the prefetches. A buffer is busy from its allocation until
-its line is installed or dropped, and it takes a new read only once the external port
-has also freed its ID. Two packets of one line that miss together share one buffer, and
+its line is installed or dropped. A demand buffer takes a new read only once it is no
+longer busy and the external port has also freed its ID. A prefetch ID can take its next
+read while its buffer still holds a complete line that waits to be installed (see
+`Prefetch`_). Two packets of one line that miss together share one buffer, and
 a block whose two lines both miss takes both demand buffers. Of two waiting reads of one
 kind, the cache shows the external port only the older one, so the reads of each kind
 are presented in the order of their misses even when the four-cycle spacing of
@@ -715,7 +776,8 @@ counts as allocated at its lookup for the invalidate and zeroize rules below. A 
 outside the TCM that is followed by a TCM packet is read alone. While the Q-Channel is
 not in run, ``o_qactive`` is high for a waiting demand read, a deferred miss, and a
 waiting prefetch read that a lookup has joined, because the fetch waits for each of
-them.
+them. A prefetch read that no lookup has joined does not raise ``o_qactive``, because
+it is dropped (see `Prefetch`_).
 
 Misses
 ------
@@ -783,7 +845,8 @@ of a slot clears every encrypted line of that slot at the end of the cycle after
 write, and no read under that slot that is in flight or allocated by then is
 installed. A killed read that the external port cannot be presenting yet, either a
 deferred miss or a read held back behind an older one of its kind, never goes on the
-bus. Its four beats complete in the cache with the key fault, so the bundles waiting
+bus, and neither does a killed prefetch read that is not presented yet (see
+`Prefetch`_). Its four beats complete in the cache with the key fault, so the bundles waiting
 for it are delivered with the key fault.
 
 The cache does not track region writes, so software invalidates it after changing a
@@ -823,7 +886,10 @@ cycle, the lowest ID goes first, so demand beats pass prefetch beats and a beat 
 loses waits for the next cycle. A beat with a bus error and a killed beat do not wait
 for their keystream. The port frees an ID in the cycle its last beat leaves, or for an
 encrypted read issued in cycle i in cycle i+11 if that is later, and the ID can take a
-new read from the next cycle.
+new read from the next cycle. A prefetch read that is issued while the previous line
+of its ID still waits in the line buffer keeps its beats in its ciphertext buffer, and
+its first beat leaves no earlier than the cycle after that line is installed or
+dropped.
 
 Bus errors are precise. A read with an error beat is not installed, and its error
 bits travel with its bytes. A bundle built from any such byte is delivered with the
@@ -916,28 +982,104 @@ The prefetcher follows L, the line of the latest packet that the fetch looked up
 outside the TCM in an enabled region, and offers the cache lines L+1 and L+2 in that
 order, one a cycle, from the second cycle after the lookup. The cache takes an offered
 line as done when the line is valid, held by a line buffer or a deferred miss, or
-allocated to a free prefetch ID, whose read starts at beat 0. When L changes, the
+allocated to a prefetch ID, whose read starts at beat 0. When L changes, the
 prefetcher starts again at the new L+1, and prefetches already requested go on. A line
 is offered only when it lies outside the TCM, its lowest matching region is the region
-of L, and ``CTRL.PREFETCH_EN`` is set. For example, with a region that ends at
-0x8000_0FFF and L at 0x8000_0FC0, only the line at 0x8000_0FE0 is prefetched.
+of L, its key slot is loaded if the region is encrypted, and ``CTRL.PREFETCH_EN`` is
+set. For example, with a region that ends at 0x8000_0FFF and L at 0x8000_0FC0, only the
+line at 0x8000_0FE0 is prefetched. A demand miss has priority over a prefetch when
+both could issue in one cycle, and a prefetch of the line that the lookup in A misses
+in the same cycle is dropped (rule 3).
 
-A prefetch buffer stays busy until its line is installed, so in straight code that runs
-at one bundle a cycle the two prefetch IDs cannot stay two lines ahead, and some lines
-are still demand misses.
+Staying two lines ahead
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The prefetcher offers nothing:
+In straight code with bundles of about ten bytes the fetch moves on by one line every
+three cycles or so, while a read keeps its ID for its first-beat latency plus a few
+cycles. If a prefetch ID also waited for its line to be installed, which takes at least
+three more cycles after the last beat and longer while demand lines or fetch reads hold
+the line writer, the offer of L+2 would often still be waiting when the fetch reached
+that line, and it would become a demand miss. We therefore let a prefetch ID take its next read as soon
+as the external port has freed it (rule 1), even when its buffer still holds the
+previous line. A prefetch ID takes an offered line in a cycle in which:
 
-* from the cycle predecode raises the park correction of a sleep or wait-for-frame
-  bundle until a wake, a redirect, or the front end leaving the park,
-* into an encrypted region whose key slot is not loaded,
-* while the Q-Channel is not in its run state.
+* the port has freed the ID, and
+* its buffer is free, or holds a complete line that waits to be installed or dropped
+  and no later read of the ID is waiting.
 
-These stops apply to prefetches that are not yet requested. A prefetch requested
-before the stop is presented as usual, in the order that `Reads`_ gives. A demand miss
-has priority over a prefetch when both could issue in one cycle, and a prefetch of the
-line that the lookup in A misses in the same cycle is dropped (rule 3).
+When both prefetch IDs can take it, ID 2 goes first, and a free buffer goes before one
+that still holds a line. The new read is requested, and it is presented in the next
+cycle as in `Reads`_. Lookups join it like any read in progress. Its beats wait in the
+port until the previous line of the ID has been installed or dropped, and reach the
+line buffer from the cycle after that (see `Reads`_). The line writer itself does not
+change, so lines are still installed one at a time, lowest ID first.
 
+In straight code that runs from a cold cache, L+1 has therefore been requested by the
+time the fetch looks up L, since it was the L+2 of the line before, and L+2 is
+requested in the cycle after the later of its offer and the freeing of a prefetch ID.
+That ID is the one that read L or L-1, so it is freed once the last beat of that line
+has left the port, without waiting for the install. The figures that ``make test``
+measures for straight code (demand misses per line and bundles per cycle, plaintext and
+encrypted, at first-beat latencies of 8 and 16 cycles) are listed in the README beside
+the bus limit of 8 bytes a cycle.
+
+Stops
+~~~~~
+
+The prefetcher stops in three cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Stop
+     - First stopped cycle s
+     - Over from
+   * - Park correction of a sleep or wait-for-frame bundle, raised when the bundle
+       is first in X in cycle x
+     - s = x+1. With decode ready that is the cycle in which the wait bundle is
+       first presented, and it is never later.
+     - The cycle after a wake releases the park or a redirect drops it, or after
+       the front end has left the park otherwise.
+   * - Q-Channel request, ``i_qreq_n`` first sampled low at the end of cycle q
+     - s = q+2, the first cycle with the synchronized request low.
+     - The cycle in which ``o_qaccept_n`` rises again (see `Quiesce`_), which is the
+       first cycle in which reads can be presented again.
+   * - Zeroize of a key slot by a ``KEY_ZEROIZE`` write in cycle z. This stop
+       covers only the lines of that slot.
+     - s = z+1
+     - Reset, because a zeroized slot stays locked until then.
+
+From cycle s until the stop ends:
+
+* The prefetcher offers no line, and no prefetch read is newly presented on AR.
+* A prefetch read that was presented in cycle s-1 or earlier and not accepted stays
+  presented and unchanged until ``ARREADY``, as AXI requires. Its handshake is the only
+  prefetch AR handshake that can happen in or after cycle s.
+* A prefetch read that was issued (accepted on AR) completes on the bus as usual, and
+  its line is installed if it is clean.
+* A prefetch read that is allocated but not presented in cycle s-1 is dropped in cycle
+  s. It never goes on the bus, and its ID can take a new read from cycle s+1.
+
+For a zeroize these rules apply to the lines and reads of that slot only. The stops
+differ in what happens to a dropped read that the fetch waits for. On a Q-Channel
+request, a prefetch read that a lookup has joined is not dropped. It waits like a demand
+read, keeps ``o_qactive`` high, and is presented after the exit. On a park, every
+packet that could have joined a prefetch read is dropped with the correction, so no
+read is kept. On a zeroize, a dropped read is killed, so its four beats complete in
+the cache with the key fault, and a bundle waiting for it is delivered with the key
+fault. The prefetcher also forgets L during a park or a Q-Channel stop, and it
+starts again at L+1 of the first lookup after the stop, with the region and key state of
+that time.
+
+Regions need no stop. A line outside the region of L is never offered, so no prefetch
+read ever crosses a region end or reaches the TCM. Region registers can be written
+only while the Q-Channel is stopped, which drops every prefetch read that no lookup has
+joined.
+
+A sleep or wait-for-frame bundle that replays from the loop buffer is not predecoded,
+so it does not stop the prefetcher. The fetch side is idle during replay, so L does not
+move, and at most the two lines after it are read.
 
 Faults
 ======
@@ -995,8 +1137,12 @@ releases it in that cycle, and the successor is presented three cycles later. A 
 in any other cycle is latched. A parked front end with the latch set releases in its
 first parked cycle and clears the latch, so a wait bundle that finds a wake pending
 costs two bubbles like a correction. A redirect that drops a wait bundle whose park
-used the latched wake sets the latch again. A wake in the cycle of a redirect is taken
-first and the redirect after it. Reset clears the latch.
+used the latched wake sets the latch again, also when the park is released by the
+latch in the cycle of the redirect. A redirect that drops a wait bundle whose park has
+not begun leaves the latch as it is, and one that drops a wait bundle whose park was
+released by a wake in a parked cycle does not set it. The park also stops the
+prefetcher from the cycle after the correction (see `Prefetch`_). A wake in the cycle
+of a redirect is taken first and the redirect after it. Reset clears the latch.
 
 Quiesce
 -------
@@ -1005,7 +1151,8 @@ The Q-Channel covers the AXI read master and nothing else. TCM fetch, loop repla
 wake and the loader port work in every Q-Channel state. ``i_qreq_n`` passes a two-flop
 synchronizer. Once the synchronized request is low, the prefetcher and the fills
 present no new read. A read already presented stays until it is accepted, as AXI
-requires. ``o_qaccept_n`` falls three cycles after ``i_qreq_n`` falls when no read is
+requires. A prefetch read not yet presented is dropped then, unless a lookup has joined
+it (see `Prefetch`_). ``o_qaccept_n`` falls three cycles after ``i_qreq_n`` falls when no read is
 outstanding. Otherwise it falls two cycles after the last beat of the last
 outstanding read is accepted, whichever is later. The IFU never denies
 (``o_qdeny`` stays low). On exit ``o_qaccept_n`` rises three cycles after
