@@ -382,6 +382,13 @@ Prefetch stops, wake after replay and live loop buffer enable
        presented from the stopped cycle to 40 cycles after the exit, and the
        accept comes two cycles after the last beat or three after the request.
      - written
+   * - No prefetch read of a zeroized slot is presented from the cycle after
+       the ``KEY_ZEROIZE`` write
+     - ``prefetch_stop_zeroize``
+     - The same three states under each key slot in turn, the zeroize while
+       the core spins in the TCM. The zeroized code then faults and reads
+       nothing.
+     - written
    * - A prefetch stays two lines ahead of straight external code
      - ``prefetch_ahead``
      - One cold pass through 1,000 straight bundles, plaintext and encrypted, at

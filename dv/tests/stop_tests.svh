@@ -64,11 +64,13 @@ function automatic string stop_state_name(input stop_state_e state);
 endfunction
 
 // Prefetch reads presented from cycle first_forbidden to cycle last are violations. A read
-// presented earlier and accepted later is counted as held.
+// presented earlier and accepted later is counted as held. Only reads from low to high count.
 function automatic void stop_check(input string label, input int from, input longint unsigned first_forbidden,
-                                   input longint unsigned last);
+                                   input longint unsigned last, input logic [31:0] low = 32'h0,
+                                   input logic [31:0] high = 32'hFFFF_FFFF);
   for (int i = from; i < stop_ar_log.size(); i++) begin
     if (!stop_is_prefetch(stop_ar_log[i])) continue;
+    if (stop_ar_log[i].addr < low || stop_ar_log[i].addr > high) continue;
     if (stop_ar_log[i].presented < first_forbidden) begin
       if (stop_ar_log[i].issued == 0 || stop_ar_log[i].issued >= first_forbidden) stop_held_reads++;
       continue;
@@ -111,6 +113,22 @@ function automatic bit stop_state_seen(input stop_state_e state, input int from,
     default:        return prefetch_in_flight;
   endcase
 endfunction
+
+// Runs the given number of cycles, or for the presented and issued states until a prefetch read is
+// presented or issued, at most 60 cycles
+task automatic stop_run(input stop_state_e state, input int from, input int cycles);
+  bit reached;
+  for (int n = 0; n < 60; n++) begin
+    @(posedge clk);
+    reached = 1'b0;
+    for (int i = from; i < stop_ar_log.size(); i++) begin
+      if (!stop_is_prefetch(stop_ar_log[i])) continue;
+      if (state == STOP_PRESENTED && stop_ar_log[i].issued == 0) reached = 1'b1;
+      if (state == STOP_ISSUED && stop_ar_log[i].issued != 0) reached = 1'b1;
+    end
+    if (state == STOP_ALLOCATED ? n + 1 >= cycles : (reached || n + 1 >= 60)) break;
+  end
+endtask
 
 // straight external code with one wait bundle near the end of a line, every line cached
 function automatic code_image stop_program(input logic [31:0] start, input wait_kind_e kind,
@@ -306,7 +324,7 @@ task automatic stop_qchannel_trial(input string label, input code_image p, input
   stop_prepare(state, line, cold_line, 2);
   from_ar = stop_ar_log.size();
   xip_redirect(p.bundles[index].addr);
-  repeat (run) @(posedge clk);
+  stop_run(state, from_ar, run);
   xip_redirect(XIP_PARK);
   repeat (2) @(posedge clk);
   fork
@@ -371,6 +389,85 @@ task automatic test_prefetch_stop_qchannel();
   end
   stop_core();
   stop_report("prefetch_stop_qchannel");
+endtask
+
+// A zeroize stops the prefetches of its own slot from the cycle after the KEY_ZEROIZE write. The
+// slot stays zeroized until reset, so each state gets its own bring-up, and both slots are
+// zeroized in turn, each over its own copy of the code.
+task automatic test_prefetch_stop_zeroize();
+  code_image   copies[2];
+  int          unused;
+  int          index;
+  int          from_ar;
+  logic [31:0] line;
+  logic [31:0] cold_line;
+  longint unsigned stop;
+  int unsigned faults;
+
+  copies[0] = stop_program(XIP_BASE + 32'h100, WAIT_NONE, unused);
+  copies[1] = xip_clone(copies[0], XIP_PAGE);
+  stop_reached = '{0, 0, 0};
+  stop_held_reads = 0;
+  stop_violations = 0;
+  stop_trials = 0;
+  for (int s = 0; s < 3; s++) begin
+    xip_clear_env();
+    xip_set_region(0, XIP_BASE, XIP_BASE + XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b0, rng32());
+    xip_set_region(1, XIP_BASE + XIP_PAGE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b1, rng32());
+    xip_set_key(0, xip_random_key());
+    xip_set_key(1, xip_random_key());
+    xip_ext_images = {copies[0], copies[1]};
+    use_core_defaults();
+    u_core.watchdog_limit = 1000;
+    u_xmem.latency_min = 6;
+    u_xmem.latency_max = 6;
+    xip_setup(copies[0], 32'd0);
+    foreach (copies[k]) begin
+      u_core.prog = copies[k];
+      xip_redirect(copies[k].entry);
+      xip_run(copies[k].bundles.size() + 2);
+      xip_park();
+    end
+
+    foreach (copies[k]) begin
+      string label;
+      label = $sformatf("prefetch_stop_zeroize slot %0d %s", k, stop_state_name(stop_state_e'(s)));
+      index = 40 + rng_range(0, 60);
+      while ((copies[k].bundles[index].addr & 32'h1F) >= 16) index++;
+      line = xip_line(copies[k].bundles[index].addr);
+      cold_line = xip_line(copies[k].limit) + 32'h400;
+      u_core.prog = copies[k];
+      stop_prepare(stop_state_e'(s), line, cold_line, 2);
+      from_ar = stop_ar_log.size();
+      xip_redirect(copies[k].bundles[index].addr);
+      stop_run(stop_state_e'(s), from_ar, rng_range(3, 10));
+      xip_redirect(XIP_PARK);
+      repeat (2) @(posedge clk);
+
+      // the first stopped cycle is the one after the access phase of the write
+      u_apb.write_expect(REG_KEY_ZEROIZE, 32'(1 << k), 1'b0);
+      model.zeroize_key(k);
+      @(negedge clk);
+      stop = xip_zeroize_cycle + 1;
+      if (stop_state_seen(stop_state_e'(s), from_ar, stop)) stop_reached[s]++;
+      repeat (rng_range(4, 16)) @(posedge clk);
+      u_xmem.release_all();
+      xip_wait_quiet(40);
+      stop_check(label, from_ar, stop, stop_cycle, xip_line(copies[k].base), copies[k].limit + 32'h800);
+      stop_trials++;
+
+      // the zeroized copy faults and reads nothing
+      u_xmem.clear_stats();
+      faults = u_core.faults;
+      xip_redirect(copies[k].bundles[index].addr);
+      repeat (40) @(posedge clk);
+      if (XIP_EN && KEYSTREAM_EN && u_core.faults == faults) tb_fail({label, ": no key fault after the zeroize"});
+      if (u_xmem.reads != 0) tb_fail({label, ": read issued under a zeroized slot"});
+      xip_park();
+    end
+  end
+  stop_core();
+  stop_report("prefetch_stop_zeroize");
 endtask
 
 // prefetch distance
@@ -816,6 +913,7 @@ task automatic run_stop_test(input string test, output bit found);
     "prefetch_stop_sleep":    test_prefetch_stop_sleep();
     "prefetch_stop_wait":     test_prefetch_stop_wait();
     "prefetch_stop_qchannel": test_prefetch_stop_qchannel();
+    "prefetch_stop_zeroize":  test_prefetch_stop_zeroize();
     "prefetch_ahead":         test_prefetch_ahead();
     "wake_after_replay":      test_wake_after_replay();
     "lbuf_en_live":           test_lbuf_en_live();
