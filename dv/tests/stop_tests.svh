@@ -600,6 +600,12 @@ int          replay_last_offset;  // presentation of the last replayed bundle af
 int          replay_laps;
 int          replay_redirects;
 int          replay_latched_laps;
+int          replay_extra_wakes;
+
+function automatic bit replay_delivered(input int unsigned addr, input int from);
+  for (int i = from; i < u_core.deliver_log.size(); i++) if (u_core.deliver_log[i].addr == addr) return 1'b1;
+  return 1'b0;
+endfunction
 
 // presentation of the next loop setup from log index from on
 task automatic replay_next_setup(inout int from, output longint unsigned presented);
@@ -637,6 +643,7 @@ task automatic replay_lap(input string label, inout int from, input int wake_off
   longint unsigned setup_at;
   longint unsigned wake_cycle;
   int              delivered;
+  int              parked_cycles;
   replay_next_setup(from, setup_at);
   delivered = u_core.deliver_log.size();
   if (timing.expect_wake_latch()) tb_fail({label, ": a wake is latched at the start of the lap"});
@@ -651,9 +658,18 @@ task automatic replay_lap(input string label, inout int from, input int wake_off
   if (latched) replay_latched_laps++;
   if (u_core.trace) $display("%s: setup presented in cycle %0d, wake in cycle %0d", label, setup_at, wake_cycle);
 
-  // the lap ends when the wait bundle's successor follows it without a further wake
-  wait_delivered_since(replay_wait_addr, delivered);
-  wait_delivered_since(prog.bundles[prog.at[replay_wait_addr].index + 1].addr, delivered);
+  // The lap ends when the wait bundle's successor is delivered. A park released by a wake in a
+  // parked cycle and then dropped by a redirect does not set the latch again, so the core wakes
+  // the wait bundle again once the timing model has it parked with nothing latched.
+  parked_cycles = 0;
+  while (!replay_delivered(prog.bundles[prog.at[replay_wait_addr].index + 1].addr, delivered)) begin
+    @(posedge clk);
+    parked_cycles = (timing.expect_parked() && !timing.expect_wake_latch()) ? parked_cycles + 1 : 0;
+    if (parked_cycles == 20) begin
+      u_core.pulse_wake();
+      replay_extra_wakes++;
+    end
+  end
 endtask
 
 task automatic test_wake_after_replay();
@@ -702,6 +718,7 @@ task automatic test_wake_after_replay();
   replay_laps = 0;
   replay_redirects = 0;
   replay_latched_laps = 0;
+  replay_extra_wakes = 0;
   for (int wake_offset = -2; wake_offset <= 1; wake_offset++) begin
     for (int redirect_offset = -1; redirect_offset <= 5 - wake_offset; redirect_offset++) begin
       for (int latched = 0; latched < 2; latched++) begin
@@ -711,6 +728,19 @@ task automatic test_wake_after_replay();
       end
     end
   end
+  // the same with decode backpressure, at random offsets
+  u_core.ready_percent = 60;
+  for (int lap = 0; lap < 30; lap++) begin
+    int wake_offset;
+    int redirect_offset;
+    bit latched;
+    wake_offset = rng_range(-6, 4);
+    redirect_offset = rng_chance(50) ? -1 : rng_range(0, 8);
+    latched = rng_chance(40);
+    replay_lap($sformatf("wake_after_replay backpressure lap %0d", lap), from, wake_offset, latched, redirect_offset);
+    if (latched) replay_drain_lap(from);
+  end
+  u_core.ready_percent = 100;
   run_until_checked(u_core.checked + 20);
   stop_core();
   repeat (4) @(posedge clk);
@@ -718,6 +748,7 @@ task automatic test_wake_after_replay();
   tb_measure("wake_after_replay_laps", $sformatf("%0d", replay_laps));
   tb_measure("wake_after_replay_latched_laps", $sformatf("%0d", replay_latched_laps));
   tb_measure("wake_after_replay_interrupts", $sformatf("%0d", replay_redirects));
+  tb_measure("wake_after_replay_wakes_given_again", $sformatf("%0d", replay_extra_wakes));
   tb_measure("wake_after_replay_loop_restarts", $sformatf("%0d", timing.loop_restarts));
   tb_measure("wake_after_replay_replay_loop_backs", $sformatf("%0d", timing.replay_loop_backs));
   check_loop_predictions("wake_after_replay");
