@@ -791,19 +791,16 @@ endtask
 // A lap: an outer buffered loop around a nested buffered loop, a buffered loop as its
 // fall-through with a wait bundle in its body, and a loop that runs from fetch
 function automatic void lbuf_program(output loop_shape outer, output loop_shape follow);
-  gen_cfg    cfg;
-  loop_shape shapes[$];
-  loop_shape plain;
+  gen_cfg     cfg;
+  loop_shape  plain;
+  bundle_desc b;
   cfg = default_cfg();
   outer = wrap_loop(3, make_loop(3, rng_range(2, 4)), 2, 1);
   follow = make_loop(3, rng_range(3, 5));
   follow.wait_item = 1;
   plain = make_loop(3, rng_range(2, 4), 1'b0);
-  shapes = '{outer, follow, plain};
-  build_loop_program(cfg, shapes, TCM_BASE + 32'h2C00 + 2 * rng_range(0, 7));
 
   // the second loop directly after the first, so its setup is the fall-through of the replay
-  prog.bundles.delete();
   prog = new();
   for (int i = 0; i < 3; i++) void'(prog.plain_bundle(cfg));
   emit_loop(cfg, outer);
@@ -811,13 +808,10 @@ function automatic void lbuf_program(output loop_shape outer, output loop_shape 
   void'(prog.plain_bundle(cfg));
   emit_loop(cfg, plain);
   void'(prog.plain_bundle(cfg));
-  begin
-    bundle_desc b;
-    b = prog.new_bundle(cfg, 1'b1);
-    b.ctrl = CTRL_JUMP;
-    b.hint = 1'b1;
-    b.target_index = 0;
-  end
+  b = prog.new_bundle(cfg, 1'b1);
+  b.ctrl = CTRL_JUMP;
+  b.hint = 1'b1;
+  b.target_index = 0;
   prog.main_count = prog.bundles.size();
   prog.place(TCM_BASE + 32'h2C00 + 2 * rng_range(0, 7));
 endfunction
@@ -828,15 +822,12 @@ task automatic test_lbuf_en_live();
   loop_shape       outer;
   loop_shape       follow;
   int unsigned     setup_addr;
-  int unsigned     last_addr;
-  int              from;
   longint unsigned setup_at;
   longint unsigned lap_cycles;
   bit              value;
 
   lbuf_program(outer, follow);
   setup_addr = prog.bundles[outer.setup_index].addr;
-  last_addr = prog.bundles[prog.bundles.size() - 1].addr;
   use_core_defaults();
   u_core.watchdog_limit = 1000;
   lbuf_track = 1'b0;
@@ -845,16 +836,15 @@ task automatic test_lbuf_en_live();
   lbuf_writes = 0;
 
   // length of a lap with the loop buffer on
-  from = 0;
   wait_delivered_count(setup_addr, 1);
   setup_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
   wait_delivered_count(setup_addr, 1);
   lap_cycles = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle - setup_at;
   tb_measure("lbuf_en_live_lap_cycles", $sformatf("%0d", lap_cycles));
 
-  // a write in each cycle of the lap, from three cycles after the outer setup is delivered
+  // a write in each cycle of the lap, from five cycles after the outer setup is delivered
   value = 1'b1;
-  for (longint unsigned offset = 3; offset < lap_cycles + 3; offset++) begin
+  for (longint unsigned offset = 5; offset < lap_cycles + 5; offset++) begin
     for (int direction = 0; direction < 2; direction++) begin
       wait_delivered_count(setup_addr, 1);
       setup_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
