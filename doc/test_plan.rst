@@ -381,6 +381,9 @@ Prefetch stops, wake after replay and live loop buffer enable
        is requested, released, stopped and exited. No prefetch read may be
        presented from the stopped cycle to 40 cycles after the exit, and the
        accept comes two cycles after the last beat or three after the request.
+       In other trials the fetch waits on the prefetch reads at the request.
+       Those reads are kept, ``o_qactive`` is high while stopped, and the code
+       goes on after the exit.
      - written
    * - No prefetch read of a zeroized slot is presented from the cycle after
        the ``KEY_ZEROIZE`` write

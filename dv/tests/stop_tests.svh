@@ -346,6 +346,52 @@ task automatic stop_qchannel_trial(input string label, input code_image p, input
   xip_park();
 endtask
 
+// The fetch waits on prefetch reads held behind ARREADY when the channel is requested. A read
+// that a lookup has joined is kept, holds o_qactive high while stopped, and is presented after the
+// exit, so the code goes on.
+int unsigned stop_joined_active;
+
+task automatic stop_joined_trial(input string label, input code_image p, input int index);
+  logic [31:0] line;
+  int          from_ar;
+  int unsigned delivered;
+  bit          done;
+  bit          active;
+
+  line = xip_line(p.bundles[index].addr);
+  u_core.prog = p;
+  stop_prepare(STOP_PRESENTED, line, 32'd0, 2);
+  from_ar = stop_ar_log.size();
+  xip_redirect(p.bundles[index].addr);
+  stop_run(STOP_PRESENTED, from_ar, 0);
+
+  // the fetch has run into the lines that the prefetches read and waits for them
+  delivered = u_core.checked;
+  repeat (10) @(posedge clk);
+  while (u_core.checked != delivered) begin
+    delivered = u_core.checked;
+    repeat (10) @(posedge clk);
+  end
+  fork
+    u_q.request(done);
+    begin
+      repeat (rng_range(4, 16)) @(posedge clk);
+      u_xmem.release_all();
+    end
+  join
+  if (!done) tb_fail({label, ": request not accepted"});
+  stop_check_accept(label);
+  active = 1'b0;
+  repeat (10) begin
+    @(posedge clk);
+    if (qactive === 1'b1) active = 1'b1;
+  end
+  if (active) stop_joined_active++;
+  xip_exit(label);
+  xip_run(40);
+  xip_park();
+endtask
+
 task automatic test_prefetch_stop_qchannel();
   code_image plain;
   code_image encrypted;
@@ -376,6 +422,7 @@ task automatic test_prefetch_stop_qchannel();
   stop_held_reads = 0;
   stop_violations = 0;
   stop_trials = 0;
+  stop_joined_active = 0;
   foreach (images[k]) begin
     for (int s = 0; s < 3; s++) begin
       for (int run = 3; run <= 10; run++) begin
@@ -386,9 +433,17 @@ task automatic test_prefetch_stop_qchannel();
                             images[k], index, run, stop_state_e'(s), rng_range(4, 16));
       end
     end
+    for (int trial = 0; trial < 4; trial++) begin
+      index = 40 + rng_range(0, 60);
+      while ((images[k].bundles[index].addr & 32'h1F) >= 16) index++;
+      stop_joined_trial($sformatf("prefetch_stop_qchannel %s joined %0d", (k == 0) ? "plain" : "encrypted", trial),
+                        images[k], index);
+    end
   end
   stop_core();
+  tb_measure("prefetch_stop_qchannel_joined_trials_with_qactive", $sformatf("%0d", stop_joined_active));
   stop_report("prefetch_stop_qchannel");
+  if (XIP_EN && stop_joined_active == 0) tb_fail("prefetch_stop_qchannel: o_qactive never high for a joined prefetch read");
 endtask
 
 // A zeroize stops the prefetches of its own slot from the cycle after the KEY_ZEROIZE write. The
