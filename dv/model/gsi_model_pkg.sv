@@ -740,6 +740,11 @@ package gsi_model_pkg;
     protected bit ft_next;
     protected bit park_at_present;
 
+    // The bundles after that fall-through bundle follow the cut rules as if it had been cut two
+    // cycles before it is presented, which backpressure can make later than its cut here.
+    protected bit x_fall_through;
+    protected int unsigned x_fall_through_gap;
+
     // Loops in fetch order. A bundle that needs a loop restart carries the stack to resume with.
     protected timing_loop_level_t fstack[$];
     protected int unsigned capture_bundles;
@@ -796,6 +801,8 @@ package gsi_model_pkg;
       ft_lbuf_en = 1;
       ft_next = 0;
       park_at_present = 0;
+      x_fall_through = 0;
+      x_fall_through_gap = 0;
       loop_restarts = 0;
       captures_dropped = 0;
       replay_loop_backs = 0;
@@ -1042,6 +1049,8 @@ package gsi_model_pkg;
         fetch_pc = next;
         earliest_cut = cycle + gap;
       end
+      x_fall_through = fall_through;
+      x_fall_through_gap = 32'(earliest_cut - cycle);
     endfunction
 
     protected function bit holds(int unsigned serial);
@@ -1086,6 +1095,7 @@ package gsi_model_pkg;
       ft_sample_pending = 0;
       ft_next = 0;
       park_at_present = 0;
+      x_fall_through = 0;
       parked = still_parked;
       fetch_ended = 0;
       fetch_pc = d_restart_target;
@@ -1143,6 +1153,7 @@ package gsi_model_pkg;
         ft_sample_pending = 0;
         ft_next = 0;
         park_at_present = 0;
+        x_fall_through = 0;
         inflight.delete();
         parked = 0;
         fetch_ended = 0;
@@ -1177,6 +1188,12 @@ package gsi_model_pkg;
         d_restart_stack = x_restart_stack;
         x_valid = 0;
         x_restart = 0;
+
+        // presented in the next cycle, so taken as cut in the one before this
+        if (x_fall_through && (cycle - 1 + x_fall_through_gap > earliest_cut)) begin
+          earliest_cut = cycle - 1 + x_fall_through_gap;
+        end
+        x_fall_through = 0;
       end
 
       // cut into X

@@ -796,6 +796,7 @@ task automatic test_wake_after_replay();
     if (latched) replay_drain_lap(from);
   end
   u_core.ready_percent = 100;
+  u_core.auto_wake = 1'b1;
   run_until_checked(u_core.checked + 20);
   stop_core();
   repeat (4) @(posedge clk);
@@ -829,6 +830,7 @@ end
 
 always @(negedge clk) begin
   if (lbuf_written) begin
+    if (u_core.trace) $display("lbuf %0d: CTRL.LBUF_EN %0d from cycle %0d", stop_cycle, lbuf_value, stop_cycle + 1);
     model.set_lbuf_en(lbuf_value);
     lbuf_writes++;
     lbuf_written = 1'b0;
@@ -836,10 +838,14 @@ always @(negedge clk) begin
 end
 
 // CTRL with the loop buffer enable as given and static mode on, its access phase in the given
-// cycle. The call is made at the falling edge two cycles before.
+// cycle. The call is made just after the clock edge two cycles before, so the APB master marks
+// itself busy ahead of the falling edge.
 task automatic lbuf_write_at(input longint unsigned access, input bit value);
-  if (stop_cycle + 3 > access) tb_fail($sformatf("lbuf_en_live: write for cycle %0d asked in cycle %0d", access, stop_cycle));
-  do @(negedge clk); while (stop_cycle + 3 < access);
+  if (stop_cycle + 2 > access) tb_fail($sformatf("lbuf_en_live: write for cycle %0d asked in cycle %0d", access, stop_cycle));
+  do begin
+    @(posedge clk);
+    #1;
+  end while (stop_cycle + 2 < access);
   u_apb.write_expect(REG_CTRL, {29'd0, value, 1'b1, 1'b1}, 1'b0);
 endtask
 
@@ -855,9 +861,10 @@ function automatic void lbuf_program(output loop_shape outer, output loop_shape 
   follow.wait_item = 1;
   plain = make_loop(3, rng_range(2, 4), 1'b0);
 
-  // the second loop directly after the first, so its setup is the fall-through of the replay
+  // The second loop directly after the first, so its setup is the fall-through of the replay. The
+  // lead bundles leave room for a write before the first setup is cut.
   prog = new();
-  for (int i = 0; i < 3; i++) void'(prog.plain_bundle(cfg));
+  for (int i = 0; i < 8; i++) void'(prog.plain_bundle(cfg));
   emit_loop(cfg, outer);
   emit_loop(cfg, follow);
   void'(prog.plain_bundle(cfg));
@@ -871,18 +878,19 @@ function automatic void lbuf_program(output loop_shape outer, output loop_shape 
   prog.place(TCM_BASE + 32'h2C00 + 2 * rng_range(0, 7));
 endfunction
 
-// One write of CTRL.LBUF_EN in every cycle of a lap, clearing and setting, in static TCM code,
-// so the timing model checks the cycle of every bundle
+// One write of CTRL.LBUF_EN in every cycle of a lap, clearing and setting, then a clear in each
+// cycle around the cuts of the outer and nested setups followed by a set in each later cycle. The
+// code is static TCM code, so the timing model checks the cycle of every bundle.
 task automatic test_lbuf_en_live();
   loop_shape       outer;
   loop_shape       follow;
-  int unsigned     setup_addr;
-  longint unsigned setup_at;
+  int unsigned     lap_addr;
+  longint unsigned lap_at;
   longint unsigned lap_cycles;
   bit              value;
 
   lbuf_program(outer, follow);
-  setup_addr = prog.bundles[outer.setup_index].addr;
+  lap_addr = prog.bundles[0].addr;
   use_core_defaults();
   u_core.watchdog_limit = 1000;
   lbuf_track = 1'b0;
@@ -891,23 +899,45 @@ task automatic test_lbuf_en_live();
   lbuf_writes = 0;
 
   // length of a lap with the loop buffer on
-  wait_delivered_count(setup_addr, 1);
-  setup_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
-  wait_delivered_count(setup_addr, 1);
-  lap_cycles = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle - setup_at;
+  wait_delivered_count(lap_addr, 1);
+  lap_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+  wait_delivered_count(lap_addr, 1);
+  lap_cycles = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle - lap_at;
   tb_measure("lbuf_en_live_lap_cycles", $sformatf("%0d", lap_cycles));
 
-  // a write in each cycle of the lap, from five cycles after the outer setup is delivered
+  // one write in each cycle of the lap, from five cycles after its first bundle is delivered
   value = 1'b1;
   for (longint unsigned offset = 5; offset < lap_cycles + 5; offset++) begin
     for (int direction = 0; direction < 2; direction++) begin
-      wait_delivered_count(setup_addr, 1);
-      setup_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+      wait_delivered_count(lap_addr, 1);
+      lap_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
       value = !value;
-      lbuf_write_at(setup_at + offset, value);
+      lbuf_write_at(lap_at + offset, value);
     end
   end
-  wait_delivered_count(setup_addr, 1);
+
+  // a clear around the cuts of the two setups of the outer loop, then a set in each later cycle
+  for (longint unsigned clear = 5; clear <= 12; clear++) begin
+    for (longint unsigned offset = clear + 3; offset < lap_cycles + 5; offset++) begin
+      wait_delivered_count(lap_addr, 1);
+      lap_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+      lbuf_write_at(lap_at + clear, 1'b0);
+      lbuf_write_at(lap_at + offset, 1'b1);
+    end
+  end
+
+  // the same with decode backpressure
+  u_core.ready_percent = 70;
+  for (longint unsigned clear = 5; clear <= 12; clear++) begin
+    for (longint unsigned offset = clear + 3; offset < lap_cycles + 5; offset += 2) begin
+      wait_delivered_count(lap_addr, 1);
+      lap_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+      lbuf_write_at(lap_at + clear, 1'b0);
+      lbuf_write_at(lap_at + offset, 1'b1);
+    end
+  end
+  u_core.ready_percent = 100;
+  wait_delivered_count(lap_addr, 1);
   run_until_checked(u_core.checked + 20);
   stop_core();
   repeat (4) @(posedge clk);
