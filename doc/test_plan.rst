@@ -377,10 +377,12 @@ Prefetch stops, wake after replay and live loop buffer enable
    * - No prefetch read is presented from the first stopped cycle of a
        Q-Channel request
      - ``prefetch_stop_qchannel``
-     - The same three states, then the core spins in the TCM and the channel
-       is requested, released, stopped and exited. No prefetch read may be
-       presented from the stopped cycle to 40 cycles after the exit, and the
-       accept comes two cycles after the last beat or three after the request.
+     - The same three states, set up by a short probe at the start of a line
+       that jumps back to the TCM spin loop, so no lookup joins the prefetch
+       reads. The channel is requested, released, stopped and exited. No
+       prefetch read may be presented from the stopped cycle to 40 cycles after
+       the exit, and the accept comes two cycles after the last beat or three
+       after the request.
        In other trials the fetch waits on the prefetch reads at the request.
        Those reads are kept, ``o_qactive`` is high while stopped, and the code
        goes on after the exit.

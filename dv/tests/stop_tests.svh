@@ -307,26 +307,37 @@ task automatic stop_check_accept(input string label);
   end
 endtask
 
-// The core runs into the lines, then spins in the TCM so that no lookup restarts the prefetcher,
-// and the Q-Channel is requested. No prefetch read may be presented from the stop park_end the end
-// of the trial, after the exit.
-task automatic stop_qchannel_trial(input string label, input code_image p, input int index, input int run,
-                                   input stop_state_e state, input int hold);
-  logic [31:0] line;
-  logic [31:0] cold_line;
-  int          from_ar;
-  bit          done;
+// A probe of two bundles at the start of a line jumps back to the TCM spin loop. Once the BTB
+// predicts the jump, the probe's block is the only lookup outside the TCM, so the prefetches of the
+// next lines are never joined by a lookup and none may go on the bus from the stop to the end of
+// the trial, after the exit.
+localparam logic [31:0] STOP_PROBE = XIP_BASE + 32'hE00;
+
+function automatic code_image stop_probe(input logic [31:0] line);
+  code_image p;
+  p = new();
+  p.entry = line;
+  void'(xip_segment(p, line, line + 2, XIP_PARK, 3));
+  p.main_count = p.bundles.size();
+  if (p.limit > line + 16) tb_fail("prefetch_stop_qchannel: the probe leaves the first packet of its line");
+  return p;
+endfunction
+
+task automatic stop_qchannel_trial(input string label, input code_image probe, input stop_state_e state,
+                                   input int hold);
+  logic [31:0]     line;
+  logic [31:0]     cold_line;
+  int              from_ar;
+  bit              done;
   longint unsigned stop;
 
-  line = xip_line(p.bundles[index].addr);
-  cold_line = xip_line(p.limit) + 32'h400;
-  u_core.prog = p;
-  stop_prepare(state, line, cold_line, 2);
+  line = xip_line(probe.entry);
+  cold_line = line - 32'h200;
+  stop_prepare(state, line, cold_line);
   from_ar = stop_ar_log.size();
-  xip_redirect(p.bundles[index].addr);
-  stop_run(state, from_ar, run);
-  xip_redirect(XIP_PARK);
-  repeat (2) @(posedge clk);
+  u_core.prog = probe;
+  xip_redirect(probe.entry);
+  stop_run(state, from_ar, 6);
   fork
     u_q.request(done);
     begin
@@ -396,27 +407,37 @@ task automatic test_prefetch_stop_qchannel();
   code_image plain;
   code_image encrypted;
   code_image images[2];
+  code_image probes[2];
   int        unused;
   int        index;
 
   plain = stop_program(XIP_BASE + 32'h100, WAIT_NONE, unused);
   encrypted = xip_clone(plain, XIP_PAGE);
   images = '{plain, encrypted};
+  probes = '{stop_probe(STOP_PROBE), stop_probe(STOP_PROBE + XIP_PAGE)};
   xip_clear_env();
   xip_set_region(0, XIP_BASE, XIP_BASE + XIP_PAGE - 1, 1'b1, 1'b0, 1'b0, 1'b0, rng32());
   xip_set_region(1, XIP_BASE + XIP_PAGE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b0, rng32());
   xip_set_key(0, xip_random_key());
-  xip_ext_images = {plain, encrypted};
+  xip_ext_images = {plain, encrypted, probes[0], probes[1]};
   use_core_defaults();
   u_core.watchdog_limit = 1000;
   u_xmem.latency_min = 6;
   u_xmem.latency_max = 6;
   xip_setup(plain, 32'd0);
+
+  // warm laps, and the probes run until the BTB predicts their jumps
   foreach (images[k]) begin
     u_core.prog = images[k];
     xip_redirect(images[k].entry);
     xip_run(images[k].bundles.size() + 2);
     xip_park();
+    u_core.prog = probes[k];
+    repeat (3) begin
+      xip_redirect(probes[k].entry);
+      xip_run(2);
+      xip_park();
+    end
   end
   stop_reached = '{0, 0, 0};
   stop_held_reads = 0;
@@ -425,12 +446,10 @@ task automatic test_prefetch_stop_qchannel();
   stop_joined_active = 0;
   foreach (images[k]) begin
     for (int s = 0; s < 3; s++) begin
-      for (int run = 3; run <= 10; run++) begin
-        index = 40 + rng_range(0, 60);
-        while ((images[k].bundles[index].addr & 32'h1F) >= 16) index++;
-        stop_qchannel_trial($sformatf("prefetch_stop_qchannel %s %s run %0d", (k == 0) ? "plain" : "encrypted",
-                                      stop_state_name(stop_state_e'(s)), run),
-                            images[k], index, run, stop_state_e'(s), rng_range(4, 16));
+      for (int trial = 0; trial < 8; trial++) begin
+        stop_qchannel_trial($sformatf("prefetch_stop_qchannel %s %s trial %0d", (k == 0) ? "plain" : "encrypted",
+                                      stop_state_name(stop_state_e'(s)), trial),
+                            probes[k], stop_state_e'(s), rng_range(4, 16));
       end
     end
     for (int trial = 0; trial < 4; trial++) begin
