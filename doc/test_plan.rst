@@ -411,12 +411,14 @@ Prefetch stops, wake after replay and live loop buffer enable
        watchdog catches a lost wake.
      - written
    * - ``CTRL.LBUF_EN`` written with live loop levels
-     - ``lbuf_en_live``, ``lbuf_en_live_random``
+     - ``lbuf_en_live``, ``lbuf_en_live_backpressure``,
+       ``lbuf_en_live_random``
      - One write in each cycle of a lap with a nested buffered loop, a buffered
        loop as the fall-through of its replay with a wait bundle in its body,
        and a loop run from fetch, clearing and setting, in static TCM code.
        Then a clear around the cuts of the two nested setups and a set in each
-       later cycle, with decode always ready and with backpressure. Random loop
+       later cycle, with decode always ready, and in the backpressure run with
+       decode ready 70% of the cycles. Random loop
        programs with writes every 2 to 60 cycles, backpressure, interrupts with
        loop-stack saves, re-executes and completed redirects. The model checks
        the stream and the timing model every bundle's cycle.

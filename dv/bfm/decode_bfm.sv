@@ -524,6 +524,7 @@ module decode_bfm
       end
     end
     if (timing.out_of_scope) fail("timing model left static TCM code");
+    timing.trace = trace;
     if (trace && timing.expect_parked() != timing_parked) begin
       $display("core %0d: timing model %s", cycle, timing.expect_parked() ? "parks" : "leaves the park");
     end

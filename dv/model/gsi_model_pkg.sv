@@ -766,6 +766,7 @@ package gsi_model_pkg;
 
     // a cut bundle that is outside the static TCM timing rules
     bit out_of_scope;
+    bit trace;
     timing_record_t presented_log[$];
 
     function new(gsi_model source_model);
@@ -1013,6 +1014,10 @@ package gsi_model_pkg;
       bundle = model.decode(fetch_pc);
       if (model.loops_enabled && (model.loop_fault_in(bundle, fstack_as_model()) != FAULT_CODE_NONE)) begin
         bundle = model.faulted_bundle(fetch_pc, FAULT_CODE_LOOP);
+      end
+      if (trace) begin
+        $display("timing %0d: cut 0x%08h%s, stack depth %0d, capture %0d, replay %0d", cycle, fetch_pc,
+                 fall_through ? " (fall-through of a replay)" : "", fstack.size(), capture_active(), replaying());
       end
       x_bundle = bundle;
       x_valid = 1;

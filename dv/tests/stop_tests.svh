@@ -899,8 +899,9 @@ endfunction
 
 // One write of CTRL.LBUF_EN in every cycle of a lap, clearing and setting, then a clear in each
 // cycle around the cuts of the outer and nested setups followed by a set in each later cycle. The
-// code is static TCM code, so the timing model checks the cycle of every bundle.
-task automatic test_lbuf_en_live();
+// code is static TCM code, so the timing model checks the cycle of every bundle. The backpressure
+// run starts with the second sweep under decode backpressure.
+task automatic test_lbuf_en_live(input bit backpressure);
   loop_shape       outer;
   loop_shape       follow;
   int unsigned     lap_addr;
@@ -924,6 +925,20 @@ task automatic test_lbuf_en_live();
   lap_cycles = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle - lap_at;
   tb_measure("lbuf_en_live_lap_cycles", $sformatf("%0d", lap_cycles));
 
+  // the clear-then-set sweep again with decode backpressure
+  if (backpressure) begin
+    u_core.ready_percent = 70;
+    for (longint unsigned clear = 5; clear <= 12; clear++) begin
+      for (longint unsigned offset = clear + 3; offset < lap_cycles + 5; offset += 2) begin
+        wait_delivered_count(lap_addr, 1);
+        lap_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+        lbuf_write_at(lap_at + clear, 1'b0);
+        lbuf_write_at(lap_at + offset, 1'b1);
+      end
+    end
+    u_core.ready_percent = 100;
+  end
+
   // one write in each cycle of the lap, from five cycles after its first bundle is delivered
   value = 1'b1;
   for (longint unsigned offset = 5; offset < lap_cycles + 5; offset++) begin
@@ -944,18 +959,6 @@ task automatic test_lbuf_en_live();
       lbuf_write_at(lap_at + offset, 1'b1);
     end
   end
-
-  // the same with decode backpressure
-  u_core.ready_percent = 70;
-  for (longint unsigned clear = 5; clear <= 12; clear++) begin
-    for (longint unsigned offset = clear + 3; offset < lap_cycles + 5; offset += 2) begin
-      wait_delivered_count(lap_addr, 1);
-      lap_at = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
-      lbuf_write_at(lap_at + clear, 1'b0);
-      lbuf_write_at(lap_at + offset, 1'b1);
-    end
-  end
-  u_core.ready_percent = 100;
   wait_delivered_count(lap_addr, 1);
   run_until_checked(u_core.checked + 20);
   stop_core();
@@ -1041,7 +1044,8 @@ task automatic run_stop_test(input string test, output bit found);
     "prefetch_stop_zeroize":  test_prefetch_stop_zeroize();
     "prefetch_ahead":         test_prefetch_ahead();
     "wake_after_replay":      test_wake_after_replay();
-    "lbuf_en_live":           test_lbuf_en_live();
+    "lbuf_en_live":           test_lbuf_en_live(1'b0);
+    "lbuf_en_live_backpressure": test_lbuf_en_live(1'b1);
     "lbuf_en_live_random":    test_lbuf_en_live_random();
     default: found = 1'b0;
   endcase
