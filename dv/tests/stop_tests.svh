@@ -177,7 +177,7 @@ task automatic stop_prepare(input stop_state_e state, input logic [31:0] stop_li
 endtask
 
 // Park on the wait bundle with the prefetch reads of the next lines in the given state, release
-// the bus while parked, and check that no prefetch read is presented park_end the wake
+// the bus while parked, and check that no prefetch read is presented until the wake
 task automatic stop_park_trial(input string label, input code_image p, input int wait_index, input int lead,
                                input stop_state_e state, input int hold);
   logic [31:0]     wait_addr;
