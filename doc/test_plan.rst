@@ -772,3 +772,74 @@ design's own assertion on the same count held.
      - Every register is written, read-only ones included, and a dictionary
        word.
      - port cover
+
+Prefetch stops, wake after replay and live loop buffer enable
+==============================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 40 12
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - No prefetch read is presented from the first stopped cycle of a park
+     - ``prefetch_stop_sleep``, ``prefetch_stop_wait``
+     - Sleep and wait-for-frame bundles near the end of a cached line,
+       plaintext and encrypted, reached 2 to 9 bundles after a redirect. The
+       prefetch reads of the next lines are allocated behind a demand read
+       held on AR, presented with ``ARREADY`` low, or issued with their beats
+       held. The bus is released while parked, and a monitor checks that only
+       a read presented before the stopped cycle is accepted until the wake.
+       The code after the wake runs through the lines whose reads were dropped.
+     - written
+   * - No prefetch read is presented from the first stopped cycle of a
+       Q-Channel request
+     - ``prefetch_stop_qchannel``
+     - The same three states, set up by a short probe at the start of a line
+       that jumps back to the TCM spin loop, so no lookup joins the prefetch
+       reads. The channel is requested, released, stopped and exited. No
+       prefetch read may be presented from the stopped cycle to 40 cycles after
+       the exit, and the accept comes two cycles after the last beat or three
+       after the request.
+       In other trials the fetch waits on the prefetch reads at the request.
+       Those reads are kept, ``o_qactive`` is high while stopped, and the code
+       goes on after the exit.
+     - written
+   * - No prefetch read of a zeroized slot is presented from the cycle after
+       the ``KEY_ZEROIZE`` write
+     - ``prefetch_stop_zeroize``
+     - The same three states under each key slot in turn, the zeroize while
+       the core spins in the TCM. The zeroized code then faults and reads
+       nothing.
+     - written
+   * - A prefetch stays two lines ahead of straight external code
+     - ``prefetch_ahead``
+     - One cold pass through 1,000 straight bundles, plaintext and encrypted, at
+       first-beat latencies of 8 and 16 cycles. Demand misses per line in the
+       steady state must be zero. Bundles and bytes per cycle are measured
+       beside the rate that the bus limit of 8 bytes a cycle allows.
+     - written
+   * - A wait bundle after a replay keeps its wake across a redirect
+     - ``wake_after_replay``
+     - A buffered loop whose fall-through is a wait bundle, in static TCM code.
+       A wake in each of the replay's last three cycles and in the cycle the
+       wait bundle is first presented, with and without a wake latched before
+       the park, and an interrupt in each cycle from the wake until the wait
+       bundle is resolved. The timing model checks every bundle's cycle and the
+       watchdog catches a lost wake.
+     - written
+   * - ``CTRL.LBUF_EN`` written with live loop levels
+     - ``lbuf_en_live``, ``lbuf_en_live_backpressure``,
+       ``lbuf_en_live_random``
+     - One write in each cycle of a lap with a nested buffered loop, a buffered
+       loop as the fall-through of its replay with a wait bundle in its body,
+       and a loop run from fetch, clearing and setting, in static TCM code.
+       Then a clear around the cuts of the two nested setups and a set in each
+       later cycle, with decode always ready, and in the backpressure run with
+       decode ready 70% of the cycles. Random loop
+       programs with writes every 2 to 60 cycles, backpressure, interrupts with
+       loop-stack saves, re-executes and completed redirects. The model checks
+       the stream and the timing model every bundle's cycle.
+     - written
