@@ -438,6 +438,12 @@ stored. A bundle that a BTB entry predicted taken and that resolves not taken re
 that entry, except for a conditional branch. Bundles fetched in static mode do not
 train.
 
+Training takes effect a few cycles after the resolve. The in-flight queue registers it,
+gshare moves the counter in the next cycle and the BTB writes its entry one cycle after
+that. A lookup sees the new counter from the second cycle after the resolve and the new
+BTB entry from the third. Two trainings of one BTB set in consecutive cycles see each
+other in resolve order. No fixed cost depends on this timing.
+
 Front-end corrections
 ---------------------
 

@@ -62,30 +62,69 @@ module gsi_btb
     end
   end
 
-  // training
-  pkt_addr_t                train_pkt;
-  logic                     train_bank;
-  set_t                     train_set;
-  tag_t                     train_tag;
-  logic      [BTB_WAYS-1:0] train_match;
-  logic                     train_any_match;
-  logic                     train_match_way;
-  logic                     train_alloc;
-  logic                     train_drop;
-  logic                     train_way;
-  logic                     inval_bank;
-  set_t                     inval_set;
+  // training lookup
+  // Training is looked up in one cycle and written in the next, to keep the set compare off the
+  // write enables of every entry. The pending write is forwarded to a lookup of its own set, so
+  // back-to-back training of one set sees it.
+  pkt_addr_t                  train_pkt;
+  logic                       train_bank;
+  set_t                       train_set;
+  tag_t                       train_tag;
+  logic                       train_pending;
+  logic        [BTB_WAYS-1:0] train_valid;
+  tag_t        [BTB_WAYS-1:0] train_tags;
+  parcel_idx_t [BTB_WAYS-1:0] train_exits;
+  logic                       train_victim;
+  logic        [BTB_WAYS-1:0] train_match;
+  logic                       train_any_match;
+  logic                       train_match_way;
+  logic                       train_alloc;
+  logic                       train_drop;
+  logic                       train_way;
+  logic                       inval_bank;
+  set_t                       inval_set;
 
-  assign train_pkt  = i_train.exit_pc[PC_W-1:3];
+  // registered training write
+  logic                       write_alloc_r;
+  logic                       write_drop_r;
+  logic                       write_bank_r;
+  set_t                       write_set_r;
+  logic                       write_way_r;
+  tag_t                       write_tag_r;
+  parcel_idx_t                write_exit_r;
+  ctrl_kind_e                 write_kind_r;
+  pc_t                        write_target_r;
+  logic                       write_two_packets_r;
+
+  assign train_pkt = i_train.exit_pc[PC_W-1:3];
   assign train_bank = train_pkt[0];
-  assign train_set  = train_pkt[BTB_SET_W:1];
-  assign train_tag  = train_pkt[TAG_LSB+BTB_TAG_W-1:TAG_LSB];
+  assign train_set = train_pkt[BTB_SET_W:1];
+  assign train_tag = train_pkt[TAG_LSB+BTB_TAG_W-1:TAG_LSB];
+
+  assign train_pending = (write_alloc_r || write_drop_r) && (write_bank_r == train_bank) &&
+      (write_set_r == train_set);
 
   always_comb begin
     for (int w = 0; w < BTB_WAYS; w++) begin
-      train_match[w] = valid_r[train_bank][train_set][w] &&
-          (tag_r[train_bank][train_set][w] == train_tag) &&
-          (exit_r[train_bank][train_set][w] == i_train.exit_pc[2:0]);
+      train_valid[w] = valid_r[train_bank][train_set][w];
+      train_tags[w]  = tag_r[train_bank][train_set][w];
+      train_exits[w] = exit_r[train_bank][train_set][w];
+    end
+    train_victim = victim_r[train_bank][train_set];
+    if (train_pending) begin
+      train_valid[write_way_r] = write_alloc_r;
+      if (write_alloc_r) begin
+        train_tags[write_way_r]  = write_tag_r;
+        train_exits[write_way_r] = write_exit_r;
+        train_victim             = !write_way_r;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      train_match[w] = train_valid[w] && (train_tags[w] == train_tag) &&
+          (train_exits[w] == i_train.exit_pc[2:0]);
     end
   end
 
@@ -100,13 +139,37 @@ module gsi_btb
   always_comb begin
     if (train_any_match) begin
       train_way = train_match_way;
-    end else if (!valid_r[train_bank][train_set][0]) begin
+    end else if (!train_valid[0]) begin
       train_way = 1'b0;
-    end else if (!valid_r[train_bank][train_set][1]) begin
+    end else if (!train_valid[1]) begin
       train_way = 1'b1;
     end else begin
-      train_way = victim_r[train_bank][train_set];
+      train_way = train_victim;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_alloc_r <= 1'b0;
+      write_drop_r  <= 1'b0;
+      write_bank_r  <= 1'b0;
+      write_set_r   <= '0;
+      write_way_r   <= 1'b0;
+    end else begin
+      write_alloc_r <= train_alloc;
+      write_drop_r  <= train_drop;
+      write_bank_r  <= train_bank;
+      write_set_r   <= train_set;
+      write_way_r   <= train_alloc ? train_way : train_match_way;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_tag_r         <= train_tag;
+    write_exit_r        <= i_train.exit_pc[2:0];
+    write_kind_r        <= i_train.kind;
+    write_target_r      <= i_train.target;
+    write_two_packets_r <= i_train.two_packets;
   end
 
   assign inval_bank = i_inval_pkt[0];
@@ -121,24 +184,24 @@ module gsi_btb
       if (i_inval_valid) begin
         valid_r[inval_bank][inval_set][i_inval_way] <= 1'b0;
       end
-      if (train_drop) begin
-        valid_r[train_bank][train_set][train_match_way] <= 1'b0;
+      if (write_drop_r) begin
+        valid_r[write_bank_r][write_set_r][write_way_r] <= 1'b0;
       end
-      if (train_alloc) begin
-        valid_r[train_bank][train_set][train_way] <= 1'b1;
-        victim_r[train_bank][train_set]           <= !train_way;
+      if (write_alloc_r) begin
+        valid_r[write_bank_r][write_set_r][write_way_r] <= 1'b1;
+        victim_r[write_bank_r][write_set_r]             <= !write_way_r;
       end
     end
   end
 
   // entry payload
   always_ff @(posedge i_clk) begin
-    if (train_alloc) begin
-      tag_r[train_bank][train_set][train_way]    <= train_tag;
-      exit_r[train_bank][train_set][train_way]   <= i_train.exit_pc[2:0];
-      kind_r[train_bank][train_set][train_way]   <= i_train.kind;
-      target_r[train_bank][train_set][train_way] <= i_train.target;
-      two_packets_r[train_bank][train_set][train_way] <= i_train.two_packets;
+    if (write_alloc_r) begin
+      tag_r[write_bank_r][write_set_r][write_way_r]         <= write_tag_r;
+      exit_r[write_bank_r][write_set_r][write_way_r]        <= write_exit_r;
+      kind_r[write_bank_r][write_set_r][write_way_r]        <= write_kind_r;
+      target_r[write_bank_r][write_set_r][write_way_r]      <= write_target_r;
+      two_packets_r[write_bank_r][write_set_r][write_way_r] <= write_two_packets_r;
     end
   end
 

@@ -365,7 +365,17 @@ module tb_ftg;
     m_seq_lpred = lp;
   endfunction
 
-  // BTB and gshare training, applied after the fetch-side invalidate
+  // BTB write of the previous cycle's training, looked up then and written now
+  bit           w_pending;
+  bit           w_alloc;
+  int           w_bank;
+  int           w_set;
+  int           w_way;
+  model_entry_t w_entry;
+
+  // Training moves its gshare counter in its own cycle. Its BTB way is chosen from the table with
+  // the pending write applied, and the write lands one cycle later, after that cycle's
+  // fetch-side invalidate.
   function automatic void model_train();
     pkt_addr_t pkt;
     int        bank;
@@ -373,6 +383,29 @@ module tb_ftg;
     int        match;
     int        way;
     bit        inval_hits;
+    bit        pend_valid;
+    bit        pend_alloc;
+    int        pend_bank;
+    int        pend_set;
+    int        pend_way;
+
+    // pending write from the previous cycle
+    pend_valid = w_pending;
+    pend_alloc = w_alloc;
+    pend_bank  = w_bank;
+    pend_set   = w_set;
+    pend_way   = w_way;
+    if (w_pending) begin
+      if (w_alloc) begin
+        m_btb[w_bank][w_set][w_way] = w_entry;
+        m_next[w_bank][w_set] = !w_way;
+      end else begin
+        m_btb[w_bank][w_set][w_way].valid = 0;
+      end
+    end
+    w_pending = 0;
+
+    // this cycle's training, looked up before this cycle's invalidate
     pkt   = train.exit_pc[30:3];
     bank  = pkt[0];
     set   = pkt[6:1];
@@ -382,15 +415,19 @@ module tb_ftg;
           m_btb[bank][set][w].exit_parcel == train.exit_pc[2:0])
         match = w;
     end
-    // the way is chosen from the table as it was before this cycle's invalidate
     if (match >= 0) way = match;
     else if (!m_btb[bank][set][0].valid) way = 0;
     else if (!m_btb[bank][set][1].valid) way = 1;
     else way = m_next[bank][set];
+
+    // the invalidate loses to a write of the same entry
     if (inval_valid) begin
-      m_btb[inval_pkt[0]][inval_pkt[6:1]][inval_way].valid = 0;
+      inval_hits = pend_valid && pend_alloc && pend_bank == int'(inval_pkt[0]) &&
+                   pend_set == int'(inval_pkt[6:1]) && pend_way == int'(inval_way);
+      if (!inval_hits) m_btb[inval_pkt[0]][inval_pkt[6:1]][inval_way].valid = 0;
       n_inval++;
     end
+
     if (!train_valid) return;
     n_train++;
     if (train.kind == CTRL_BRANCH) begin
@@ -400,21 +437,30 @@ module tb_ftg;
       if (!train.taken && m_ctr[i] != 0) m_ctr[i]--;
     end
     if (train.taken && is_transfer(train.kind)) begin
-      m_btb[bank][set][way].valid = 1;
-      m_btb[bank][set][way].tag = pkt[18:7];
-      m_btb[bank][set][way].exit_parcel = train.exit_pc[2:0];
-      m_btb[bank][set][way].kind = train.kind;
-      m_btb[bank][set][way].target = train.target;
-      m_btb[bank][set][way].two_packets = train.two_packets;
-      m_next[bank][set] = !way;
+      w_pending = 1;
+      w_alloc = 1;
+      w_bank = bank;
+      w_set = set;
+      w_way = way;
+      w_entry.valid = 1;
+      w_entry.tag = pkt[18:7];
+      w_entry.exit_parcel = train.exit_pc[2:0];
+      w_entry.kind = train.kind;
+      w_entry.target = train.target;
+      w_entry.two_packets = train.two_packets;
     end else if (!train.taken && train.btb_hit && train.kind != CTRL_BRANCH && match >= 0) begin
-      m_btb[bank][set][match].valid = 0;
+      w_pending = 1;
+      w_alloc = 0;
+      w_bank = bank;
+      w_set = set;
+      w_way = match;
     end
   endfunction
 
   function automatic void model_reset();
     foreach (m_btb[b, s, w]) m_btb[b][s][w].valid = 0;
     foreach (m_next[b, s]) m_next[b][s] = 0;
+    w_pending = 0;
     foreach (m_ctr[i]) m_ctr[i] = 2;
     foreach (m_ras[i]) m_ras[i] = '0;
     foreach (m_commit[i]) m_commit[i] = '0;
