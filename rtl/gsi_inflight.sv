@@ -45,11 +45,15 @@ module gsi_inflight
   } entry_t;
 
   entry_t                       entry_r        [INFLIGHT_DEPTH];
+  entry_t                       deliver_entry;
   logic    [INFLIGHT_IDX_W-1:0] head_r;
   logic    [INFLIGHT_IDX_W-1:0] tail_r;
   count_t                       count_r;
 
-  // oldest entry
+  // The oldest entry and the loop levels of the one after it are kept in registers of their own,
+  // so a resolve reads them without a mux from the head pointer.
+  entry_t                       head_entry_r;
+  loop_stack_t                  next_lstack_r;
   entry_t                       head;
   header_t                      deliver_header;
   pc_t                          head_seq_next;
@@ -58,7 +62,7 @@ module gsi_inflight
   logic                         resolve;
   logic                         pop;
 
-  assign head            = entry_r[head_r];
+  assign head            = head_entry_r;
   assign head_seq_next   = head.pc + PC_W'(head.len);
   assign head_exit_pc    = head_seq_next - 1'b1;
   assign empty           = (count_r == '0);
@@ -90,10 +94,7 @@ module gsi_inflight
   end
 
   // loop state after the oldest entry, for a redirect tied to it
-  logic [INFLIGHT_IDX_W-1:0] next_idx;
-
-  assign next_idx              = head_r + 1'b1;
-  assign o_restart_next_lstack = entry_r[next_idx].lstack;
+  assign o_restart_next_lstack = next_lstack_r;
   assign o_restart_next_valid  = (count_r > count_t'(1));
   assign o_restart_loop_pop    = head.loop_pop;
   assign o_restart_faulted     = head.faulted;
@@ -115,19 +116,43 @@ module gsi_inflight
     end
   end
 
+  always_comb begin
+    deliver_entry.pc          = i_deliver_bundle.pc;
+    deliver_entry.len         = i_deliver_bundle.len;
+    deliver_entry.kind        = deliver_header.ctrl;
+    deliver_entry.faulted     = (i_deliver_bundle.fault != FAULT_NONE);
+    deliver_entry.waits       = (deliver_header.wait_kind != WAIT_NONE);
+    deliver_entry.static_mode = i_deliver_bundle.static_mode;
+    deliver_entry.btb_hit     = i_deliver_bundle.btb_hit;
+    deliver_entry.btb_way     = i_deliver_bundle.btb_way;
+    deliver_entry.ckpt        = i_deliver_bundle.ckpt;
+    deliver_entry.loop_pop    = deliver_header.loop_pop;
+    deliver_entry.lstack      = i_deliver_lstack;
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_deliver) begin
-      entry_r[tail_r].pc          <= i_deliver_bundle.pc;
-      entry_r[tail_r].len         <= i_deliver_bundle.len;
-      entry_r[tail_r].kind        <= deliver_header.ctrl;
-      entry_r[tail_r].faulted     <= (i_deliver_bundle.fault != FAULT_NONE);
-      entry_r[tail_r].waits       <= (deliver_header.wait_kind != WAIT_NONE);
-      entry_r[tail_r].static_mode <= i_deliver_bundle.static_mode;
-      entry_r[tail_r].btb_hit     <= i_deliver_bundle.btb_hit;
-      entry_r[tail_r].btb_way     <= i_deliver_bundle.btb_way;
-      entry_r[tail_r].ckpt        <= i_deliver_bundle.ckpt;
-      entry_r[tail_r].loop_pop    <= deliver_header.loop_pop;
-      entry_r[tail_r].lstack      <= i_deliver_lstack;
+      entry_r[tail_r] <= deliver_entry;
+    end
+  end
+
+  // head copies
+  // A pop takes the entry after the head, or the delivered one when that is the only entry left.
+  // The copies are loaded regardless of whether the entry they name exists, because nothing reads
+  // them before it does.
+  logic [INFLIGHT_IDX_W-1:0] next_idx;
+  logic [INFLIGHT_IDX_W-1:0] after_next_idx;
+
+  assign next_idx       = head_r + 1'b1;
+  assign after_next_idx = head_r + INFLIGHT_IDX_W'(2);
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      head_entry_r  <= (count_r == count_t'(1)) ? deliver_entry : entry_r[next_idx];
+      next_lstack_r <= (count_r == count_t'(2)) ? i_deliver_lstack : entry_r[after_next_idx].lstack;
+    end else begin
+      if (empty) head_entry_r <= deliver_entry;
+      if (count_r == count_t'(1)) next_lstack_r <= i_deliver_lstack;
     end
   end
 
@@ -156,8 +181,7 @@ module gsi_inflight
         train_r.ghr     <= head.ckpt.ghr;
         train_r.btb_hit <= head.btb_hit;
         train_r.btb_way <= head.btb_way;
-        // Offset plus length past eight parcels means the bundle ends in the next packet. This
-        // keeps the full-width exit adder off the path from the head pointer.
+        // Offset plus length past eight parcels means the bundle ends in the next packet.
         train_r.two_packets <= (5'(head.pc[2:0]) + 5'(head.len)) > 5'd8;
       end
     end
@@ -188,6 +212,12 @@ module gsi_inflight
   a_again_needs_redirect :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_exe_valid && i_exe_again) |-> i_exe_redirect);
+  a_head_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !empty |-> (head_entry_r == entry_r[head_r]));
+  a_next_lstack_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_restart_next_valid |-> (next_lstack_r == entry_r[head_r+1'b1].lstack));
   a_restart_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_exe_redirect && !empty) |-> !$isunknown(
