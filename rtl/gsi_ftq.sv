@@ -80,15 +80,32 @@ module gsi_ftq
   logic                        t_offer_early;
   logic                        alloc;
   logic                        waiting;
+  logic                        waiting_r;
+  logic                        next_waiting_r;
   logic                        fill;
   ptr_t                        fetch_next_ptr;
   ptr_t                        fetch_after_ptr;
   ftq_idx_t                    first_idx;
-  ftq_idx_t                    next_idx;
   logic                        first_second;
   logic                        next_second;
   logic                        next_waiting;
   logic                        t_issued;
+
+  // One-hot copy of the fetch index. The candidate reads select with it directly, so no index
+  // decode sits between the fetch pointer and the cache tag compare.
+  logic        [FTQ_DEPTH-1:0] first_sel_r;
+  logic        [FTQ_DEPTH-1:0] next_sel;
+  ftq_idx_t                    fetch_load;
+
+  // entries at the fetch position and the one after it
+  block_t                      first_block;
+  pkt_addr_t                   first_second_pkt;
+  block_pred_t                 first_pred;
+  logic                        first_pred_valid;
+  block_t                      next_block;
+  block_pred_t                 next_pred;
+  logic                        next_pred_valid;
+  logic                        next_follows;
 
   // positions after the first and the second candidate
   ptr_t                        after0_ptr;
@@ -112,21 +129,45 @@ module gsi_ftq
   // A kill only concerns the block after the one allocated in the previous cycle.
   assign o_t_killed = i_t_kill && fresh_valid_r;
   assign alloc = t_offer && !o_t_killed;
-  assign waiting = fetch_r != tail_r;
+  assign waiting = waiting_r;
   assign fill = i_pred_valid && fresh_valid_r;
 
   // fetch candidates
   assign fetch_next_ptr = fetch_r + 1'b1;
   assign first_idx = fetch_r[FTQ_IDX_W-1:0];
-  assign next_idx = fetch_next_ptr[FTQ_IDX_W-1:0];
   assign fetch_after_ptr = fetch_r + ptr_t'(2);
+  assign next_sel = {first_sel_r[FTQ_DEPTH-2:0], first_sel_r[FTQ_DEPTH-1]};
+
+  always_comb begin
+    first_block      = '0;
+    first_second_pkt = '0;
+    first_pred       = '0;
+    first_pred_valid = 1'b0;
+    next_block       = '0;
+    next_pred        = '0;
+    next_pred_valid  = 1'b0;
+    next_follows     = 1'b0;
+    for (int i = 0; i < FTQ_DEPTH; i++) begin
+      if (first_sel_r[i]) begin
+        first_block      = first_block | blocks_r[i];
+        first_second_pkt = first_second_pkt | second_pkt_r[i];
+        first_pred       = first_pred | preds_r[i];
+        first_pred_valid = first_pred_valid | pred_valid_r[i];
+      end
+      if (next_sel[i]) begin
+        next_block      = next_block | blocks_r[i];
+        next_pred       = next_pred | preds_r[i];
+        next_pred_valid = next_pred_valid | pred_valid_r[i];
+        next_follows    = next_follows | follows_r[i];
+      end
+    end
+  end
+
   assign first_second = !fetch_part_r && needs_second(
-      pred_valid_r[first_idx], preds_r[first_idx].exit_valid, preds_r[first_idx].exit_second
+      first_pred_valid, first_pred.exit_valid, first_pred.exit_second
   );
-  assign next_second = needs_second(
-      pred_valid_r[next_idx], preds_r[next_idx].exit_valid, preds_r[next_idx].exit_second
-  );
-  assign next_waiting = fetch_next_ptr != tail_r;
+  assign next_second = needs_second(next_pred_valid, next_pred.exit_valid, next_pred.exit_second);
+  assign next_waiting = next_waiting_r;
   assign t_follows_first = i_t_block.pkt == last_second_pkt_r;
   assign t_follows_second = i_t_block.pkt == last_after_pkt_r;
 
@@ -147,9 +188,9 @@ module gsi_ftq
     if (waiting) begin
       // first packet from the queue
       o_cand_valid[0] = 1'b1;
-      o_cand_pkt[0]   = fetch_part_r ? second_pkt_r[first_idx] : blocks_r[first_idx].pkt;
-      o_cand_attr[0]  = blocks_r[first_idx].attr[fetch_part_r];
-      o_cand_entry[0] = fetch_part_r ? '0 : blocks_r[first_idx].entry;
+      o_cand_pkt[0]   = fetch_part_r ? first_second_pkt : first_block.pkt;
+      o_cand_attr[0]  = first_block.attr[fetch_part_r];
+      o_cand_entry[0] = fetch_part_r ? '0 : first_block.entry;
       o_cand_part[0]  = fetch_part_r;
       o_cand_ptr[0]   = fetch_r;
       after0_ptr      = first_second ? fetch_r : fetch_next_ptr;
@@ -158,8 +199,8 @@ module gsi_ftq
       // second packet: same block, next queued block, or the T block
       if (first_second) begin
         o_cand_valid[1]    = 1'b1;
-        o_cand_pkt[1]      = second_pkt_r[first_idx];
-        o_cand_attr[1]     = blocks_r[first_idx].attr[1];
+        o_cand_pkt[1]      = first_second_pkt;
+        o_cand_attr[1]     = first_block.attr[1];
         o_cand_consecutive = 1'b1;
         o_cand_part[1]     = 1'b1;
         o_cand_ptr[1]      = fetch_r;
@@ -167,12 +208,11 @@ module gsi_ftq
         after1_part        = 1'b0;
       end else if (next_waiting) begin
         o_cand_valid[1] = 1'b1;
-        o_cand_pkt[1] = blocks_r[next_idx].pkt;
-        o_cand_attr[1] = blocks_r[next_idx].attr[0];
-        o_cand_entry[1] = blocks_r[next_idx].entry;
+        o_cand_pkt[1] = next_block.pkt;
+        o_cand_attr[1] = next_block.attr[0];
+        o_cand_entry[1] = next_block.entry;
         o_cand_ptr[1] = fetch_next_ptr;
-        o_cand_consecutive = fetch_part_r ? follows_r[next_idx] :
-            (blocks_r[next_idx].pkt == second_pkt_r[first_idx]);
+        o_cand_consecutive = fetch_part_r ? next_follows : (next_block.pkt == first_second_pkt);
         after1_ptr = next_second ? fetch_next_ptr : fetch_after_ptr;
         after1_part = next_second;
       end else if (t_offer_early) begin
@@ -265,6 +305,38 @@ module gsi_ftq
 
   assign fresh_valid_nxt = alloc && !i_flush && !i_fix_valid;
 
+  always_comb begin
+    fetch_load = fetch_nxt[FTQ_IDX_W-1:0];
+    if (i_flush) begin
+      fetch_load = tail_r[FTQ_IDX_W-1:0];
+    end else if (i_fix_valid) begin
+      fetch_load = i_fix_ptr[FTQ_IDX_W-1:0] + 1'b1;
+    end
+  end
+
+  // The pointer compares for blocks waiting at and after the fetch position are registered, to
+  // keep them off the candidate select.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r      <= 1'b0;
+      next_waiting_r <= 1'b1;
+    end else if (i_flush || i_fix_valid) begin
+      waiting_r      <= 1'b0;
+      next_waiting_r <= 1'b1;
+    end else begin
+      waiting_r      <= fetch_nxt != tail_nxt;
+      next_waiting_r <= (fetch_nxt + 1'b1) != tail_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_sel_r <= FTQ_DEPTH'(1);
+    end else begin
+      first_sel_r <= FTQ_DEPTH'(1) << fetch_load;
+    end
+  end
+
   // control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -352,6 +424,12 @@ module gsi_ftq
   a_pred_follows_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fresh_valid_r && !i_flush && !i_fix_valid) |-> i_pred_valid);
+  a_waiting_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (waiting_r == (fetch_r != tail_r)) && (next_waiting_r == (fetch_next_ptr != tail_r)));
+  a_first_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    first_sel_r == (FTQ_DEPTH'(1) << first_idx));
   a_fix_ptr_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_fix_valid && !i_flush) |-> (i_fix_ptr - head_r) < count);
