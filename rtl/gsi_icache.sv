@@ -152,7 +152,6 @@ module gsi_icache
   logic       [  XREADS-1:0]                               nx_kill_now;
 
   // the request of each ID belongs to its next read when it has one
-  logic       [  XREADS-1:0]                               req_alloc;
   logic       [  XREADS-1:0]                               req_killed;
   logic       [  XREADS-1:0]                               req_wanted;
   logic       [  XREADS-1:0]                               req_join;
@@ -206,6 +205,8 @@ module gsi_icache
   // order of waiting requests, per kind: set when the odd ID holds the older one
   logic       [XREADS/2-1:0]                               older_r;
   logic       [XREADS/2-1:0]                               older_nxt;
+  logic       [XREADS/2-1:0]                               even_kept;
+  logic       [XREADS/2-1:0]                               odd_kept;
 
   // prefetch request
   logic       [ IC_WAYS-1:0]                               pf_hit;
@@ -499,7 +500,6 @@ module gsi_icache
   // park has already dropped every packet that could wait.
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
-      req_alloc[id] = fb_alloc[id] || nx_alloc[id];
       req_killed[id] = nx_valid_r[id] ? (nx_killed_r[id] || nx_kill_now[id]) :
                                         (fb_killed_r[id] || fb_kill_now[id]);
       req_wanted[id] = nx_valid_r[id] ? nx_wanted_r[id] : fb_wanted_r[id];
@@ -935,16 +935,13 @@ module gsi_icache
 
   // Requests to the external port. The port takes the lower ID first, so of two waiting reads of
   // one kind only the older one is shown, to keep the reads in fetch order.
+  // The order bit follows the request kept alone, so a new request always lands behind it without
+  // the lookup result, and two requests that start together leave the even ID first.
   always_comb begin
     for (int kind = 0; kind < XREADS / 2; kind++) begin
-      older_nxt[kind] = older_r[kind];
-      if (req_alloc[2*kind] && req_alloc[2*kind+1]) begin
-        older_nxt[kind] = 1'b0;
-      end else if (req_alloc[2*kind]) begin
-        older_nxt[kind] = fb_req_r[2*kind+1] && !i_req_issued[2*kind+1];
-      end else if (req_alloc[2*kind+1]) begin
-        older_nxt[kind] = !(fb_req_r[2*kind] && !i_req_issued[2*kind]);
-      end
+      even_kept[kind] = fb_req_r[2*kind] && !i_req_issued[2*kind];
+      odd_kept[kind] = fb_req_r[2*kind+1] && !i_req_issued[2*kind+1];
+      older_nxt[kind] = (even_kept[kind] && odd_kept[kind]) ? older_r[kind] : odd_kept[kind];
       o_req_valid[2*kind]   = fb_req_r[2*kind] && !(fb_req_r[2*kind+1] && older_r[kind]) &&
                               !req_gate[2*kind];
       o_req_valid[2*kind+1] = fb_req_r[2*kind+1] && !(fb_req_r[2*kind] && !older_r[kind]) &&
