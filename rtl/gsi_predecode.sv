@@ -49,6 +49,33 @@ module gsi_predecode
     output logic                          o_wait_parked
 );
 
+  // Address plus a signed offset and a bias of 0, 8 or 16 parcels, as a carry-select adder of
+  // three sections, so the carry chain is a third of the address long. Synthesis otherwise
+  // builds these sums as ripple adders behind the last-slot select. The low section can carry
+  // two, because of the bias.
+  localparam int unsigned ADD_LOW = 11;
+  localparam int unsigned ADD_MID = 22;
+
+  typedef logic [ADD_MID-ADD_LOW:0] add_mid_t;
+  typedef logic [PC_W-ADD_MID-1:0] add_high_t;
+
+  function automatic pc_t add_offset(pc_t base, pc_t offset, logic [4:0] bias);
+    logic      [ADD_LOW+1:0] low;
+    add_mid_t  [        2:0] mid_sum;
+    add_mid_t                mid;
+    add_high_t [        1:0] high_sum;
+    low = {2'b00, base[ADD_LOW-1:0]} + {2'b00, offset[ADD_LOW-1:0]} + (ADD_LOW + 2)'(bias);
+    for (int carry = 0; carry < 3; carry++) begin
+      mid_sum[carry] = {1'b0, base[ADD_MID-1:ADD_LOW]} + {1'b0, offset[ADD_MID-1:ADD_LOW]} +
+          add_mid_t'(carry);
+    end
+    for (int carry = 0; carry < 2; carry++) begin
+      high_sum[carry] = base[PC_W-1:ADD_MID] + offset[PC_W-1:ADD_MID] + add_high_t'(carry);
+    end
+    mid = low[ADD_LOW+1] ? mid_sum[2] : low[ADD_LOW] ? mid_sum[1] : mid_sum[0];
+    return {high_sum[mid[ADD_MID-ADD_LOW]], mid[ADD_MID-ADD_LOW-1:0], low[ADD_LOW-1:0]};
+  endfunction
+
   header_t           header;
   slot_t             last_slot;
   logic              illegal;
@@ -93,12 +120,12 @@ module gsi_predecode
                    illegal ? FAULT_ILLEGAL : FAULT_NONE;
 
   // addresses
-  assign seq_next = i_pc + pc_t'(i_len);
+  assign seq_next = add_offset(i_pc, pc_t'(i_len), 5'd0);
   assign exit_pc = seq_next - 1'b1;
   assign direct_offset = pc_t'({
     {(PC_W - XFER_OFFSET_W) {last_slot[XFER_OFFSET_W-1]}}, last_slot[XFER_OFFSET_W-1:0]
   });
-  assign direct_target = i_pc + direct_offset;
+  assign direct_target = add_offset(i_pc, direct_offset, 5'd0);
 
   // taken transfers found by predecode
   assign hinted = i_static_mode ? (header.hint && is_direct(
@@ -154,10 +181,10 @@ module gsi_predecode
   pkt_addr_t next_second;
   pkt_addr_t next_third;
 
-  assign seq_plus_one    = i_pc + pc_t'(i_len) + pc_t'(PACKET_PARCELS);
-  assign seq_plus_two    = i_pc + pc_t'(i_len) + pc_t'(2 * PACKET_PARCELS);
-  assign direct_plus_one = i_pc + direct_offset + pc_t'(PACKET_PARCELS);
-  assign direct_plus_two = i_pc + direct_offset + pc_t'(2 * PACKET_PARCELS);
+  assign seq_plus_one    = add_offset(i_pc, pc_t'(i_len), 5'(PACKET_PARCELS));
+  assign seq_plus_two    = add_offset(i_pc, pc_t'(i_len), 5'(2 * PACKET_PARCELS));
+  assign direct_plus_one = add_offset(i_pc, direct_offset, 5'(PACKET_PARCELS));
+  assign direct_plus_two = add_offset(i_pc, direct_offset, 5'(2 * PACKET_PARCELS));
 
   always_comb begin
     o_next      = seq_next;
