@@ -43,11 +43,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 mutants:
 	python3 scripts/mutants.py run --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/mutants
 
-# full-size synthesis of the default build
+# full-size synthesis of the default build; SYNTH_BUILD names another build list (full8k)
+SYNTH_BUILD ?= full
+
 synth:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "synth: FLOW_HOME is not set, so the PDK libraries can't be found"; exit 1; fi
 	@mkdir -p $(OUT)/synth
-	$(SYNTH) $(TOP) syn/gsi_ifu.sdc $(OUT)/synth $(RTL_LIST) rtl/build/full.f 2>&1 | tee $(OUT)/synth/synth.log
+	$(SYNTH) $(TOP) syn/gsi_ifu.sdc $(OUT)/synth $(RTL_LIST) rtl/build/$(SYNTH_BUILD).f 2>&1 | tee $(OUT)/synth/synth.log
 	@if grep -E "$(SYNTH_LOG_ERRORS)" $(OUT)/synth/synth.log; then echo "synth: constraints not applied or clock out of reach"; exit 1; fi
 
 # protocol models, outside CI
@@ -83,5 +85,5 @@ gls: $(GLS_NETLIST)
 	@grep -qx "TEST smoke PASSED" $(OUT)/gls/smoke.log || { echo "gls: smoke did not pass"; exit 1; }
 	@if grep -E "^(ERROR|FATAL)" $(OUT)/gls/reset.log $(OUT)/gls/smoke.log; then echo "gls: errors in the logs"; exit 1; fi
 
-$(OUT)/synth/$(TOP).v: $(wildcard rtl/*.sv) $(RTL_LIST) rtl/build/full.f syn/gsi_ifu.sdc tools/synth.tcl
+$(OUT)/synth/$(TOP).v: $(wildcard rtl/*.sv) $(RTL_LIST) rtl/build/$(SYNTH_BUILD).f syn/gsi_ifu.sdc tools/synth.tcl
 	$(MAKE) synth
