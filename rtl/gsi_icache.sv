@@ -714,14 +714,19 @@ module gsi_icache
         fb_req_nxt[id]     = 1'b1;
       end
 
+      // Nothing reads the cover and kill bits of a free buffer, so they clear while it is free
+      // instead of at its allocation, which keeps the lookup result off them. A read allocated
+      // after a zeroize issues with its slot cleared, so the external port kills its beats and the
+      // line is never installed.
+      if (fb_free[id]) begin
+        fb_covered_nxt[id] = 1'b0;
+        fb_killed_nxt[id]  = 1'b0;
+      end
+
       if (fb_alloc[id]) begin
         fb_busy_nxt[id]     = 1'b1;
         fb_id_busy_nxt[id]  = 1'b1;
         fb_req_nxt[id]      = 1'b1;
-        fb_covered_nxt[id]  = 1'b0;
-        // A read allocated after a zeroize issues with its slot cleared, so the external port
-        // kills its beats and the line is never installed.
-        fb_killed_nxt[id]   = 1'b0;
         fb_inv_wait_nxt[id] = 1'b0;
         fb_bvalid_nxt[id]   = '0;
       end
