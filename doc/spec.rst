@@ -631,7 +631,9 @@ bundles follow the same rules in `Sleep and wake`_. A wake in cycle w from then 
 the latched wake in the first parked cycle, releases it. The successor (the next
 replayed bundle, or the fall-through at the exit) is presented in cycle w+3, or in the
 cycle after the wait bundle is accepted if that is later. A redirect that drops a
-replayed wait bundle whose park used the latched wake sets the latch again. Once the
+replayed wait bundle whose park has been released, by the latched wake or by a wake in
+a parked cycle, sets the latch again, and one whose park has not been released leaves
+the latch as it is. Once the
 wait bundle is accepted, the parked replay counts as held for configuration writes.
 
 A dictionary or region write while parked in replay drops the capture and parks the
@@ -657,8 +659,8 @@ bundle is presented in cycle 50 presents the wait bundle in cycle 51 and its suc
 in cycle 54 when the wake came in cycle 51 or during the replay (in cycle 48, 49 or
 50, say), and in cycle w+3 for a wake in a cycle w after 51. A redirect that drops the
 wait bundle follows the rules in `Sleep and wake`_. It sets the latch again when the
-park used the latched wake, and it leaves a latched wake in place when it comes before
-the park begins.
+park has been released, by the latched wake or by a wake after the park began, and it
+leaves a latched wake in place when it comes before the park begins.
 
 Loop buffer enable
 ~~~~~~~~~~~~~~~~~~
@@ -1220,10 +1222,11 @@ releases it in that cycle, and the successor is presented three cycles later. A 
 in any other cycle is latched. A parked front end with the latch set releases in its
 first parked cycle and clears the latch, so a wait bundle that finds a wake pending
 costs two bubbles like a correction. A redirect that drops a wait bundle whose park
-used the latched wake sets the latch again, also when the park is released by the
-latch in the cycle of the redirect. A redirect that drops a wait bundle whose park has
-not begun leaves the latch as it is, and one that drops a wait bundle whose park was
-released by a wake in a parked cycle does not set it. The park also stops the
+has been released, by the latched wake or by a wake in a parked cycle, sets the latch
+again, because the wait bundle will be delivered again and must find its wake. This
+holds also when the park is released in the cycle of the redirect. A redirect that
+drops a wait bundle whose park has not been released, or has not begun, leaves the
+latch as it is. The park also stops the
 prefetcher from the cycle after the correction (see `Prefetch`_). A wake in the cycle
 of a redirect is taken first and the redirect after it. Reset clears the latch.
 
