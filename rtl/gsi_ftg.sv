@@ -42,7 +42,7 @@ module gsi_ftg
     input  logic                      i_wait_resolved,
     input  logic                      i_wait_dropped,
     input  logic                      i_loop_park,
-    input  logic                      i_loop_park_used,
+    input  logic                      i_loop_release,
     input  logic                      i_park_defer,
     output logic                      o_held,
     output logic                      o_parked,
@@ -150,8 +150,9 @@ module gsi_ftg
   logic        deferring;
   logic        defer_begin;
 
-  // One bit for every parked wait bundle that has not completed, oldest in bit 0, set when its
-  // park used the latched wake. A redirect drops those bundles, so it gives their wakes back.
+  // One bit for every parked wait bundle that has not completed, oldest in bit 0, set once its
+  // park is released, by the latch or by a wake in a parked cycle. A redirect that drops a
+  // released wait bundle gives its wake back, because the bundle comes again and parks again.
   localparam int unsigned WAIT_QUEUE = INFLIGHT_DEPTH + 2;
   logic [WAIT_QUEUE-1:0] wait_valid_r;
   logic [WAIT_QUEUE-1:0] wait_valid_nxt;
@@ -581,18 +582,23 @@ module gsi_ftg
       wait_valid_nxt = wait_valid_r >> 1;
       wait_used_nxt  = wait_used_r >> 1;
     end
-    // A deferred park that begins in the cycle of a redirect still takes the latched wake first.
     if (defer_begin) begin
-      if (wake_pending_r) begin
-        wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
-      end
       wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
     end
-    // A loop restart keeps the delivered bundles and drops at most the parked wait bundle in X,
-    // which is the youngest entry. A deferred park has no entry yet.
     wait_youngest = wait_valid_nxt & ~(wait_valid_nxt >> 1);
+
+    // A park released in the cycle of a restart takes its wake before the restart drops it. The
+    // park being released is always the youngest entry, a deferred one included, because nothing
+    // younger is delivered while it holds.
+    if (release_park || (i_loop_release && !i_loop_park)) begin
+      wait_used_nxt = wait_used_nxt | wait_youngest;
+    end
+
+    // A loop restart keeps the delivered bundles and drops at most the parked wait bundle in X,
+    // which is the youngest entry. A deferred park has no entry yet. A replayed wait bundle that
+    // is released in the cycle of a redirect, before its delivery, is dropped without an entry.
     wait_drop = i_exe_restart_valid && !i_exe_redirect && i_wait_dropped && !defer_r;
-    wake_return   = (restore_commit && (wait_used_nxt != '0)) ||
+    wake_return   = (restore_commit && ((wait_used_nxt != '0) || (i_loop_park && i_loop_release))) ||
         (wait_drop && ((wait_used_nxt & wait_youngest) != '0));
     if (restore_commit) begin
       wait_valid_nxt = '0;
@@ -607,9 +613,9 @@ module gsi_ftg
         end
         wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
       end
-      // a replayed wait bundle parks the replay, and its wake may have come from this latch
+      // replayed wait bundle
       if (i_loop_park) begin
-        if (i_loop_park_used) begin
+        if (i_loop_release) begin
           wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
         end
         wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
@@ -712,6 +718,16 @@ module gsi_ftg
   a_wait_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (park_push || i_loop_park || defer_begin) |-> !wait_valid_r[WAIT_QUEUE-1]);
+
+  a_release_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && release_park && !restart_valid && !i_loop_park && (wait_valid_nxt != '0)) |=>
+    ((wait_used_r & wait_valid_r & ~(wait_valid_r >> 1)) != '0));
+
+  a_released_redirect_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && restore_commit && !i_wait_resolved && ((wait_used_r & wait_valid_r) != '0)) |=>
+    wake_pending_r);
 
   a_parked_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r && !wake_now) |-> !o_t_valid);

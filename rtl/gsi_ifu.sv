@@ -127,7 +127,7 @@ module gsi_ifu
   logic                      replay_parked;
   logic                      loop_wake_taken;
   logic                      loop_park;
-  logic                      loop_park_used;
+  logic                      loop_release;
   logic                      loop_park_defer;
   logic                      parked;
   logic                      park_deferred;
@@ -316,7 +316,7 @@ module gsi_ifu
     .i_wait_resolved    (wait_resolved),
     .i_wait_dropped     (x_held && x_wait_parked),
     .i_loop_park        (loop_park),
-    .i_loop_park_used   (loop_park_used),
+    .i_loop_release     (loop_release),
     .i_park_defer       (loop_park_defer),
     .o_held             (held),
     .o_parked           (parked),
@@ -484,7 +484,7 @@ module gsi_ifu
     .o_wake_taken      (loop_wake_taken),
     .o_wake_clear      (wake_clear),
     .o_loop_park       (loop_park),
-    .o_loop_park_used  (loop_park_used),
+    .o_loop_release    (loop_release),
     .o_park_defer      (loop_park_defer),
     .o_replay_parked   (replay_parked)
   );

@@ -48,7 +48,7 @@ module gsi_loop
     output logic              o_wake_taken,
     output logic              o_wake_clear,
     output logic              o_loop_park,
-    output logic              o_loop_park_used,
+    output logic              o_loop_release,
     output logic              o_park_defer,
     output logic              o_replay_parked
 );
@@ -455,14 +455,14 @@ module gsi_loop
   end
 
   // Every replayed wait bundle joins the FTG's record of parks, so that a redirect that drops it
-  // gives back the latched wake it used. A park released before its wait bundle is delivered
+  // after its release gives the wake back. A park released before its wait bundle is delivered
   // joins at the release, because a redirect can drop the bundle before it is delivered. In a
-  // redirect cycle a wake is still ours, which is the wake taken first, but the latch stays.
+  // redirect cycle a wake is still ours, which is the wake taken first, and the FTG gives it back.
   logic early_rel;
 
-  assign early_rel = rel_now && (gate_r == GATE_NONE) && !(deliver && is_wait) && !i_exe_redirect;
+  assign early_rel = rel_now && (gate_r == GATE_NONE) && !(deliver && is_wait);
   assign o_loop_park = early_rel || (deliver_ok && rep_r && is_wait && (pre_rel_r == 2'd0));
-  assign o_loop_park_used = rel_now && i_wake_pending;
+  assign o_loop_release = rel_now;
 
   // A wait bundle that parks the FTG from X while a replay runs, or while the bundle in D will
   // start one, is the fall-through of that replay, and its park waits until it is presented.

@@ -44,7 +44,7 @@ module loop_wake
   logic        wake_taken;
   logic        wake_clear;
   logic        loop_park;
-  logic        loop_park_used;
+  logic        loop_release;
   logic        replay_parked;
 
   gsi_loop u_dut (
@@ -88,7 +88,7 @@ module loop_wake
       .o_wake_taken        (wake_taken),
       .o_wake_clear        (wake_clear),
       .o_loop_park         (loop_park),
-      .o_loop_park_used    (loop_park_used),
+      .o_loop_release      (loop_release),
       .o_replay_parked     (replay_parked)
   );
 

@@ -107,7 +107,7 @@ module tb_ftg;
       .i_wait_resolved    (wait_resolved),
       .i_wait_dropped     (wait_dropped),
       .i_loop_park        (loop_park),
-      .i_loop_park_used   (loop_park_used),
+      .i_loop_release   (loop_release),
       .i_park_defer       (park_defer),
       .o_held             (held),
       .o_parked           (parked),
@@ -149,7 +149,7 @@ module tb_ftg;
   logic wait_resolved;
   logic wait_dropped;
   logic loop_park;
-  logic loop_park_used;
+  logic loop_release;
   bit m_t_valid;
   pkt_addr_t m_t_pkt;
   parcel_idx_t m_t_entry;
@@ -168,7 +168,7 @@ module tb_ftg;
   int n_inval, n_train, n_attr_hit, n_attr_tcm, n_entry_skip;
   int n_loop_back, n_loop_pops, n_loop_shared, n_loop_after_btb, n_hold, n_oldest;
   int n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_wait_dropped, n_loop_park;
-  int n_defer_begin, n_defer_latched;
+  int n_defer_begin, n_defer_latched, n_loop_release;
 
   function automatic pkt_attr_t model_attr(pkt_addr_t pkt);
     pkt_attr_t a;
@@ -569,23 +569,30 @@ module tb_ftg;
       m_ras[m_pred_state.ras_ptr] = m_pred_state.ras_top;
     end
 
-    // parked wait bundles not completed yet, and whether each used the latched wake
-    // A deferred park joins when it begins, with the latch it finds, before any redirect.
+    // parked wait bundles not completed yet, and whether each has been released
+    // A park released in the cycle of a restart is marked before the restart drops it.
     begin
       bit given_back;
       bit used;
       bit defer_begin;
+      bit released;
       used = m_pending || wake;
       defer_begin = m_defer && m_defer_seen && !hold;
+      released = m_parked && (wake || m_pending) && !e_deferring;
       if (wait_resolved) void'(m_wait_used.pop_front());
       if (defer_begin) begin
-        m_wait_used.push_back(m_pending);
+        m_wait_used.push_back(0);
         n_defer_begin++;
         if (m_pending) n_defer_latched++;
+      end
+      if ((released || (loop_release && !loop_park)) && (m_wait_used.size() > 0)) begin
+        m_wait_used[m_wait_used.size()-1] = 1;
+        if (!released) n_loop_release++;
       end
       given_back = 0;
       if (exe_valid && exe_redirect) begin
         foreach (m_wait_used[i]) given_back |= m_wait_used[i];
+        given_back |= loop_park && loop_release;
         m_wait_used.delete();
       end else if (exe_valid && wait_dropped && !m_defer) begin
         // a loop restart drops only the parked wait bundle in X, the youngest one
@@ -596,7 +603,7 @@ module tb_ftg;
           m_wait_used.push_back(used);
         end
         if (loop_park) begin
-          m_wait_used.push_back(loop_park_used);
+          m_wait_used.push_back(loop_release);
           n_loop_park++;
         end
       end
@@ -825,7 +832,7 @@ module tb_ftg;
     wait_dropped = 0;
     park_defer = 0;
     loop_park = 0;
-    loop_park_used = 0;
+    loop_release = 0;
     t_ready = 1;
     oldest_valid = 0;
     oldest_ckpt = '0;
@@ -856,7 +863,7 @@ module tb_ftg;
     wait_resolved = (m_wait_used.size() > 0) && ($urandom_range(3) == 0);
     wait_dropped = (m_wait_used.size() > 0) && ($urandom_range(1) == 0);
     loop_park = (m_wait_used.size() < 12) && ($urandom_range(99) < 2);
-    loop_park_used = $urandom_range(1);
+    loop_release = loop_park ? ($urandom_range(1) == 1) : ($urandom_range(99) < 2);
     park_defer = ($urandom_range(99) < 30);
     if (m_wait_used.size() >= 16) exe_valid = 1;
     t_ready = ($urandom_range(99) < w_ready);
@@ -1341,7 +1348,9 @@ module tb_ftg;
     bit  redirected;
     base_pc = {WINDOW_PKT + 28'd60, 3'd0};
     redirected = 0;
-    expect_latch = latch_before || ((wake_at >= 0) && (wake_at <= 3));
+    // a wake in the first parked cycle releases the park, so a redirect from then on gives it back
+    expect_latch = latch_before || ((wake_at >= 0) && (wake_at <= 3)) ||
+        ((wake_at == 4) && (redirect_at >= 1));
     do_reset(2);
     next_edge();
     exe_valid = 1;
@@ -1948,8 +1957,9 @@ module tb_ftg;
     $display(
         "X order: setups %0d, transfer pops %0d, loop-backs %0d, end pops %0d; hold %0d, oldest %0d",
         n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_hold, n_oldest);
-    $display("replay parks %0d, parks dropped by a loop restart %0d, deferred parks %0d (latched %0d)",
-             n_loop_park, n_wait_dropped, n_defer_begin, n_defer_latched);
+    $display(
+        "replay parks %0d (released later %0d), parks dropped by a loop restart %0d, deferred parks %0d (latched %0d)",
+        n_loop_park, n_loop_release, n_wait_dropped, n_defer_begin, n_defer_latched);
     wait (predecode_done);
     $display(
         "predecode: loop-backs %0d (as predicted %0d), loop corrections %0d, setups %0d, pops %0d, hinted %0d",

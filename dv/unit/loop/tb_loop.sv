@@ -194,7 +194,7 @@ module tb_loop;
       .o_wake_taken        (wake_taken),
       .o_wake_clear        (wake_clear),
       .o_loop_park         (),
-      .o_loop_park_used    (),
+      .o_loop_release      (),
       .o_park_defer        (),
       .o_replay_parked     (replay_parked)
   );
