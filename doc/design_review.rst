@@ -448,3 +448,32 @@ Review of loops, the cache and the external path
      - Unit ``icache/random*`` and ``icache/reset*``, ``xip_fetch.*``,
        ``xip_straight_rate``
      - These failed on the merged branch and pass with the change.
+   * - R4-9
+     - A wake taken in a parked cycle was lost when a redirect dropped the
+       wait bundle. The record of parks marked only a park that used the
+       latched wake, so the wait bundle delivered again (re-executed after an
+       interrupt, or refetched after an older branch's redirect) parked again
+       and waited for a wake that had already been taken. With a single wake
+       event the core stayed parked for good.
+     - high
+     - The specification now gives the rule under Sleep and wake: a redirect
+       that drops a wait bundle whose park has been released, by either kind
+       of wake, sets the latch again. The FTG marks the youngest entry of its
+       record of parks whenever its own park is released, and the loop unit
+       reports every release of a replayed park (``o_loop_release``), also
+       one in the cycle of a redirect before the wait bundle is delivered.
+       Assertions ``a_release_recorded`` and ``a_released_redirect_returns``
+       in the FTG check the mark and the wake given back.
+     - ``unit/ftg/replay_wake`` (a wake in the first parked cycle of a
+       deferred park, with a redirect in that cycle and in the two after it),
+       ``unit/ftg/random``, ``wake_after_replay``
+     - ``unit/ftg*`` and ``unit/loop*`` pass, and ``unit/ftg/replay_wake``
+       fails on the FTG without the change in its three new cases. The
+       top-level ``wake*``, ``loop_wait*`` and ``quiesce*`` tests pass except
+       ``wake_after_replay`` (both builds) and ``wake_interrupt`` (both
+       builds), and six ``static_timing`` seeds fail. All of them pass on the
+       design before the change, and they expect the old rule: the timing
+       model gives a wake back only for a park that used the latch, and
+       ``wake_interrupt`` expects no wake latched after an interrupt in the
+       cycle of a wake over an unresolved wait bundle. ``make lint`` and
+       ``make elab`` pass.
