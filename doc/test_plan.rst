@@ -308,8 +308,11 @@ Design review
      - written
    * - DR-5
      - ``wake_interrupt``, ``loop_fault_retry``
-     - Interrupt redirect while parked, a bus error on a loop-end bundle and
-       its retry, a re-execute redirect inside a loop.
+     - Interrupt redirect while parked, a wake in the redirect cycle that sets
+       the latch again for the next wait bundle, a wait bundle released by a
+       wake and then re-executed (``i_exe_again``) that leaves its park without
+       a second wake, a bus error on a loop-end bundle and its retry, a
+       re-execute redirect inside a loop.
      - written
    * - DR-6
      - ``btb_bubble``, ``btb_cold_target``
@@ -357,7 +360,7 @@ Design review
    * - R2-4
      - ``wake``, ``static_timing``
      - Wake before the wait bundle is delivered, a redirect that drops a wait
-       bundle after it used the latch.
+       bundle after its park was released, by the latch or by a wake.
      - written
    * - R2-5
      - ``loop_dict_write``
@@ -817,9 +820,12 @@ Prefetch stops, wake after replay and live loop buffer enable
    * - A prefetch stays two lines ahead of straight external code
      - ``prefetch_ahead``
      - One cold pass through 1,000 straight bundles, plaintext and encrypted, at
-       first-beat latencies of 8 and 16 cycles. Demand misses per line in the
-       steady state must be zero. Bundles and bytes per cycle are measured
-       beside the rate that the bus limit of 8 bytes a cycle allows.
+       first-beat latencies of 8 and 16 cycles, ``ARREADY`` high. In the
+       plaintext passes every demand read of the steady state presented in
+       cycle d must find each prefetch ID freed in cycle d-2 or later, or not
+       yet freed, where the freed cycle is taken from the last R beat of the
+       ID's latest read. Demand reads per line, bundles and bytes per cycle are
+       measured beside the rate that the bus limit of 8 bytes a cycle allows.
      - written
    * - A wait bundle after a replay keeps its wake across a redirect
      - ``wake_after_replay``
@@ -827,8 +833,10 @@ Prefetch stops, wake after replay and live loop buffer enable
        A wake in each of the replay's last three cycles and in the cycle the
        wait bundle is first presented, with and without a wake latched before
        the park, and an interrupt in each cycle from the wake until the wait
-       bundle is resolved. The timing model checks every bundle's cycle and the
-       watchdog catches a lost wake.
+       bundle is resolved. The timing model checks every bundle's cycle. A wait
+       bundle run again after the interrupt must leave its park on the latch
+       that the redirect set again, with its successor 3 cycles after it when
+       decode is ready, and no lap may need a second wake.
      - written
    * - ``CTRL.LBUF_EN`` written with live loop levels
      - ``lbuf_en_live``, ``lbuf_en_live_backpressure``,

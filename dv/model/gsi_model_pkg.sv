@@ -716,8 +716,8 @@ package gsi_model_pkg;
     protected bit wake_latch;
 
     // Every cut bundle gets a serial number. We keep the serials of the wait bundles whose
-    // park used the wake latch until they complete, because a redirect that drops any of them
-    // sets the latch again, and several can be in flight at once.
+    // park has been released, by the latch or by a wake in a parked cycle, until they complete.
+    // A redirect that drops any of them sets the latch again, and several can be in flight.
     protected int unsigned next_serial;
     protected int unsigned park_serial;
     protected int unsigned latch_parks[$];
@@ -1113,7 +1113,7 @@ package gsi_model_pkg;
 
     protected function void wake(bit event_now);
       if (parked && (cycle >= park_start) && (event_now || wake_latch)) begin
-        if (wake_latch && holds(park_serial)) latch_parks.push_back(park_serial);
+        if (holds(park_serial)) latch_parks.push_back(park_serial);
         wake_latch = 0;
         parked = 0;
         earliest_cut = (cycle + 1 > restart_floor) ? cycle + 1 : restart_floor;

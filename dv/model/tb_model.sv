@@ -588,7 +588,7 @@ module tb_model;
     // Two wait bundles in flight: sleep 0x600 takes the wake latched in cycle 1 and
     // wait-for-frame 0x60C is released by the wake in cycle 10. A re-execute of 0x600 in
     // cycle 14 drops both and sets the latch again. When 0x600 has completed before the
-    // redirect, only 0x60C is dropped and the latch stays clear.
+    // redirect, only 0x60C is dropped, and its park was released too, so the latch is set.
     latch_model = new();
     latch_model.set_static_all(1);
     void'(put_bundle(latch_model, 32'h600, make_header(1, 0, KIND_NONE, 0, WAIT_KIND_SLEEP), 32'h0));
@@ -618,21 +618,15 @@ module tb_model;
         end
         if (cycle == 13) check(!timing.expect_wake_latch(), $sformatf("timing: %s, latch clear before the redirect", label));
         if (cycle == 15) begin
-          check(timing.expect_wake_latch() == !resolve_first,
+          check(timing.expect_wake_latch(),
                 $sformatf("timing: %s, latch %0d after the redirect", label, timing.expect_wake_latch()));
         end
         timing.step(inputs);
       end
       // 0x600 in 4, 0x606 in 7, 0x60C in 8, 0x612 in 13, 0x618 in 14; after the redirect
       // 0x600 in 18 and, with the latch set again, 0x606 in 21 and 0x60C in 22
-      expected_addr = '{32'h600, 32'h606, 32'h60C, 32'h612, 32'h618, 32'h600};
-      expected_cycle = '{4, 7, 8, 13, 14, 18};
-      if (!resolve_first) begin
-        expected_addr.push_back(32'h606);
-        expected_addr.push_back(32'h60C);
-        expected_cycle.push_back(21);
-        expected_cycle.push_back(22);
-      end
+      expected_addr = '{32'h600, 32'h606, 32'h60C, 32'h612, 32'h618, 32'h600, 32'h606, 32'h60C};
+      expected_cycle = '{4, 7, 8, 13, 14, 18, 21, 22};
       check(seen_addr.size() == expected_addr.size(),
             $sformatf("timing: %s, %0d bundles presented, expected %0d", label, seen_addr.size(),
                       expected_addr.size()));

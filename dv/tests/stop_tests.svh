@@ -31,6 +31,20 @@ always @(posedge clk) begin
   end
 end
 
+// R monitor: the cycle in which each read's last beat is accepted
+typedef struct {
+  int unsigned     id;
+  longint unsigned cycle;
+} stop_rlast_t;
+
+stop_rlast_t stop_rlast_log[$];
+
+always @(posedge clk) begin
+  if (rst_n && m_rvalid === 1'b1 && m_rready === 1'b1 && m_rlast === 1'b1) begin
+    stop_rlast_log.push_back('{id: 32'(m_rid), cycle: stop_cycle});
+  end
+end
+
 function automatic bit stop_is_prefetch(input stop_ar_t read);
   return read.id >= 2;
 endfunction
@@ -566,10 +580,63 @@ function automatic void ahead_reads(input logic [31:0] first, input logic [31:0]
   end
 endfunction
 
+// Cycle in which the port frees the ID of a read, as seen at the ports: the cycle after its last
+// beat is accepted, or for an encrypted read issued in cycle i, cycle i+11 if that is later. A beat
+// held behind the previous line of its ID leaves later than this, so the value is a lower bound.
+// Zero when the last beat has not been accepted.
+function automatic longint unsigned ahead_freed(input stop_ar_t read, input bit encrypted);
+  longint unsigned freed;
+  freed = 0;
+  foreach (stop_rlast_log[i]) begin
+    if (stop_rlast_log[i].id == read.id && stop_rlast_log[i].cycle >= read.issued) begin
+      freed = stop_rlast_log[i].cycle + 1;
+      break;
+    end
+  end
+  if (freed != 0 && encrypted && freed < read.issued + 11) freed = read.issued + 11;
+  return freed;
+endfunction
+
+// A demand read of a line from first to last presented in cycle d needs both prefetch IDs busy
+// until cycle d-2: the latest read of each ID presented before d is freed in d-2 or later, or not
+// freed by then. An ID freed in d-3 or earlier could have taken the line before its lookup.
+function automatic int ahead_early_demands(input string label, input logic [31:0] first, input logic [31:0] last,
+                                           input int from, input bit encrypted, output int checked,
+                                           output int closest);
+  int              early;
+  int              latest;
+  longint unsigned d;
+  longint unsigned freed;
+  early = 0;
+  checked = 0;
+  closest = 1000;
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (stop_is_prefetch(stop_ar_log[i]) || stop_ar_log[i].issued == 0) continue;
+    if (xip_line(stop_ar_log[i].addr) < first || xip_line(stop_ar_log[i].addr) > last) continue;
+    d = stop_ar_log[i].presented;
+    for (int id = 2; id < 4; id++) begin
+      latest = -1;
+      for (int k = from; k < stop_ar_log.size(); k++) begin
+        if (stop_ar_log[k].id == id && stop_ar_log[k].presented < d && stop_ar_log[k].issued != 0) latest = k;
+      end
+      if (latest < 0) continue;
+      checked++;
+      freed = ahead_freed(stop_ar_log[latest], encrypted);
+      if (freed == 0 || freed >= d) continue;
+      if (int'(freed) - int'(d) < closest) closest = int'(freed) - int'(d);
+      if (freed + 2 >= d) continue;
+      early++;
+      $display("%s: demand read of 0x%08h presented in cycle %0d, but prefetch ID %0d (0x%08h, issued in cycle %0d) was freed in cycle %0d",
+               label, stop_ar_log[i].addr, d, id, stop_ar_log[latest].addr, stop_ar_log[latest].issued, freed);
+    end
+  end
+  return early;
+endfunction
+
 // One cold pass through straight code. The steady state leaves out the first four and the last
 // four lines, where the pass starts with demand misses and the prefetcher runs into the end.
-task automatic ahead_pass(input string label, input code_image p, output real bundles_per_cycle,
-                          output real demand_per_line);
+task automatic ahead_pass(input string label, input code_image p, input bit encrypted,
+                          output real bundles_per_cycle, output real demand_per_line, output int early);
   int              from_read;
   int              from_log;
   int              first;
@@ -581,6 +648,8 @@ task automatic ahead_pass(input string label, input code_image p, output real bu
   int              lines;
   int              demand;
   int              prefetch;
+  int              checked;
+  int              closest;
   real             bus_limit;
 
   xip_invalidate_all();
@@ -617,11 +686,16 @@ task automatic ahead_pass(input string label, input code_image p, output real bu
   tb_measure({label, "_bundles_per_cycle"}, $sformatf("%0.3f", bundles_per_cycle));
   tb_measure({label, "_bytes_per_cycle"}, $sformatf("%0.3f", real'(bytes) / real'(cycles)));
   tb_measure({label, "_bus_limit_bundles_per_cycle"}, $sformatf("%0.3f", bus_limit));
+  early = ahead_early_demands(label, first_line, last_line, from_read, encrypted, checked, closest);
+  tb_measure({label, "_early_demand_reads"}, $sformatf("%0d", early));
+  tb_measure({label, "_prefetch_ids_checked"}, $sformatf("%0d", checked));
+  tb_measure({label, "_closest_free_before_demand_cycles"}, $sformatf("%0d", closest));
+  if (XIP_EN && checked == 0) tb_fail({label, ": no demand read with a prefetch ID before it"});
 endtask
 
 // Straight plaintext and encrypted code from a cold cache at first-beat latencies of 8 and 16
-// cycles, prefetch on. Line L+1 is requested by the time the fetch looks up L, so no line of the
-// steady state may be a demand miss.
+// cycles, prefetch on, ARREADY high. Demand misses are expected. The check is the port-level rule
+// for a demand read, applied to the plaintext passes, where the freed cycle of an ID is seen on R.
 task automatic test_prefetch_ahead();
   gen_cfg      cfg;
   code_image   plain;
@@ -631,6 +705,7 @@ task automatic test_prefetch_ahead();
   real         rate;
   real         demand;
   string       label;
+  int          early;
   int          missed;
 
   cfg = default_cfg();
@@ -655,12 +730,14 @@ task automatic test_prefetch_ahead();
     u_xmem.latency_max = latencies[l];
     foreach (images[k]) begin
       label = $sformatf("prefetch_ahead_%s_L%0d", (k == 0) ? "plain" : "encrypted", latencies[l]);
-      ahead_pass(label, images[k], rate, demand);
-      if (demand != 0.0) missed++;
+      ahead_pass(label, images[k], k == 1, rate, demand, early);
+      if (k == 0 && early != 0) missed++;
     end
   end
   stop_core();
-  if (XIP_EN && missed != 0) tb_fail($sformatf("prefetch_ahead: demand misses in the steady state of %0d passes", missed));
+  if (XIP_EN && missed != 0) begin
+    tb_fail($sformatf("prefetch_ahead: demand reads with a prefetch ID free since d-3 or earlier in %0d plaintext passes", missed));
+  end
 endtask
 
 // wake after replay
@@ -675,6 +752,7 @@ int          replay_laps;
 int          replay_redirects;
 int          replay_latched_laps;
 int          replay_extra_wakes;
+int          replay_again_laps;
 
 function automatic bit replay_delivered(input int unsigned addr, input int from);
   for (int i = from; i < u_core.deliver_log.size(); i++) if (u_core.deliver_log[i].addr == addr) return 1'b1;
@@ -717,9 +795,13 @@ task automatic replay_lap(input string label, inout int from, input int wake_off
   longint unsigned setup_at;
   longint unsigned wake_cycle;
   int              delivered;
+  int              presented;
   int              parked_cycles;
+  int              waits;
+  int              last_wait;
   replay_next_setup(from, setup_at);
   delivered = u_core.deliver_log.size();
+  presented = u_core.present_log.size();
   if (timing.expect_wake_latch()) tb_fail({label, ": a wake is latched at the start of the lap"});
   wake_cycle = setup_at + longint'(replay_last_offset + wake_offset);
   if (latched) u_core.wake_at.push_back(setup_at + 2);
@@ -732,16 +814,40 @@ task automatic replay_lap(input string label, inout int from, input int wake_off
   if (latched) replay_latched_laps++;
   if (u_core.trace) $display("%s: setup presented in cycle %0d, wake in cycle %0d", label, setup_at, wake_cycle);
 
-  // The lap ends when the wait bundle's successor is delivered. A park released by a wake in a
-  // parked cycle and then dropped by a redirect does not set the latch again, so the core wakes
-  // the wait bundle again once the timing model has it parked with nothing latched.
+  // The lap ends when the wait bundle's successor is delivered. Every wake of the lap comes before
+  // any redirect, and a redirect that drops the wait bundle sets the latch again or leaves it set,
+  // so the wait bundle runs again without a second wake. A wait bundle left parked for 20 cycles
+  // with nothing latched gets one anyway, so that the lap ends, and the test fails.
   parked_cycles = 0;
   while (!replay_delivered(prog.bundles[prog.at[replay_wait_addr].index + 1].addr, delivered)) begin
     @(posedge clk);
     parked_cycles = (timing.expect_parked() && !timing.expect_wake_latch()) ? parked_cycles + 1 : 0;
     if (parked_cycles == 20) begin
+      $display("%s: wait bundle still parked 20 cycles after its last wake, wake given again", label);
       u_core.pulse_wake();
       replay_extra_wakes++;
+    end
+  end
+
+  // re-executed wait bundle, released by the latch: successor 3 cycles after it with decode ready
+  waits = 0;
+  last_wait = -1;
+  for (int i = presented; i < u_core.present_log.size(); i++) begin
+    if (u_core.present_log[i].addr == replay_wait_addr) begin
+      waits++;
+      last_wait = i;
+    end
+  end
+  if (waits > 1) begin
+    replay_again_laps++;
+    if (u_core.ready_percent == 100) begin
+      if (last_wait + 1 >= u_core.present_log.size()) begin
+        tb_fail({label, ": successor of the re-executed wait bundle not presented"});
+      end else if (u_core.present_log[last_wait + 1].cycle - u_core.present_log[last_wait].cycle != 3) begin
+        tb_fail($sformatf("%s: re-executed wait bundle presented in cycle %0d, successor in cycle %0d, expected %0d",
+                          label, u_core.present_log[last_wait].cycle, u_core.present_log[last_wait + 1].cycle,
+                          u_core.present_log[last_wait].cycle + 3));
+      end
     end
   end
 endtask
@@ -793,6 +899,7 @@ task automatic test_wake_after_replay();
   replay_redirects = 0;
   replay_latched_laps = 0;
   replay_extra_wakes = 0;
+  replay_again_laps = 0;
   for (int wake_offset = -2; wake_offset <= 1; wake_offset++) begin
     for (int redirect_offset = -1; redirect_offset <= 5 - wake_offset; redirect_offset++) begin
       for (int latched = 0; latched < 2; latched++) begin
@@ -824,9 +931,14 @@ task automatic test_wake_after_replay();
   tb_measure("wake_after_replay_latched_laps", $sformatf("%0d", replay_latched_laps));
   tb_measure("wake_after_replay_interrupts", $sformatf("%0d", replay_redirects));
   tb_measure("wake_after_replay_wakes_given_again", $sformatf("%0d", replay_extra_wakes));
+  tb_measure("wake_after_replay_wait_bundles_run_again", $sformatf("%0d", replay_again_laps));
   tb_measure("wake_after_replay_loop_restarts", $sformatf("%0d", timing.loop_restarts));
   tb_measure("wake_after_replay_replay_loop_backs", $sformatf("%0d", timing.replay_loop_backs));
   check_loop_predictions("wake_after_replay");
+  if (replay_again_laps == 0) tb_fail("wake_after_replay: no lap ran the wait bundle again after a redirect");
+  if (replay_extra_wakes != 0) begin
+    tb_fail($sformatf("wake_after_replay: %0d laps needed a second wake after a redirect", replay_extra_wakes));
+  end
 endtask
 
 // live loop buffer enable

@@ -1693,7 +1693,7 @@ task automatic test_wake_interrupt();
   cfg = default_cfg();
   prog = new();
   prog.build_straight(cfg, TCM_BASE + 32'h300 + 2 * rng_range(0, 7), 220);
-  indexes = '{20, 45, 70, 95, 120, 145};
+  indexes = '{20, 45, 70, 95, 120, 145, 200};
   foreach (indexes[i]) prog.bundles[indexes[i]].wait_kind = (i % 2 == 0) ? WAIT_SLEEP : WAIT_FRAME;
   prog.encode_all();
   handler = 180;
@@ -1708,9 +1708,10 @@ task automatic test_wake_interrupt();
   return_worst = 0;
   return_best = '1;
 
-  // cases: plain, bundles unresolved, wake in the redirect cycle, both, and plain again, which also
-  // shows that the wake of the cases before was not latched
-  for (int k = 0; k < 5; k++) begin
+  // cases: plain, bundles unresolved, wake in the redirect cycle, and both. In the last case the
+  // wake releases the park first and the redirect then drops the released wait bundle, which sets
+  // the latch again. In the third the wait bundle has completed, so nothing is latched after it.
+  for (int k = 0; k < 4; k++) begin
     w = indexes[k];
     with_unresolved = (k == 1 || k == 3);
     with_wake = (k == 2 || k == 3);
@@ -1765,6 +1766,21 @@ task automatic test_wake_interrupt();
     if (latency < return_best) return_best = latency;
   end
 
+  // the next wait bundle finds the latch that the last case set, and leaves its park at once
+  wait_delivered(prog.bundles[indexes[4]].addr);
+  repeat (8) @(posedge clk);
+  w = present_index(prog.bundles[indexes[4]].addr, 0);
+  while (w >= 0 && present_index(prog.bundles[indexes[4]].addr, w + 1) >= 0) w = present_index(prog.bundles[indexes[4]].addr, w + 1);
+  if (w < 0 || w + 1 >= u_core.present_log.size()) begin
+    tb_fail("wait bundle after the dropped released park: successor not presented without a wake, latch not set again");
+  end
+  latency = 32'(u_core.present_log[w + 1].cycle - u_core.present_log[w].cycle);
+  tb_measure("wake_interrupt_latched_successor_cycles", $sformatf("%0d", latency));
+  if (u_core.present_log[w + 1].addr != prog.bundles[indexes[4] + 1].addr || latency != 3) begin
+    tb_fail($sformatf("wait bundle after the dropped released park: 0x%08h presented %0d cycles after it, expected 0x%08h after 3",
+                      u_core.present_log[w + 1].addr, latency, prog.bundles[indexes[4] + 1].addr));
+  end
+
   // the last wait bundle still parks and wakes as usual
   wait_delivered(prog.bundles[indexes[5]].addr);
   delivered = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
@@ -1775,7 +1791,9 @@ task automatic test_wake_interrupt();
   repeat (8) @(posedge clk);
   latency = presented_after_redirect("last wait bundle, wake", at, prog.bundles[indexes[5] + 1].addr);
   tb_measure("wake_interrupt_final_wake_cycles", $sformatf("%0d", latency));
-  run_until_checked(u_core.checked + 20);
+  if (latency != 3) tb_fail($sformatf("last wait bundle: successor %0d cycles after the wake, not 3", latency));
+  wake_interrupt_again(indexes[6]);
+  run_until_checked(u_core.checked + 10);
   stop_core();
 
   tb_measure("wake_interrupt_handler_cycles", $sformatf("%0d..%0d", entry_best, entry_worst));
@@ -1786,7 +1804,59 @@ task automatic test_wake_interrupt();
   if (return_worst != 4 || return_best != 4) begin
     tb_fail($sformatf("successor %0d..%0d cycles after the return redirect, not 4", return_best, return_worst));
   end
-  if (latency != 3) tb_fail($sformatf("last wait bundle: successor %0d cycles after the wake, not 3", latency));
+endtask
+
+// A wait bundle released by a wake in a parked cycle is then re-executed by the redirect that
+// resolves it (i_exe_again). The redirect sets the latch again, so the wait bundle presented again
+// leaves its park at once: successor 3 cycles after it, with no second wake.
+task automatic wake_interrupt_again(input int w);
+  longint unsigned delivered;
+  longint unsigned at;
+  int unsigned     wakes;
+  int unsigned     agains;
+  int unsigned     latency;
+  int              first;
+
+  wait_delivered(prog.bundles[w - 12].addr);
+  u_core.resolve_min = 20;
+  u_core.resolve_max = 20;
+  wait_delivered(prog.bundles[w].addr);
+  delivered = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+  repeat (4) @(posedge clk);
+  if (present_after(delivered) >= 0) tb_fail("re-executed wait bundle: a bundle was presented while parked");
+  u_core.pulse_wake();
+  at = u_core.last_wake;
+  repeat (6) @(posedge clk);
+  latency = presented_after_redirect("re-executed wait bundle, wake", at, prog.bundles[w + 1].addr);
+  if (latency != 3) tb_fail($sformatf("re-executed wait bundle: successor %0d cycles after the wake, not 3", latency));
+
+  // the wait bundle resolves with a re-execute
+  while (u_core.pending.size() == 0 || u_core.pending[0].addr != prog.bundles[w].addr) @(posedge clk);
+  agains = u_core.agains;
+  wakes = u_core.wakes;
+  u_core.again_permille = 1000;
+  while (u_core.agains == agains) @(posedge clk);
+  u_core.again_permille = 0;
+  at = u_core.last_redirect;
+  u_core.resolve_min = 1;
+  u_core.resolve_max = 3;
+  repeat (12) @(posedge clk);
+  latency = presented_after_redirect("re-executed wait bundle, redirect", at, prog.bundles[w].addr);
+  tb_measure("wake_interrupt_again_wait_cycles", $sformatf("%0d", latency));
+  if (latency != 4) tb_fail($sformatf("re-executed wait bundle presented %0d cycles after the redirect, not 4", latency));
+  first = present_after(at);
+  if (first + 1 >= u_core.present_log.size()) begin
+    tb_measure("wake_interrupt_again_successor_cycles", "none");
+    tb_fail("re-executed wait bundle: still parked 8 cycles after it was presented, the redirect did not set the latch again");
+  end else begin
+    latency = 32'(u_core.present_log[first + 1].cycle - u_core.present_log[first].cycle);
+    tb_measure("wake_interrupt_again_successor_cycles", $sformatf("%0d", latency));
+    if (u_core.present_log[first + 1].addr != prog.bundles[w + 1].addr || latency != 3) begin
+      tb_fail($sformatf("re-executed wait bundle: 0x%08h presented %0d cycles after it, expected 0x%08h after 3",
+                        u_core.present_log[first + 1].addr, latency, prog.bundles[w + 1].addr));
+    end
+  end
+  if (u_core.wakes != wakes) tb_fail("re-executed wait bundle: a second wake was given");
 endtask
 
 // dictionary and region writes while parked with the Q-Channel stopped, and a wake before the exit
