@@ -314,16 +314,22 @@ module tb_icache;
       for (int id = 0; id < XREADS; id++) begin
         xread_t read;
         logic   active;
+        logic   held_back;
+        logic   killed;
         logic   hit;
         active = reads[id].state inside {READ_REQUESTED, READ_ISSUED};
+        // Of two waiting reads of one kind the cache shows only the older one, and an invalidate
+        // covers the one held back too. A killed one held back never issues, so it takes neither.
+        held_back = !active && !req_valid[id] && u_dut.fb_req_r[id];
         read   = active ? reads[id].read : req[id];
-        if (active || req_valid[id]) begin
+        if (active || req_valid[id] || held_back) begin
           hit = inv_valid_q && (inv_q.inv_all || (read.line == inv_q.line));
-          if (read.encrypted && zeroize_q[read.key_slot]) begin
+          killed = read.encrypted && zeroize_q[read.key_slot];
+          if (killed && !held_back) begin
             if (active) reads[id].killed = 1'b1;
             else kill_on_sight[id] = 1'b1;
           end
-          if (hit) begin
+          if (hit && !(killed && held_back)) begin
             if (active) reads[id].covered = 1'b1;
             else cover_on_sight[id] = 1'b1;
           end
