@@ -19,7 +19,6 @@ module inflight_order
   typedef logic [INFLIGHT_IDX_W:0] count_t;
 
   logic        full;
-  logic        restart_valid;
   restart_t    restart;
   loop_stack_t restart_next_lstack;
   logic        restart_next_valid;
@@ -42,7 +41,6 @@ module inflight_order
       .i_exe_taken          (i_exe_taken),
       .i_exe_train          (i_exe_train),
       .i_exe_again          (i_exe_again),
-      .o_restart_valid      (restart_valid),
       .o_restart            (restart),
       .o_restart_next_lstack(restart_next_lstack),
       .o_restart_next_valid (restart_next_valid),
