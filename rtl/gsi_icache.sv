@@ -1056,6 +1056,11 @@ module gsi_icache
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_issued[id] |-> o_req_valid[id]);
     a_alloc_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) fb_alloc[id] |-> fb_free[id]);
+    a_read_kept_on_id :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fb_id_busy_r[id] && fb_id_busy_nxt[id]) |=> $stable(
+        o_req[id]
+    ));
     a_beat_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_beat_valid && (i_beat.id == xid_t'(id))) |->
