@@ -526,21 +526,26 @@ tags against the harness model, which is what makes their properties inductive.
      - unbounded
      - ``a_keystream_ready_at_send``, ``a_killed_beat_key_fault``,
        ``a_sent_after_received``
-   * - A line buffer's ID is allocated only after the port has freed it and
-       its previous allocation has issued or been cancelled, a read is
-       requested only on a freed ID and held unchanged while presented, every
-       allocation goes on the bus once, and a beat is taken only by the issued
-       read of its ID, once for each position (``xip_ids``)
+   * - A read ID is allocated, to a free buffer or as the next read of a
+       prefetch ID, only after the port has freed it and its previous read has
+       issued, been cancelled or been dropped, and it keeps that read until the
+       port frees it. A read is requested only on a freed ID and held unchanged
+       while presented, every allocation goes on the bus once, and a beat is
+       taken only by the issued read of its ID, once for each position, into a
+       buffer that the line before has left (``xip_ids``)
      - ``gsi_icache``
      - Lines 0 to 4; tag compares, victim choice and data macros cut; port
-       played by the harness
+       played by the harness; prefetch stop free
      - abc pdr
      - unbounded
-     - ``a_alloc_free``, ``a_req_held``, ``a_issue_requested``,
-       ``a_beat_expected``, ``a_request_on_free_id`` (``gsi_xfetch``)
+     - ``a_alloc_free``, ``a_next_alloc_free``, ``a_read_kept_on_id``,
+       ``a_req_held``, ``a_presented_held``, ``a_issue_requested``,
+       ``a_beat_expected``, ``a_next_beats_held``, ``a_request_on_free_id``
+       (``gsi_xfetch``)
    * - A line is installed at most once for each allocation, only with all four
        beats in, none faulted, no invalidate or zeroize covering its read, and at
-       the line its read fetched (``xip_install``)
+       the line its read fetched, also while the next read of its prefetch ID
+       waits or is on the bus (``xip_install``)
      - ``gsi_icache``
      - As above
      - abc pdr
@@ -575,9 +580,16 @@ their ports with assumptions taken from the specification and the interface docu
 slave that returns beats only for open reads, four per read in burst order with ``RLAST`` on the
 fourth, cache requests that wait for a freed ID and stay unchanged until issued, and a Q-Channel
 controller that changes ``QREQn`` only while the handshake is settled. Where the cache is proved
-without the port, the harness plays the port as the specification describes it. It presents one
-request at a time until the bus takes it, hands over the beats of an issued read in burst order,
-and frees the ID once the last beat is handed over.
+without the port, the harness plays the port as the specification describes it. It presents at
+most one new request a cycle, only in run, and holds it until the bus takes it, which can happen
+in the cycle it is first presented. It hands over the beats of an issued read in burst order, none
+while the cache holds them, and frees the ID once the last beat is handed over. The prefetch stop
+is a free input, and a stopped prefetcher offers no line.
+
+A prefetch ID can take its next read while its buffer still holds the line of the read before,
+so the cache harnesses keep two allocations for such an ID. The earlier one is kept from the
+next read's allocation until that read's first beat arrives, and an install in that time is
+checked against it. Otherwise an install is checked against the latest allocation.
 
 The cache jobs reduce its size in the harness rather than by parameters. Lookups, prefetches and
 invalidates use lines 0 to 3 (the second packet of a lookup can reach line 4), so lines meet
@@ -610,4 +622,6 @@ three minutes. The depth of ``keystream_reuse`` covers a read from reset through
 ID, which an encrypted read holds for at least 11 cycles. With a bound of 9 cycles instead of 10,
 ``xip_defer`` fails at cycle 24, so its depth of 40 reaches well past the worst case that was found.
 ``xip_ids`` and ``xip_install`` leave to simulation what the cut points remove: the tag store, the
-LRU and victim rules, and the data written into the macros.
+LRU and victim rules, and the data written into the macros. They also take the cache's beat hold
+as given and prove no progress, so that a held read's beats are let go once the line before has
+left is checked only in simulation (``unit/icache/prefetch_next``).

@@ -19,6 +19,7 @@ module xip_defer
     input cache_inv_t                  i_inv,
     input logic        [KEY_SLOTS-1:0] i_zeroize,
     input logic                        i_run,
+    input logic                        i_pf_stop,
     input logic                        i_present,
     input xid_t                        i_present_id,
     input logic                        i_issue,

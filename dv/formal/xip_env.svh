@@ -20,6 +20,8 @@
   xread_t      [XREADS-1:0]                 req;
   logic        [XREADS-1:0]                 req_issued;
   logic        [XREADS-1:0]                 read_free;
+  logic        [XREADS-1:0]                 req_held;
+  logic        [XREADS-1:0]                 beat_hold;
   logic                                     demand_waiting;
   logic                                     beat_valid;
   xbeat_t                                   beat;
@@ -61,6 +63,9 @@
       .o_req           (req),
       .i_req_issued    (req_issued),
       .i_read_free     (read_free),
+      .i_req_held      (req_held),
+      .o_beat_hold     (beat_hold),
+      .i_pf_stop       (i_pf_stop),
       .i_beat_valid    (beat_valid),
       .i_beat          (beat),
       .i_run           (i_run),
@@ -72,27 +77,24 @@
 
   always_ff @(posedge i_clk) init_r <= 1'b0;
 
-  // The external port: it presents one request at a time and holds it until the bus takes it,
-  // hands over the beats of an issued read in burst order, at most one a cycle, and frees the ID
-  // once the last beat has been handed over.
-  logic                present_r;
-  xid_t                present_id_r;
-  xread_t              present_req_r;
-  logic   [XREADS-1:0] owned_r;
-  count_t [XREADS-1:0] count_r;
-  beat_idx_t [XREADS-1:0] first_r;
+  // The external port presents at most one new read a cycle, in run and only a requested one, and
+  // holds it until the bus takes it. It hands over the beats of an issued read in burst order, at
+  // most one a cycle and none while the cache holds them, and frees the ID once the last beat has
+  // been handed over.
+  logic                    present_r;
+  xid_t                    present_id_r;
+  xread_t                  present_req_r;
+  logic       [XREADS-1:0] owned_r;
+  count_t     [XREADS-1:0] count_r;
+  beat_idx_t  [XREADS-1:0] first_r;
   line_addr_t [XREADS-1:0] line_r;
-  logic                ar_done;
-  xid_t                arid;
+  logic                    ar_valid;
+  xid_t                    ar_id;
+  logic                    ar_done;
 
-  assign ar_done = req_issued != '0;
-
-  always_comb begin
-    arid = '0;
-    for (int id = 0; id < XREADS; id++) begin
-      if (req_issued[id]) arid = xid_t'(id);
-    end
-  end
+  assign ar_valid = present_r || i_present;
+  assign ar_id    = present_r ? present_id_r : i_present_id;
+  assign ar_done  = ar_valid && i_issue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -100,26 +102,24 @@
       owned_r   <= '0;
       count_r   <= '0;
     end else begin
-      if (i_present && !present_r) begin
-        present_r     <= 1'b1;
-        present_id_r  <= i_present_id;
-        present_req_r <= req[i_present_id];
-      end
-      if (ar_done) present_r <= 1'b0;
+      present_r     <= ar_valid && !i_issue;
+      present_id_r  <= ar_id;
+      present_req_r <= req[ar_id];
       for (int id = 0; id < XREADS; id++) begin
         if (read_free[id]) owned_r[id] <= 1'b0;
       end
       if (beat_valid) count_r[beat.id] <= count_r[beat.id] + count_t'(1);
       if (ar_done) begin
-        owned_r[arid] <= 1'b1;
-        count_r[arid] <= '0;
-        first_r[arid] <= req[arid].beat;
-        line_r[arid]  <= req[arid].line;
+        owned_r[ar_id] <= 1'b1;
+        count_r[ar_id] <= '0;
+        first_r[ar_id] <= req[ar_id].beat;
+        line_r[ar_id]  <= req[ar_id].line;
       end
     end
   end
 
-  assign req_issued = {XREADS{i_issue && present_r}} & (XREADS'(1) << present_id_r);
+  assign req_issued = {XREADS{ar_done}} & (XREADS'(1) << ar_id);
+  assign req_held   = {XREADS{present_r}} & (XREADS'(1) << present_id_r);
   assign read_free  = i_free;
   assign beat_valid = i_beat;
 
@@ -135,9 +135,10 @@
   always_comb begin
     if (init_r) assume (!i_rst_n);
     if (!i_rst_n) assume (!i_beat && (i_free == '0));
-    if (i_present && !present_r) assume (req_valid[i_present_id]);
+    if (i_present && !present_r) assume (req_valid[i_present_id] && i_run);
     if (i_beat) begin
       assume (owned_r[i_beat_id] && (count_r[i_beat_id] != count_t'(LINE_BEATS)));
+      assume (!beat_hold[i_beat_id]);
       assume (i_beat_fault inside {FAULT_NONE, FAULT_BUS, FAULT_KEY});
     end
     for (int id = 0; id < XREADS; id++) begin
@@ -151,23 +152,47 @@
     // the fetch side looks up nothing while a miss is deferred
     if (i_lookup != 2'b00) assume (lookup_ok);
 
+    // a stopped prefetcher offers nothing
+    if (i_pf_stop) assume (!i_pf_valid);
+
     // lines 0 to 3, and line 4 for the second packet, so that lines meet often
     assume (i_lookup_pkt[PKT_W-1:3] == '0);
     assume (i_pf.line[LINE_ADDR_W-1:2] == '0);
     assume (i_inv.line[LINE_ADDR_W-1:2] == '0);
   end
 
-  // Every allocation of a line buffer. It waits for its read to issue or to be cancelled,
-  // collects the beats that the port hands over, and is dirty once an invalidate or zeroize
-  // covers it or a beat comes with a fault.
+  // Every allocation of a read ID. It waits for its read to issue, or to be cancelled or dropped
+  // before the bus sees it, collects the beats that the port hands over, and is dirty once an
+  // invalidate or zeroize covers it or a beat comes with a fault. The read is taken from the
+  // cache's request in the cycle after the allocation.
+  logic       [XREADS-1:0]                 alloc;
+  logic       [XREADS-1:0]                 dropped;
+  logic       [XREADS-1:0]                 fresh_r;
+  xread_t     [XREADS-1:0]                 read_r;
+  xread_t     [XREADS-1:0]                 read_now;
   logic       [XREADS-1:0]                 waiting_r;
   logic       [XREADS-1:0]                 issued_r;
   logic       [XREADS-1:0]                 installed_r;
   logic       [XREADS-1:0]                 dirty_r;
+  logic       [XREADS-1:0]                 dirty_kept;
   logic       [XREADS-1:0]                 dirty_now;
+  logic       [XREADS-1:0]                 install_now;
   logic       [XREADS-1:0][LINE_BEATS-1:0] got_r;
   logic       [       1:0]                 defer_dirty_r;
   logic       [       1:0]                 defer_dirty_now;
+
+  // A prefetch ID that takes its next read while its buffer still holds the line of the read
+  // before keeps that earlier allocation here until the next read's first beat arrives.
+  logic       [XREADS-1:0]                 prev_valid_r;
+  logic       [XREADS-1:0]                 prev_installed_r;
+  logic       [XREADS-1:0]                 prev_dirty_r;
+  logic       [XREADS-1:0]                 prev_dirty_now;
+  logic       [XREADS-1:0][LINE_BEATS-1:0] prev_got_r;
+  xread_t     [XREADS-1:0]                 prev_read_r;
+  line_addr_t [XREADS-1:0]                 prev_line_r;
+
+  assign alloc   = u_icache.fb_alloc | u_icache.nx_alloc;
+  assign dropped = u_icache.fb_cancel | u_icache.stop_drop;
 
   // An invalidate or zeroize written in cycle w covers every read allocated up to cycle w, so it
   // is applied in cycle w+1 to the reads held then, and not to one allocated in that cycle.
@@ -193,8 +218,12 @@
       if (u_icache.lane_defer[entry]) defer_dirty_now[entry] = 1'b0;
     end
     for (int id = 0; id < XREADS; id++) begin
-      dirty_now[id] = dirty_r[id] || covers(u_icache.fb_read_r[id]);
-      if (u_icache.fb_alloc[id]) begin
+      read_now[id]       = fresh_r[id] ? req[id] : read_r[id];
+      dirty_kept[id]     = dirty_r[id] || covers(read_now[id]);
+      dirty_now[id]      = dirty_kept[id];
+      install_now[id]    = u_icache.wr_install && (u_icache.wr_id_r == xid_t'(id));
+      prev_dirty_now[id] = prev_dirty_r[id] || covers(prev_read_r[id]);
+      if (alloc[id]) begin
         dirty_now[id] = 1'b0;
         for (int entry = 0; entry < 2; entry++) begin
           if (u_icache.defer_alloc[entry] && (u_icache.defer_alloc_id[entry] == xid_t'(id))) begin
@@ -207,34 +236,62 @@
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      waiting_r     <= '0;
-      issued_r      <= '0;
-      installed_r   <= '0;
-      dirty_r       <= '0;
-      got_r         <= '0;
-      defer_dirty_r <= '0;
+      fresh_r          <= '0;
+      waiting_r        <= '0;
+      issued_r         <= '0;
+      installed_r      <= '0;
+      dirty_r          <= '0;
+      got_r            <= '0;
+      defer_dirty_r    <= '0;
+      prev_valid_r     <= '0;
+      prev_installed_r <= '0;
+      prev_dirty_r     <= '0;
+      prev_got_r       <= '0;
     end else begin
+      fresh_r       <= alloc;
       dirty_r       <= dirty_now;
+      prev_dirty_r  <= prev_dirty_now;
       defer_dirty_r <= defer_dirty_now;
+      for (int id = 0; id < XREADS; id++) begin
+        if (fresh_r[id]) read_r[id] <= req[id];
+      end
       if (beat_valid) begin
         got_r[beat.id][beat.beat] <= 1'b1;
         if (beat.fault != FAULT_NONE) dirty_r[beat.id] <= 1'b1;
+        prev_valid_r[beat.id] <= 1'b0;
       end
-      if (u_icache.wr_install) installed_r[u_icache.wr_id_r] <= 1'b1;
-
-      // A deferred miss under a zeroized slot is cancelled in the cycle it gets its buffer.
       for (int id = 0; id < XREADS; id++) begin
-        if (u_icache.fb_alloc[id]) begin
+        if (install_now[id] && prev_valid_r[id]) prev_installed_r[id] <= 1'b1;
+        if (install_now[id] && !prev_valid_r[id]) installed_r[id] <= 1'b1;
+      end
+
+      // A next read that finds an issued read on its ID moves that one to the earlier allocation.
+      // One that follows a dropped next read leaves the earlier allocation where it is, and a
+      // read on a free buffer has no earlier allocation.
+      for (int id = 0; id < XREADS; id++) begin
+        if (u_icache.nx_alloc[id] && issued_r[id]) begin
+          prev_valid_r[id]     <= 1'b1;
+          prev_installed_r[id] <= installed_r[id] || (install_now[id] && !prev_valid_r[id]);
+          prev_dirty_r[id]     <= dirty_kept[id];
+          prev_got_r[id]       <= got_r[id];
+          prev_read_r[id]      <= read_now[id];
+          prev_line_r[id]      <= line_r[id];
+        end
+        if (u_icache.fb_alloc[id]) prev_valid_r[id] <= 1'b0;
+        if (alloc[id]) begin
           waiting_r[id]   <= 1'b1;
           issued_r[id]    <= 1'b0;
           installed_r[id] <= 1'b0;
           got_r[id]       <= '0;
         end
-        if (u_icache.fb_cancel[id]) waiting_r[id] <= 1'b0;
+
+        // A deferred miss under a zeroized slot is cancelled in the cycle it gets its buffer, so
+        // the drop goes after the allocation.
+        if (dropped[id]) waiting_r[id] <= 1'b0;
       end
       if (ar_done) begin
-        waiting_r[arid] <= 1'b0;
-        issued_r[arid]  <= 1'b1;
+        waiting_r[ar_id] <= 1'b0;
+        issued_r[ar_id]  <= 1'b1;
       end
     end
   end

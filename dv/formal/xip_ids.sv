@@ -20,6 +20,7 @@ module xip_ids
     input cache_inv_t                  i_inv,
     input logic        [KEY_SLOTS-1:0] i_zeroize,
     input logic                        i_run,
+    input logic                        i_pf_stop,
     input logic                        i_present,
     input xid_t                        i_present_id,
     input logic                        i_issue,
@@ -35,8 +36,9 @@ module xip_ids
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
       for (int id = 0; id < XREADS; id++) begin
-        // an ID is allocated only once its previous read is released on both sides
-        if (u_icache.fb_alloc[id]) begin
+        // an ID is allocated only once the port has freed it and its last read has issued or
+        // been dropped
+        if (alloc[id]) begin
           assert (!waiting_r[id]);
           assert (!owned_r[id]);
         end
@@ -47,9 +49,9 @@ module xip_ids
           assert (req[id].id == xid_t'(id));
         end
 
-        // while the port holds a read, its buffer keeps the read's line
-        if (owned_r[id]) begin
-          assert (u_icache.fb_read_r[id].line == line_r[id]);
+        // the ID keeps its read from the allocation until the port frees it
+        if ((waiting_r[id] || owned_r[id]) && !fresh_r[id]) begin
+          assert (req[id] == read_r[id]);
         end
       end
 
@@ -61,16 +63,19 @@ module xip_ids
 
       // a read goes on the bus once for each allocation
       if (ar_done) begin
-        assert (waiting_r[arid]);
+        assert (waiting_r[ar_id]);
       end
 
-      // a beat is taken only by the open read of its ID, once
+      // A beat is taken only by the open read of its ID, once, and into a buffer that the line
+      // before has left.
       if (beat_valid) begin
         assert (issued_r[beat.id]);
         assert (!got_r[beat.id][beat.beat]);
         assert (u_icache.fb_busy_r[beat.id]);
         assert (!u_icache.fb_req_r[beat.id]);
+        assert (!u_icache.nx_valid_r[beat.id]);
         assert (!u_icache.fb_bvalid_r[beat.id][beat.beat]);
+        assert (u_icache.fb_read_r[beat.id].line == line_r[beat.id]);
       end
     end
   end

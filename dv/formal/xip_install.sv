@@ -19,6 +19,7 @@ module xip_install
     input cache_inv_t                  i_inv,
     input logic        [KEY_SLOTS-1:0] i_zeroize,
     input logic                        i_run,
+    input logic                        i_pf_stop,
     input logic                        i_present,
     input xid_t                        i_present_id,
     input logic                        i_issue,
@@ -31,15 +32,25 @@ module xip_install
 
   `include "xip_env.svh"
 
+  // A line is installed once for each allocation, complete and clean, at the line its read
+  // fetched. While a next read waits, the line in the buffer is that of the allocation before.
+  xid_t writer;
+
+  assign writer = u_icache.wr_id_r;
+
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !init_r) begin
-      // a line is installed once, complete and clean, at the line its read fetched
-      if (u_icache.wr_install) begin
-        assert (issued_r[u_icache.wr_id_r]);
-        assert (!installed_r[u_icache.wr_id_r]);
-        assert (got_r[u_icache.wr_id_r] == '1);
-        assert (!dirty_now[u_icache.wr_id_r]);
-        assert (u_icache.wr_line == line_r[u_icache.wr_id_r]);
+    if (i_rst_n && !init_r && u_icache.wr_install) begin
+      if (prev_valid_r[writer]) begin
+        assert (!prev_installed_r[writer]);
+        assert (prev_got_r[writer] == '1);
+        assert (!prev_dirty_now[writer]);
+        assert (u_icache.wr_line == prev_line_r[writer]);
+      end else begin
+        assert (issued_r[writer]);
+        assert (!installed_r[writer]);
+        assert (got_r[writer] == '1);
+        assert (!dirty_kept[writer]);
+        assert (u_icache.wr_line == line_r[writer]);
       end
     end
   end
