@@ -623,5 +623,5 @@ ID, which an encrypted read holds for at least 11 cycles. With a bound of 9 cycl
 ``xip_defer`` fails at cycle 24, so its depth of 40 reaches well past the worst case that was found.
 ``xip_ids`` and ``xip_install`` leave to simulation what the cut points remove: the tag store, the
 LRU and victim rules, and the data written into the macros. They also take the cache's beat hold
-as given and prove no progress, so that a held read's beats are let go once the line before has
-left is checked only in simulation (``unit/icache/prefetch_next``).
+as given and prove no progress. That a held read's beats are let go once the line before has left
+is checked only in simulation (``unit/icache/prefetch_next``).
