@@ -79,6 +79,7 @@ module gsi_fetch
   logic        [      1:0]            issue_kill;
   logic        [      2:0]            credit;
   logic                               consecutive;
+  pkt_addr_t                          lookup_next;
   logic                               t_killed;
   logic        [      1:0]            outside;
   logic        [      1:0]            credit_count;
@@ -123,6 +124,7 @@ module gsi_fetch
       .o_cand_part       (cand_part),
       .o_cand_ptr        (cand_ptr),
       .o_cand_consecutive(consecutive),
+      .o_lookup_next     (lookup_next),
       .o_t_killed        (t_killed),
       .i_issue_count     (issue_count),
       .i_oldest_valid    (oldest_valid),
@@ -169,7 +171,7 @@ module gsi_fetch
   end
 
   assign o_xip_pkt   = cand_pkt[0];
-  assign o_xip_next  = cand_pkt[1];
+  assign o_xip_next  = lookup_next;
   assign o_xip_attr  = cand_attr;
   assign o_xip_entry = cand_entry;
 

@@ -30,6 +30,7 @@ module gsi_ftq
     output logic        [      1:0]            o_cand_part,
     output logic        [      1:0][PTR_W-1:0] o_cand_ptr,
     output logic                               o_cand_consecutive,
+    output pkt_addr_t                          o_lookup_next,
     output logic                               o_t_killed,
     input  logic        [      1:0]            i_issue_count,
     input  logic                               i_oldest_valid,
@@ -52,9 +53,11 @@ module gsi_ftq
   logic        [FTQ_DEPTH-1:0] pred_valid_r;
   logic        [FTQ_DEPTH-1:0] pred_valid_nxt;
 
-  // Each entry also keeps the address of its second packet and whether it follows the block
-  // before it, so that no adder sits between the queue and the TCM address.
+  // Each entry also keeps the addresses of its second packet and of the packet after the block,
+  // and whether it follows the block before it, so that no adder sits between the queue and the
+  // TCM address or the cache lookup.
   pkt_addr_t   [FTQ_DEPTH-1:0] second_pkt_r;
+  pkt_addr_t   [FTQ_DEPTH-1:0] after_pkt_r;
   logic        [FTQ_DEPTH-1:0] follows_r;
   pkt_addr_t                   last_second_pkt_r;
   pkt_addr_t                   last_after_pkt_r;
@@ -100,6 +103,7 @@ module gsi_ftq
   // entries at the fetch position and the one after it
   block_t                      first_block;
   pkt_addr_t                   first_second_pkt;
+  pkt_addr_t                   first_after_pkt;
   block_pred_t                 first_pred;
   logic                        first_pred_valid;
   block_t                      next_block;
@@ -141,6 +145,7 @@ module gsi_ftq
   always_comb begin
     first_block      = '0;
     first_second_pkt = '0;
+    first_after_pkt  = '0;
     first_pred       = '0;
     first_pred_valid = 1'b0;
     next_block       = '0;
@@ -151,6 +156,7 @@ module gsi_ftq
       if (first_sel_r[i]) begin
         first_block      = first_block | blocks_r[i];
         first_second_pkt = first_second_pkt | second_pkt_r[i];
+        first_after_pkt  = first_after_pkt | after_pkt_r[i];
         first_pred       = first_pred | preds_r[i];
         first_pred_valid = first_pred_valid | pred_valid_r[i];
       end
@@ -250,6 +256,12 @@ module gsi_ftq
       after1_part        = 1'b0;
     end
   end
+
+  // The cache looks up a second packet only when it directly follows the first, so its address
+  // is taken from the first one's entry. This keeps the prediction's choice of the second
+  // candidate off the tag compare.
+  assign o_lookup_next = !waiting ? i_t_block.pkt + 1'b1 :
+                         fetch_part_r ? first_after_pkt : first_second_pkt;
 
   // fetch pointer
   assign t_issued = ((i_issue_count != 2'd0) && o_cand_from_t[0]) ||
@@ -375,6 +387,7 @@ module gsi_ftq
     if (alloc) begin
       blocks_r[tail_r[FTQ_IDX_W-1:0]]     <= i_t_block;
       second_pkt_r[tail_r[FTQ_IDX_W-1:0]] <= i_t_block.pkt + 1'b1;
+      after_pkt_r[tail_r[FTQ_IDX_W-1:0]]  <= i_t_block.pkt + pkt_addr_t'(2);
       follows_r[tail_r[FTQ_IDX_W-1:0]]    <= t_follows_second;
       last_second_pkt_r                   <= i_t_block.pkt + 1'b1;
       last_after_pkt_r                    <= i_t_block.pkt + pkt_addr_t'(2);
@@ -430,6 +443,9 @@ module gsi_ftq
   a_first_sel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     first_sel_r == (FTQ_DEPTH'(1) << first_idx));
+  a_lookup_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_cand_valid[1] && o_cand_consecutive) |-> (o_lookup_next == o_cand_pkt[1]));
   a_fix_ptr_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_fix_valid && !i_flush) |-> (i_fix_ptr - head_r) < count);
