@@ -285,6 +285,9 @@ module ftq_order
       assert (u_dut.fresh_valid_r == fresh_r);
       if (fresh_r) assert (u_dut.fresh_ptr_r == tail_r - 1'b1);
       assert (u_dut.fetch_part_r ? (u_dut.fetch_r + 1'b1 == start_r) : (u_dut.fetch_r == start_r));
+      assert (u_dut.waiting_r == (u_dut.fetch_r != u_dut.tail_r));
+      assert (u_dut.next_waiting_r == (u_dut.fetch_r + 1'b1 != u_dut.tail_r));
+      assert (u_dut.first_sel_r == (FTQ_DEPTH'(1) << u_dut.fetch_r[FTQ_IDX_W-1:0]));
       assert (dut_count <= ptr_t'(FTQ_DEPTH));
       assert (ptr_t'(start_r - u_dut.head_r) <= dut_count);
       assert (ptr_t'(u_dut.fetch_r - u_dut.head_r) <= dut_count);

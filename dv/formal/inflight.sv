@@ -128,6 +128,7 @@ module inflight_order
       assert (count_r <= count_t'(INFLIGHT_DEPTH));
       assert (u_dut.count_r == count_r);
       assert ((u_dut.tail_r - u_dut.head_r) == count_r[INFLIGHT_IDX_W-1:0]);
+      if (count_r != '0) assert (u_dut.head_entry_r.pc[0] == u_dut.entry_r[u_dut.head_r].pc[0]);
     end
   end
 
