@@ -149,7 +149,8 @@ module gsi_ifu_port_cover (
   c_reordered_id3 : cover property (@(posedge i_clk) reordered[3]);
 
   // Bus errors. A prefetched line with an error counts as used once a bundle that touches the line
-  // is delivered with the bus fault, and as unused when the run ends without one.
+  // is delivered with the bus fault, and as unused when the line is read again or the run ends
+  // without one.
   bit          error_line[int unsigned];
   bit          error_used[int unsigned];
   int unsigned first_line;
@@ -160,7 +161,21 @@ module gsi_ifu_port_cover (
   c_bus_error_prefetch : cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_m_rvalid && i_m_rresp[1] && i_m_rid[1]);
 
+  covergroup cg_prefetch_error with function sample (bit used);
+    cp_use: coverpoint used {bins unused = {0}; bins used = {1};}
+  endgroup
+
+  cg_prefetch_error prefetch_error_cover = new();
+
+  int unsigned read_line;
+
   always_ff @(posedge i_clk) begin
+    read_line = int'(i_m_araddr[31:5]);
+    if (ar_done && error_line.exists(read_line)) begin
+      prefetch_error_cover.sample(error_used.exists(read_line));
+      error_line.delete(read_line);
+      error_used.delete(read_line);
+    end
     if (i_rst_n && i_m_rvalid && i_m_rresp[1] && i_m_rid[1]) begin
       error_line[int'(line_r[i_m_rid])] = 1'b1;
     end
@@ -171,12 +186,6 @@ module gsi_ifu_port_cover (
       if (error_line.exists(last_line)) error_used[last_line] = 1'b1;
     end
   end
-
-  covergroup cg_prefetch_error with function sample (bit used);
-    cp_use: coverpoint used {bins unused = {0}; bins used = {1};}
-  endgroup
-
-  cg_prefetch_error prefetch_error_cover = new();
 
   final begin
     foreach (error_line[line]) prefetch_error_cover.sample(error_used.exists(line));
