@@ -153,6 +153,7 @@ module tb_xfetch;
   int gap_weight;  // chance of an idle cycle between beats of one read
   int error_weight;  // per beat, in thousandths
   int zeroize_weight;  // per cycle, in hundred-thousandths
+  bit zeroize_in_fill;  // zeroize a loaded slot once a read under it has its first beat in
   int qreq_weight;  // per cycle, in thousandths
   int hold_weight;  // per prefetch ID and cycle, in percent
   int pick_mode;  // responder: 0 any due read, 1 issue order, 2 lowest ID first
@@ -496,6 +497,19 @@ module tb_xfetch;
     end
   endtask
 
+  // Loaded slots with an encrypted read that has some beats in and some to come
+  function automatic logic [KEY_SLOTS-1:0] slots_in_fill();
+    logic [KEY_SLOTS-1:0] slots;
+    slots = '0;
+    foreach (reads[id]) begin
+      if (reads[id].active && reads[id].encrypted && !keys_dead[reads[id].slot]
+          && reads[id].received > 0 && reads[id].received < 4) begin
+        slots[reads[id].slot] = 1'b1;
+      end
+    end
+    return slots;
+  endfunction
+
   // Q-Channel controller: the request falls only while accept is high and rises only once the
   // request is accepted.
   task automatic power_controller();
@@ -523,6 +537,7 @@ module tb_xfetch;
     responder();
     power_controller();
     if ($urandom_range(0, 99999) < zeroize_weight) zeroize = 2'($urandom_range(1, 3));
+    if (zeroize_in_fill) zeroize |= slots_in_fill();
     demand_waiting = (req_valid[0] || req_valid[1]) && !run;
   endtask
 
@@ -583,6 +598,7 @@ module tb_xfetch;
     limit = cycle + 2000;
     request_weight = 0;
     zeroize_weight = 0;
+    zeroize_in_fill = 1'b0;
     qreq_weight = 0;
     while (cycle < limit && (req_valid != '0 || reads[0].active || reads[1].active
                             || reads[2].active || reads[3].active || !qreq_n || !run)) begin
@@ -609,12 +625,16 @@ module tb_xfetch;
     pick_mode      = pick;
   endtask
 
-  // random traffic in phases, with a reset in mid-traffic between phases
-  task automatic test_random(int phases, int cycles, int zero, int qreq, int error);
+  // Random traffic in phases, with a reset in mid-traffic between phases. A slot stays zeroized
+  // until the next reset, so a random zeroize kills beats only when it happens to meet a fill.
+  // With in_fill set, each slot is also zeroized at the first fill under it after a reset.
+  task automatic test_random(int phases, int cycles, int zero, int qreq, int error,
+                             bit in_fill = 1'b0);
     for (int phase = 0; phase < phases; phase++) begin
       set_knobs($urandom_range(5, 60), $urandom_range(0, 100), $urandom_range(20, 100), 1,
                 $urandom_range(1, 24), $urandom_range(0, 40), error, zero, qreq, ($urandom_range(
                 0, 3) == 0) ? 1 : 0);
+      zeroize_in_fill = in_fill;
       step(cycles);
       if (phase % 2 == 1) begin
         drain();
@@ -731,6 +751,7 @@ module tb_xfetch;
     exits           = 0;
     last_beat_id    = 0;
     set_knobs(0, 0, 100, 1, 1, 0, 0, 0, 0, 1);
+    zeroize_in_fill = 1'b0;
     hold_weight = 0;
     beat_hold = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -743,7 +764,7 @@ module tb_xfetch;
         expect_true(beats_reordered > 1000, "too few reordered beats");
       end
       "zeroize": begin
-        test_random(24, 1000, 300, 0, 20);
+        test_random(24, 1000, 300, 0, 20, 1'b1);
         expect_true(beats_killed > 40, $sformatf("only %0d killed beats", beats_killed));
       end
       "quiesce": begin
