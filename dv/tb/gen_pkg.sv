@@ -17,8 +17,10 @@ package gen_pkg;
   endfunction
 
   // random source
-  // We use our own xorshift64* rather than $urandom, so a seed gives the same program and the same
-  // stimulus in every simulator.
+  // We use our own xorshift64* rather than $urandom, so a seed gives the same sequence in every
+  // simulator. The bus models and the decode model draw from it at the same clock edge, in the
+  // order the simulator runs their blocks, so their stimulus for one seed can still differ
+  // between simulators.
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
 
   function automatic int unsigned rng32();

@@ -1,9 +1,9 @@
 // Prefetch stop, wake after replay, live loop buffer enable and prefetch distance tests
 
-// AR monitor
+// AR and R monitor
 // Every read presented on the external port, with the first cycle it was presented and the cycle of
-// its handshake. The count runs on the same edges as the decode model's, so the numbers compare
-// with its logs.
+// its handshake, and the cycle in which each read's last beat is accepted. The count runs on the
+// same edges as the decode model's, so the numbers compare with its logs.
 typedef struct {
   int unsigned     id;
   logic [31:0]     addr;
@@ -11,37 +11,37 @@ typedef struct {
   longint unsigned issued;
 } stop_ar_t;
 
-longint unsigned stop_cycle;
-stop_ar_t        stop_ar_log[$];
-bit              stop_ar_open;
-
-always @(posedge clk) begin
-  stop_cycle++;
-  if (!rst_n) begin
-    stop_ar_open = 1'b0;
-  end else if (m_arvalid === 1'b1) begin
-    if (!stop_ar_open) begin
-      stop_ar_log.push_back('{id: 32'(m_arid), addr: m_araddr, presented: stop_cycle, issued: 0});
-      stop_ar_open = 1'b1;
-    end
-    if (m_arready === 1'b1) begin
-      stop_ar_log[stop_ar_log.size() - 1].issued = stop_cycle;
-      stop_ar_open = 1'b0;
-    end
-  end
-end
-
-// R monitor: the cycle in which each read's last beat is accepted
 typedef struct {
   int unsigned     id;
   longint unsigned cycle;
 } stop_rlast_t;
 
-stop_rlast_t stop_rlast_log[$];
+longint unsigned stop_cycle;
+stop_ar_t        stop_ar_log[$];
+stop_rlast_t     stop_rlast_log[$];
+bit              stop_ar_open;
 
+// Both channels are sampled in the block that advances the count. A second block at the same edge
+// would read the count before or after this one's increment, as the simulator happens to order
+// them, and its cycles would be one off in one simulator.
 always @(posedge clk) begin
-  if (rst_n && m_rvalid === 1'b1 && m_rready === 1'b1 && m_rlast === 1'b1) begin
-    stop_rlast_log.push_back('{id: 32'(m_rid), cycle: stop_cycle});
+  stop_cycle++;
+  if (!rst_n) begin
+    stop_ar_open = 1'b0;
+  end else begin
+    if (m_arvalid === 1'b1) begin
+      if (!stop_ar_open) begin
+        stop_ar_log.push_back('{id: 32'(m_arid), addr: m_araddr, presented: stop_cycle, issued: 0});
+        stop_ar_open = 1'b1;
+      end
+      if (m_arready === 1'b1) begin
+        stop_ar_log[stop_ar_log.size() - 1].issued = stop_cycle;
+        stop_ar_open = 1'b0;
+      end
+    end
+    if (m_rvalid === 1'b1 && m_rready === 1'b1 && m_rlast === 1'b1) begin
+      stop_rlast_log.push_back('{id: 32'(m_rid), cycle: stop_cycle});
+    end
   end
 end
 
@@ -704,6 +704,7 @@ task automatic test_prefetch_ahead();
   int unsigned latencies[2];
   real         rate;
   real         demand;
+  string       kind;
   string       label;
   int          early;
   int          missed;
@@ -729,7 +730,9 @@ task automatic test_prefetch_ahead();
     u_xmem.latency_min = latencies[l];
     u_xmem.latency_max = latencies[l];
     foreach (images[k]) begin
-      label = $sformatf("prefetch_ahead_%s_L%0d", (k == 0) ? "plain" : "encrypted", latencies[l]);
+      kind = "plain";
+      if (k == 1) kind = "encrypted";
+      label = $sformatf("prefetch_ahead_%s_L%0d", kind, latencies[l]);
       ahead_pass(label, images[k], k == 1, rate, demand, early);
       if (k == 0 && early != 0) missed++;
     end
