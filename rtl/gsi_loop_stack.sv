@@ -236,21 +236,41 @@ module gsi_loop_stack
   end
 
   // restore on an execute redirect
+  // The stack after a completing bundle is chosen from registered fields for both branch outcomes,
+  // so the execute inputs only pick among finished stacks.
   loop_stack_t                   restored;
   loop_stack_t                   restored_live;
   logic        [LOOP_LEVELS-1:0] restored_fetch;
+  loop_stack_t                   exe_popped;
+  loop_stack_t                   completed_taken;
+  loop_stack_t                   completed_not_taken;
+  logic                          exe_completes;
+
+  assign exe_popped    = stack_pop(i_exe_lstack, i_exe_loop_pop);
+  assign exe_completes = i_exe_valid && !i_exe_again && !i_exe_faulted;
+
+  always_comb begin
+    if (is_transfer(i_exe_kind)) begin
+      completed_taken     = exe_popped;
+      completed_not_taken = i_exe_lstack;
+    end else if (i_exe_next_valid) begin
+      completed_taken     = i_exe_next_lstack;
+      completed_not_taken = i_exe_next_lstack;
+    end else begin
+      completed_taken     = stack_r;
+      completed_not_taken = stack_r;
+    end
+  end
 
   always_comb begin
     if (i_exe_keep_live) begin
       restored = stack_r;
-    end else if (!i_exe_valid || i_exe_again || i_exe_faulted) begin
+    end else if (!exe_completes) begin
       restored = i_exe_lstack;
-    end else if (is_transfer(i_exe_kind)) begin
-      restored = stack_pop(i_exe_lstack, i_exe_taken ? i_exe_loop_pop : 2'd0);
-    end else if (i_exe_next_valid) begin
-      restored = i_exe_next_lstack;
+    end else if (i_exe_taken) begin
+      restored = completed_taken;
     end else begin
-      restored = stack_r;
+      restored = completed_not_taken;
     end
   end
 
@@ -271,7 +291,51 @@ module gsi_loop_stack
     end
   end
 
-  assign o_lpred_restored = lpred_form(restored_live, restored_fetch);
+  // levels that LBUF_EN leaves to fetch
+  function automatic logic [LOOP_LEVELS-1:0] lbuf_fetch_only(loop_stack_t stack, logic lbuf_en);
+    logic [LOOP_LEVELS-1:0] fetch_only;
+    for (int level = 0; level < LOOP_LEVELS; level++) begin
+      fetch_only[level] = !(stack[level].buffered && lbuf_en);
+    end
+    return fetch_only;
+  endfunction
+
+  // FTG form of the restored stack
+  // Every candidate stack is put in the FTG's order before the select, because the level count
+  // of a late-selected stack would put the slot shift behind the execute inputs.
+  loop_stack_t lpred_stack_r;
+  loop_stack_t lpred_lstack;
+  loop_stack_t lpred_completed_taken;
+  loop_stack_t lpred_completed_not_taken;
+  loop_stack_t lpred_exe_loop_stack;
+
+  assign lpred_stack_r = lpred_form(stack_r, lbuf_fetch_only(stack_r, i_lbuf_en));
+  assign lpred_lstack = lpred_form(i_exe_lstack, lbuf_fetch_only(i_exe_lstack, i_lbuf_en));
+  assign lpred_completed_taken = lpred_form(
+      completed_taken, lbuf_fetch_only(completed_taken, i_lbuf_en)
+  );
+  assign lpred_completed_not_taken = lpred_form(
+      completed_not_taken, lbuf_fetch_only(completed_not_taken, i_lbuf_en)
+  );
+  assign lpred_exe_loop_stack = lpred_form(
+      i_exe_loop_stack, lbuf_fetch_only(i_exe_loop_stack, i_lbuf_en)
+  );
+
+  always_comb begin
+    if (i_exe_loop_save) begin
+      o_lpred_restored = '0;
+    end else if (i_exe_loop_restore) begin
+      o_lpred_restored = lpred_exe_loop_stack;
+    end else if (i_exe_keep_live) begin
+      o_lpred_restored = lpred_stack_r;
+    end else if (!exe_completes) begin
+      o_lpred_restored = lpred_lstack;
+    end else if (i_exe_taken) begin
+      o_lpred_restored = lpred_completed_taken;
+    end else begin
+      o_lpred_restored = lpred_completed_not_taken;
+    end
+  end
 
   // registers
   always_ff @(posedge i_clk) begin
