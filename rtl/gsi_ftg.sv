@@ -434,35 +434,78 @@ module gsi_ftg
   // keeps the live history and return stack only when the front end holds nothing. Every restart
   // brings its final loop levels.
   pred_ckpt_t live_state;
-  pred_ckpt_t restore_ckpt;
+  ras_ptr_t   restore_ptr;
+  pc_t        restore_top;
   logic       restore_live;
   pred_ckpt_t restart_state;
   pc_t        restart_below_top;
+  pred_ckpt_t exe_state;
+  pred_ckpt_t fix_state;
 
   assign live_state   = o_t_kill ? look_state : t_ckpt_r;
   assign restore_live = restart.keep_live && !i_oldest_valid;
-  assign restore_ckpt = restart.keep_live ? i_oldest_ckpt : restart.ckpt;
+  assign restore_ptr  = restart.keep_live ? i_oldest_ckpt.ras_ptr : restart.ckpt.ras_ptr;
+  assign restore_top  = restart.keep_live ? i_oldest_ckpt.ras_top : restart.ckpt.ras_top;
+
+  // The keep, apply and taken bits of an execute restart and the choice of source come from the
+  // execute port late in the cycle. Each source's states are finished before them, so they only
+  // drive the last mux levels into T.
+  function automatic pred_ckpt_t restart_choice(
+      pred_ckpt_t ckpt, ctrl_kind_e kind, logic keep_live, logic apply, logic taken,
+      logic [3:0] exit_low, pc_t seq_next, logic oldest_valid, pred_ckpt_t oldest_ckpt,
+      pred_ckpt_t live, pc_t below_top);
+    pred_ckpt_t taken_state;
+    pred_ckpt_t not_taken_state;
+    pred_ckpt_t state;
+    taken_state     = apply_effect(ckpt, kind, 1'b1, exit_low, seq_next, below_top);
+    not_taken_state = apply_effect(ckpt, kind, 1'b0, exit_low, seq_next, below_top);
+    if (keep_live && !oldest_valid) begin
+      state = live;
+    end else if (apply && taken) begin
+      state = taken_state;
+    end else if (apply) begin
+      state = not_taken_state;
+    end else if (keep_live) begin
+      state = oldest_ckpt;
+    end else begin
+      state = ckpt;
+    end
+    state.lpred = ckpt.lpred;
+    return state;
+  endfunction
 
   always_comb begin
-    if (restore_live) begin
-      restart_state = live_state;
-    end else if (restart.apply) begin
-      restart_state = apply_effect(
-        restart.ckpt,
-        restart.kind,
-        restart.taken,
-        restart.exit_pc[3:0],
-        restart.seq_next,
-        restart_below_top
-      );
-    end else begin
-      restart_state = restore_ckpt;
+    exe_state = restart_choice(
+      i_exe_restart.ckpt,
+      i_exe_restart.kind,
+      i_exe_restart.keep_live,
+      i_exe_restart.apply,
+      i_exe_restart.taken,
+      i_exe_restart.exit_pc[3:0],
+      i_exe_restart.seq_next,
+      i_oldest_valid,
+      i_oldest_ckpt,
+      live_state,
+      restart_below_top
+    );
+    if (i_exe_redirect) begin
+      exe_state.ras_ptr = resolved_ptr;
+      exe_state.ras_top = resolved_top;
     end
-    restart_state.lpred = restart.ckpt.lpred;
-    if (restore_commit) begin
-      restart_state.ras_ptr = resolved_ptr;
-      restart_state.ras_top = resolved_top;
-    end
+    fix_state = restart_choice(
+      i_fix_restart.ckpt,
+      i_fix_restart.kind,
+      i_fix_restart.keep_live,
+      i_fix_restart.apply,
+      i_fix_restart.taken,
+      i_fix_restart.exit_pc[3:0],
+      i_fix_restart.seq_next,
+      i_oldest_valid,
+      i_oldest_ckpt,
+      live_state,
+      restart_below_top
+    );
+    restart_state = i_exe_restart_valid ? exe_state : fix_state;
   end
 
   // The second and third packets are registered beside the first to keep the increments off the
@@ -661,7 +704,7 @@ module gsi_ftg
   pc_t      ras_push_data;
 
   assign ras_restore     = restart_valid && !restore_live;
-  assign ras_restore_ptr = restore_ckpt.ras_ptr;
+  assign ras_restore_ptr = restore_ptr;
 
   always_comb begin
     ras_push      = o_t_kill && (look_kind == CTRL_CALL);
@@ -683,7 +726,7 @@ module gsi_ftg
       .o_restart_below(restart_below_top),
       .i_restore      (ras_restore),
       .i_restore_ptr  (ras_restore_ptr),
-      .i_restore_top  (restore_ckpt.ras_top),
+      .i_restore_top  (restore_top),
       .i_push         (ras_push && !restore_commit),
       .i_push_ptr     (ras_push_ptr),
       .i_push_data    (ras_push_data),
@@ -696,8 +739,8 @@ module gsi_ftg
 
   logic unused_inputs;
   assign unused_inputs = ^{
-      XIP_EN, restart.pc, restart.lstack, restart.exit_pc[PC_W-1:4], restart.target_second,
-      restart.target_third, before_attr
+      XIP_EN, restart.pc, restart.lstack, restart.exit_pc, restart.target_second,
+      restart.target_third, restart.ckpt.ghr, restart.taken, before_attr
   };
 
 `ifndef SYNTHESIS
