@@ -447,24 +447,24 @@ module gsi_ftg
   assign restore_ptr  = restart.keep_live ? i_oldest_ckpt.ras_ptr : restart.ckpt.ras_ptr;
   assign restore_top  = restart.keep_live ? i_oldest_ckpt.ras_top : restart.ckpt.ras_top;
 
-  // The keep, apply and taken bits of an execute restart and the choice of source come from the
-  // execute port late in the cycle. Each source's states are finished before them, so they only
-  // drive the last mux levels into T.
+  // The keep, apply and taken bits of an execute restart and the choice of source arrive late from
+  // the execute port. Each source's states are finished before them and taken picks only the
+  // history, so they drive just the last mux levels into T.
   function automatic pred_ckpt_t restart_choice(
       pred_ckpt_t ckpt, ctrl_kind_e kind, logic keep_live, logic apply, logic taken,
       logic [3:0] exit_low, pc_t seq_next, logic oldest_valid, pred_ckpt_t oldest_ckpt,
       pred_ckpt_t live, pc_t below_top);
-    pred_ckpt_t taken_state;
-    pred_ckpt_t not_taken_state;
+    pred_ckpt_t applied;
+    ghr_t       taken_ghr;
     pred_ckpt_t state;
-    taken_state     = apply_effect(ckpt, kind, 1'b1, exit_low, seq_next, below_top);
-    not_taken_state = apply_effect(ckpt, kind, 1'b0, exit_low, seq_next, below_top);
+    applied   = apply_effect(ckpt, kind, 1'b1, exit_low, seq_next, below_top);
+    taken_ghr = applied.ghr;
+    applied   = apply_effect(ckpt, kind, 1'b0, exit_low, seq_next, below_top);
+    if (taken) applied.ghr = taken_ghr;
     if (keep_live && !oldest_valid) begin
       state = live;
-    end else if (apply && taken) begin
-      state = taken_state;
     end else if (apply) begin
-      state = not_taken_state;
+      state = applied;
     end else if (keep_live) begin
       state = oldest_ckpt;
     end else begin
