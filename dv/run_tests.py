@@ -104,16 +104,16 @@ def unit_tests(root):
     return tests
 
 
-def top_tests(root):
-    listing = root / TOP_TESTS
+def top_tests(root, listing=None):
+    listing = Path(listing) if listing else root / TOP_TESTS
     bench = root / TOP_TB_LIST
     if not listing.exists() or not bench.exists():
-        return [Test("top", TOP_TB, [], problem=f"missing {TOP_TESTS} or {TOP_TB_LIST}")]
+        return [Test("top", TOP_TB, [], problem=f"missing {listing} or {TOP_TB_LIST}")]
     tests = []
     for number, words in read_rows(listing):
         if len(words) < 3 or words[1] not in BUILDS or not words[2].isdigit():
             tests.append(Test(f"top/line{number}", TOP_TB, [],
-                              problem=f"{TOP_TESTS}:{number}: expected <name> <build> <seed> [known]"))
+                              problem=f"{listing}:{number}: expected <name> <build> <seed> [known]"))
             continue
         name, build, seed = words[0], words[1], int(words[2])
         args = list_args(bench) + ["-f", str(root / "rtl/build" / f"{build}.f")]
@@ -121,7 +121,7 @@ def top_tests(root):
                           [f"+TEST={name}", f"+SEED={seed}"],
                           known="known" in words[3:]))
     if not tests:
-        tests.append(Test("top", TOP_TB, [], problem=f"{TOP_TESTS} lists no test"))
+        tests.append(Test("top", TOP_TB, [], problem=f"{listing} lists no test"))
 
     # one test again on Verilator, which will measure coverage
     first = next((test for test in tests if test.name.endswith(".full." + str(test.seed))
@@ -134,7 +134,10 @@ def top_tests(root):
     return tests
 
 
-def all_tests(root):
+def all_tests(root, top_list=None):
+    # a list of its own (a seed sweep, say) leaves out the Verilator run
+    if top_list:
+        return [test for test in top_tests(root, top_list) if not test.name.startswith("verilator")]
     return model_tests(root) + unit_tests(root) + top_tests(root)
 
 
@@ -222,9 +225,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--out", default="build/sim")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--top-list", help="run only the top-level tests of this list, in the format of "
+                        + TOP_TESTS + ", for example a seed sweep")
     args = parser.parse_args()
 
-    tests = all_tests(ROOT)
+    tests = all_tests(ROOT, args.top_list and Path(args.top_list).resolve())
     if args.patterns:
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, p) for p in args.patterns)]
     if args.list:
