@@ -865,3 +865,32 @@ Prefetch stops, wake after replay and live loop buffer enable
        loop-stack saves, re-executes and completed redirects. The model checks
        the stream and the timing model every bundle's cycle.
      - written
+
+Wake stress
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 40 12
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - Every wake that must release a park releases it, and the stream
+       survives wakes and redirects in any cycle
+     - ``wake_stress``
+     - Random TCM programs with loops of up to three levels, buffered, run
+       from fetch and with a count of one, and sleep or wait-for-frame bundles
+       in the bodies, as a body's first bundle and as its last. Wakes come at
+       random cycles, back to back, in the cycle a wait bundle is first
+       presented and in the cycle of a redirect, and interrupts come with a
+       wake or up to five cycles after one. Decode backpressure, slow resolves,
+       re-executes, completed redirects and interrupts that save and restore the
+       loop stack. In static mode the timing model checks every bundle's cycle.
+       In dynamic mode the core gives a wake only while no earlier wake is
+       outstanding, counting a wake given back by a redirect as outstanding, so
+       a lost wake hangs the front end and the watchdog fires. A released park
+       must then present the next bundle three cycles after the release, or
+       four after the wait bundle is accepted if that is later.
+     - written

@@ -43,6 +43,7 @@ module decode_bfm
     int unsigned     next;           // architectural next address
     bit              has_count;
     int unsigned     count_before;
+    int unsigned     serial;         // presentation number
     int unsigned     calls_before[$];
     model_loop_stack_t loops_before;
   endclass
@@ -134,6 +135,49 @@ module decode_bfm
   bit                in_handler;
   bit                return_request;
   int unsigned       handler_resume;
+
+  // Wake stress. Random wakes, wakes in the cycle a wait bundle is first presented (known from the
+  // timing model a cycle ahead), a second wake in the next cycle, and interrupts in the cycle of a
+  // wake or a few cycles after it. All are off while their percentages are zero.
+  int unsigned     stress_wake_percent;
+  int unsigned     stress_present_wake_percent;
+  int unsigned     stress_pair_percent;
+  int unsigned     stress_redirect_percent;
+  int unsigned     stress_idle_wake;  // wake after this many cycles without a presentation
+  longint unsigned last_present;
+
+  // With wake_tokens set, a wake is given only while no earlier one is outstanding, so a wake lost
+  // by the front end shows as a hang even without the timing model. The token is the outstanding
+  // wake: it sits in the latch, or it has released the park of a wait bundle that has not completed
+  // yet (held). A redirect that drops the held wait bundle puts it back in the latch, and the next
+  // wait bundle to park takes it. It is spent when its wait bundle completes.
+  bit              wake_tokens;
+  bit              token;
+  bit              token_held;
+  int unsigned     token_serial;
+  int unsigned     present_serial;
+  int unsigned     d_serial;
+  bit              last_parked;     // last bundle presented is a wait bundle not released yet
+  bit              d_accepted;
+  int unsigned     resolved_serial;  // last bundle completed
+  longint unsigned d_accept;
+  logic [31:0]     next_exe_serial;
+  logic [31:0]     exe_serial;
+
+  // A released park must give the next bundle within the bound: three cycles after the release, or
+  // four after the wait bundle is accepted if that is later (a loop restart from the wait bundle).
+  bit              bound_armed;
+  int unsigned     bound_serial;
+  longint unsigned bound_release;
+  longint unsigned bound_accept;
+  bit              bound_accepted;
+  int unsigned     bounds_met;
+  int unsigned     bounds_skipped;
+  int unsigned     tokens_given_back;
+  int unsigned     tokens_taken_from_latch;
+  int unsigned     present_wakes;
+  int unsigned     paired_wakes;
+  int unsigned     wake_redirects;
 
   initial trace = $test$plusargs("TRACE");
 
@@ -234,6 +278,13 @@ module decode_bfm
 
     entry = new();
     entry.addr = i_bundle_addr;
+    entry.serial = d_serial;
+    d_accepted = 1'b1;
+    d_accept = cycle;
+    if (bound_armed && bound_serial == d_serial) begin
+      bound_accepted = 1'b1;
+      bound_accept = cycle;
+    end
     entry.calls_before = calls;
     entry.loops_before = model.get_loop_stack();
 
@@ -453,6 +504,7 @@ module decode_bfm
     if (head.wrong_path || head.resolve_at > cycle + 1) return;
 
     next_exe_valid = 1'b1;
+    next_exe_serial = head.serial;
     next_exe_target = head.next;
     next_exe_taken = head.taken;
     next_exe_train = train && !head.fault && rng_chance(int'(train_percent));
@@ -501,6 +553,7 @@ module decode_bfm
       void'(wake_at.pop_front());
       wake = 1'b1;
     end
+    if (active) stress_wake(wake);
     next_wake = wake;
     if (wake && trace) $display("core %0d: wake in cycle %0d", cycle, cycle + 1);
     if (wake) begin
@@ -508,6 +561,135 @@ module decode_bfm
       last_wake = cycle + 1;
       if (log_en) wake_log.push_back('{addr: 0, cycle: cycle + 1});
     end
+  endfunction
+
+  // a redirect that resumes at the oldest unresolved bundle, in the given cycle
+  function automatic void add_resume(longint unsigned at);
+    int position;
+    position = 0;
+    while (position < resume_at.size() && resume_at[position] <= at) position++;
+    resume_at.insert(position, at);
+  endfunction
+
+  function automatic void stress_wake(inout bit wake);
+    bit allowed;
+    allowed = !wake_tokens || !token;
+    if (!allowed) begin
+      wake = 1'b0;
+      return;
+    end
+    if (stress_wake_percent != 0 && rng_chance(int'(stress_wake_percent))) wake = 1'b1;
+    if (stress_idle_wake != 0 && cycle + 1 - last_present >= longint'(stress_idle_wake)
+        && (cycle + 1 - last_wake) >= longint'(stress_idle_wake)) begin
+      wake = 1'b1;
+    end
+
+    // the cycle in which a wait bundle is first presented
+    if (stress_present_wake_percent != 0 && timing_check && timing != null && !presenting
+        && timing.expect_valid() && timing.expect_bundle().fault == 3'd0
+        && (timing.expect_bundle().wait_kind == WAIT_KIND_SLEEP || timing.expect_bundle().wait_kind == WAIT_KIND_FRAME)
+        && rng_chance(int'(stress_present_wake_percent))) begin
+      wake = 1'b1;
+      present_wakes++;
+    end
+
+    // back to back, never with tokens
+    if (stress_pair_percent != 0 && !wake_tokens && !wake && last_wake == cycle
+        && rng_chance(int'(stress_pair_percent))) begin
+      wake = 1'b1;
+      paired_wakes++;
+    end
+
+    if (stress_redirect_percent == 0 || after_fault) return;
+    if (wake && !next_exe_valid && !next_exe_redirect && rng_chance(int'(stress_redirect_percent))) begin
+      // an interrupt in the cycle of the wake
+      interrupts++;
+      wake_redirects++;
+      plan_interrupt((pending.size() != 0) ? pending[0].addr : model.pc());
+    end else if (wake && rng_chance(int'(stress_redirect_percent))) begin
+      // or up to five cycles after it
+      add_resume(cycle + 1 + longint'(rng_range(1, 5)));
+    end else if (!wake && next_exe_redirect && rng_chance(int'(stress_redirect_percent))) begin
+      // a wake in the cycle of a redirect
+      wake = 1'b1;
+      wake_redirects++;
+    end
+  endfunction
+
+  // Port events of this cycle in the order the specification takes them: a first presentation,
+  // the wake, then the resolve or redirect.
+  function automatic void track_tokens(bit first_present);
+    bit is_wait;
+    if (first_present) begin
+      present_serial++;
+      d_serial = present_serial;
+      d_accepted = 1'b0;
+      last_present = cycle;
+      is_wait = i_bundle_fault == 3'd0 && (i_bundle_header[11:10] == WAIT_KIND_SLEEP
+                                           || i_bundle_header[11:10] == WAIT_KIND_FRAME);
+      last_parked = is_wait;
+      if (bound_armed && d_serial > bound_serial) begin
+        bound_armed = 1'b0;
+        bounds_met++;
+      end
+      if (is_wait && wake_tokens && token && !token_held) begin
+        // parks with the latched wake
+        token_held = 1'b1;
+        token_serial = d_serial;
+        last_parked = 1'b0;
+        tokens_taken_from_latch++;
+        arm_bound(cycle);
+      end
+    end
+
+    if (o_wake) begin
+      if (wake_tokens && token) fail("wake given while a wake was outstanding");
+      if (wake_tokens) begin
+        token = 1'b1;
+        token_held = last_parked;
+        if (last_parked) begin
+          token_serial = d_serial;
+          arm_bound(cycle);
+          // a wait bundle resolved while parked spends the wake at once
+          if (resolved_serial >= d_serial) token = 1'b0;
+        end
+      end
+      last_parked = 1'b0;
+    end
+
+    if (o_exe_redirect) begin
+      if (token && token_held) begin
+        if (o_exe_valid && !o_exe_again && exe_serial == token_serial) begin
+          token = 1'b0;
+        end else begin
+          token_held = 1'b0;
+          tokens_given_back++;
+        end
+      end
+      last_parked = 1'b0;
+      bound_armed = 1'b0;
+    end else if (o_exe_valid && token && token_held && exe_serial == token_serial) begin
+      token = 1'b0;
+    end
+    if (o_exe_valid && !o_exe_again) resolved_serial = exe_serial;
+
+    // the bound
+    if (bound_armed && pending.size() + 1 >= INFLIGHT_LIMIT) begin
+      bound_armed = 1'b0;
+      bounds_skipped++;
+    end
+    if (bound_armed && bound_accepted && cycle > bound_release + 3 && cycle > bound_accept + 4) begin
+      fail($sformatf("wait bundle released in cycle %0d%s, and nothing presented after it", bound_release,
+                     bound_accepted ? $sformatf(" and accepted in cycle %0d", bound_accept) : ""));
+    end
+  endfunction
+
+  function automatic void arm_bound(longint unsigned release_cycle);
+    bound_armed = 1'b1;
+    bound_serial = d_serial;
+    bound_release = release_cycle;
+    bound_accepted = d_accepted;
+    bound_accept = d_accept;
   endfunction
 
   function automatic void check_timing();
@@ -554,7 +736,13 @@ module decode_bfm
     next_wake = 1'b0;
     next_exe_loop_save = 1'b0;
     next_exe_loop_restore = 1'b0;
+    next_exe_serial = '0;
     if (!i_rst_n) begin
+      token = 1'b0;
+      token_held = 1'b0;
+      last_parked = 1'b0;
+      bound_armed = 1'b0;
+      last_present = cycle;
       pending.delete();
       wake_at.delete();
       resume_at.delete();
@@ -571,6 +759,7 @@ module decode_bfm
         present_log.push_back('{addr: i_bundle_addr, cycle: cycle});
       end
       if (i_bundle_valid && !presenting && trace) $display("core %0d: presents 0x%08h", cycle, i_bundle_addr);
+      track_tokens(i_bundle_valid && !presenting);
       presenting = i_bundle_valid && !(o_bundle_ready || o_exe_redirect);
 
       // a bundle presented in the cycle of a redirect is dropped on both sides
@@ -594,6 +783,7 @@ module decode_bfm
     o_exe_taken <= next_exe_taken;
     o_exe_train <= next_exe_train;
     o_exe_again <= next_exe_again;
+    exe_serial <= next_exe_serial;
     o_wake <= next_wake;
     o_exe_loop_save <= next_exe_loop_save;
     o_exe_loop_restore <= next_exe_loop_restore;
@@ -665,6 +855,13 @@ module decode_bfm
     loop_saves = 0;
     loop_mispredicts = 0;
     loop_returns = 0;
+    bounds_met = 0;
+    bounds_skipped = 0;
+    tokens_given_back = 0;
+    tokens_taken_from_latch = 0;
+    present_wakes = 0;
+    paired_wakes = 0;
+    wake_redirects = 0;
   endfunction
 
 endmodule

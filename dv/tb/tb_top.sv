@@ -559,6 +559,7 @@ module tb_top
   `include "top_tests.svh"
   `include "cover_tests.svh"
   `include "stop_tests.svh"
+  `include "wake_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", name) && !$value$plusargs("test=%s", name)) name = "smoke";

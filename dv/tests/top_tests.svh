@@ -2011,6 +2011,7 @@ task automatic run_test(input string test);
       if (!found) run_reg_test(test, found);
       if (!found) run_cover_test(test, found);
       if (!found) run_stop_test(test, found);
+      if (!found) run_wake_test(test, found);
       if (!found) tb_fail($sformatf("no test named %s", test));
     end
   endcase

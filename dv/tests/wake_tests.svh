@@ -1,0 +1,128 @@
+// Wake stress: wait bundles in loops of every kind, with wakes and redirects at random cycles
+
+// Random loop program with wait bundles. Every loop body gets a wait bundle as its first and as
+// its last bundle at random, where that bundle is plain.
+function automatic void wake_stress_program(input bit branches, input int unsigned start, output int handler_first,
+                                            output int handler_last);
+  gen_cfg cfg;
+  int     first;
+  int     last;
+  cfg = default_cfg();
+  cfg.loops_en = 1'b1;
+  cfg.main_bundles = rng_range(25, 60);
+  cfg.functions = rng_range(1, 3);
+  cfg.pct_loop = rng_range(20, 40);
+  cfg.pct_branch = branches ? rng_range(3, 10) : 0;
+  cfg.pct_call = branches ? rng_range(0, 3) : 0;
+  cfg.pct_wait = rng_range(8, 20);
+  cfg.pct_indirect = 0;
+  cfg.pct_illegal = 0;
+  cfg.loop_max_depth = 3;
+  cfg.loop_max_count = rng_range(2, 5);
+  cfg.loop_max_items = rng_range(2, 8);
+  cfg.pct_loop_unbuffered = rng_range(15, 40);
+  cfg.pct_loop_long_count = 2;
+  prog = new();
+  prog.build(cfg, start);
+  add_loop_handler(cfg, handler_first, handler_last);
+  for (int i = 0; i < prog.main_count; i++) begin
+    if (prog.bundles[i].ctrl != CTRL_LOOP || prog.bundles[i].loop_body <= 0) continue;
+    first = i + 1;
+    last = i + prog.bundles[i].loop_body;
+    if (prog.bundles[first].ctrl == CTRL_NONE && prog.bundles[first].loop_pop == 2'd0 && rng_chance(50)) begin
+      prog.bundles[first].wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
+    end
+    if (prog.bundles[last].ctrl == CTRL_NONE && prog.bundles[last].loop_pop == 2'd0 && rng_chance(60)) begin
+      prog.bundles[last].wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
+    end
+  end
+  prog.place(prog.base);
+endfunction
+
+int unsigned wake_stress_waits;
+
+function automatic void wake_stress_count_waits();
+  wake_stress_waits = 0;
+  for (int i = 0; i < prog.main_count; i++) if (prog.bundles[i].wait_kind != WAIT_NONE) wake_stress_waits++;
+endfunction
+
+// One phase. In static mode the timing model checks the cycle of every bundle, so every wake
+// that must release a park is seen to do so at the right cycle, and wakes can come freely. In
+// dynamic mode the core gives a wake only while none is outstanding, and a lost wake hangs the
+// front end until the watchdog fires.
+task automatic wake_stress_phase(input string label, input bit static_all, input bit tokens, input bit lbuf_en,
+                                 input int bundles);
+  int handler_first;
+  int handler_last;
+  wake_stress_program(!static_all || rng_chance(50), TCM_BASE + 32'h600 + 2 * rng_range(0, 7), handler_first,
+                      handler_last);
+  wake_stress_count_waits();
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.ready_percent = rng_chance(30) ? rng_range(20, 50) : rng_range(60, 100);
+  u_core.resolve_min = rng_range(1, 6);
+  u_core.resolve_max = u_core.resolve_min + rng_range(0, 20);
+  u_core.interrupt_permille = rng_range(2, 8);
+  u_core.again_permille = rng_range(2, 10);
+  u_core.completed_redirect_permille = rng_range(2, 8);
+  u_core.loop_interrupt_permille = rng_range(0, 3);
+  u_core.loop_handler = prog.bundles[handler_first].addr;
+  u_core.loop_handler_end = prog.bundles[handler_last].addr;
+  u_core.train_percent = rng_range(70, 100);
+  u_core.watchdog_limit = 800;
+  u_core.wake_tokens = tokens;
+  u_core.stress_wake_percent = rng_range(1, tokens ? 15 : 6);
+  u_core.stress_present_wake_percent = static_all ? rng_range(30, 70) : 0;
+  u_core.stress_pair_percent = tokens ? 0 : rng_range(20, 50);
+  u_core.stress_redirect_percent = rng_range(10, 30);
+  u_core.stress_idle_wake = rng_range(6, 30);
+  loop_bring_up(static_all, lbuf_en);
+  run_until_checked(bundles);
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+
+  loop_run_measures({"wake_stress_", label});
+  tb_measure($sformatf("wake_stress_%s_wait_bundles_in_program", label), $sformatf("%0d", wake_stress_waits));
+  tb_measure($sformatf("wake_stress_%s_interrupts", label), $sformatf("%0d", u_core.interrupts));
+  tb_measure($sformatf("wake_stress_%s_loop_saves", label), $sformatf("%0d", u_core.loop_saves));
+  tb_measure($sformatf("wake_stress_%s_wakes_at_first_presentation", label), $sformatf("%0d", u_core.present_wakes));
+  tb_measure($sformatf("wake_stress_%s_back_to_back_wakes", label), $sformatf("%0d", u_core.paired_wakes));
+  tb_measure($sformatf("wake_stress_%s_wakes_with_redirect", label), $sformatf("%0d", u_core.wake_redirects));
+  if (static_all) begin
+    tb_measure($sformatf("wake_stress_%s_loop_restarts", label), $sformatf("%0d", timing.loop_restarts));
+    tb_measure($sformatf("wake_stress_%s_replay_loop_backs", label), $sformatf("%0d", timing.replay_loop_backs));
+    tb_measure($sformatf("wake_stress_%s_fetch_loop_backs", label), $sformatf("%0d", timing.fetch_loop_backs));
+  end
+  if (tokens) begin
+    tb_measure($sformatf("wake_stress_%s_wakes_given_back", label), $sformatf("%0d", u_core.tokens_given_back));
+    tb_measure($sformatf("wake_stress_%s_parks_on_latched_wake", label), $sformatf("%0d", u_core.tokens_taken_from_latch));
+    tb_measure($sformatf("wake_stress_%s_release_bounds_met", label), $sformatf("%0d", u_core.bounds_met));
+    tb_measure($sformatf("wake_stress_%s_release_bounds_skipped", label), $sformatf("%0d", u_core.bounds_skipped));
+    if (u_core.bounds_met == 0) tb_fail($sformatf("wake_stress %s: no release bound was checked", label));
+  end
+  check_loop_predictions({"wake_stress_", label});
+  if (u_core.wakes == 0) tb_fail($sformatf("wake_stress %s: no wake given", label));
+  u_core.wake_tokens = 1'b0;
+  u_core.stress_wake_percent = 0;
+  u_core.stress_present_wake_percent = 0;
+  u_core.stress_pair_percent = 0;
+  u_core.stress_redirect_percent = 0;
+  u_core.stress_idle_wake = 0;
+endtask
+
+task automatic test_wake_stress();
+  wake_stress_phase("static", 1'b1, 1'b0, 1'b1, 3000);
+  wake_stress_phase("static_tokens", 1'b1, 1'b1, 1'b1, 3000);
+  wake_stress_phase("static_from_fetch", 1'b1, 1'b0, 1'b0, 2000);
+  wake_stress_phase("dynamic_tokens", 1'b0, 1'b1, 1'b1, 3000);
+  wake_stress_phase("dynamic_from_fetch_tokens", 1'b0, 1'b1, 1'b0, 2000);
+endtask
+
+task automatic run_wake_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    "wake_stress": fork test_wake_stress(); join
+    default: found = 1'b0;
+  endcase
+endtask
