@@ -879,7 +879,7 @@ Wake stress
      - Status
    * - Every wake that must release a park releases it, and the stream
        survives wakes and redirects in any cycle
-     - ``wake_stress``
+     - ``wake_stress``, ``wake_stress_body``
      - Random TCM programs with loops of up to three levels, buffered, run
        from fetch and with a count of one, and sleep or wait-for-frame bundles
        in the bodies, as a body's first bundle and as its last. Wakes come at
@@ -893,4 +893,6 @@ Wake stress
        a lost wake hangs the front end and the watchdog fires. A released park
        must then present the next bundle three cycles after the release, or
        four after the wait bundle is accepted if that is later.
+       ``wake_stress_body`` puts no wait bundle at the end of a loop body, so
+       none takes a loop restart.
      - written

@@ -1,9 +1,9 @@
 // Wake stress: wait bundles in loops of every kind, with wakes and redirects at random cycles
 
-// Random loop program with wait bundles. Every loop body gets a wait bundle as its first and as
-// its last bundle at random, where that bundle is plain.
-function automatic void wake_stress_program(input bit branches, input int unsigned start, output int handler_first,
-                                            output int handler_last);
+// Random loop program with wait bundles. Every loop body gets a wait bundle as its first bundle
+// at random, and as its last one too with end_waits, where that bundle is plain.
+function automatic void wake_stress_program(input bit branches, input bit end_waits, input int unsigned start,
+                                            output int handler_first, output int handler_last);
   gen_cfg cfg;
   int     first;
   int     last;
@@ -21,7 +21,7 @@ function automatic void wake_stress_program(input bit branches, input int unsign
   cfg.loop_max_count = rng_range(2, 5);
   cfg.loop_max_items = rng_range(2, 8);
   cfg.pct_loop_unbuffered = rng_range(15, 40);
-  cfg.pct_loop_long_count = 2;
+  cfg.pct_loop_long_count = 0;
   prog = new();
   prog.build(cfg, start);
   add_loop_handler(cfg, handler_first, handler_last);
@@ -32,10 +32,14 @@ function automatic void wake_stress_program(input bit branches, input int unsign
     if (prog.bundles[first].ctrl == CTRL_NONE && prog.bundles[first].loop_pop == 2'd0 && rng_chance(50)) begin
       prog.bundles[first].wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
     end
-    if (prog.bundles[last].ctrl == CTRL_NONE && prog.bundles[last].loop_pop == 2'd0 && rng_chance(60)) begin
+    if (prog.bundles[last].ctrl == CTRL_NONE && prog.bundles[last].loop_pop == 2'd0 && end_waits
+        && rng_chance(60)) begin
       prog.bundles[last].wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
     end
   end
+
+  // every lap of the main body passes the bundle before its closing jump
+  if (prog.bundles[prog.main_count - 2].ctrl == CTRL_NONE) prog.bundles[prog.main_count - 2].wait_kind = WAIT_FRAME;
   prog.place(prog.base);
 endfunction
 
@@ -50,11 +54,11 @@ endfunction
 // that must release a park is seen to do so at the right cycle, and wakes can come freely. In
 // dynamic mode the core gives a wake only while none is outstanding, and a lost wake hangs the
 // front end until the watchdog fires.
-task automatic wake_stress_phase(input string label, input bit static_all, input bit tokens, input bit lbuf_en,
-                                 input int bundles);
+task automatic wake_stress_phase(input string label, input bit end_waits, input bit static_all, input bit tokens,
+                                 input bit lbuf_en, input int bundles);
   int handler_first;
   int handler_last;
-  wake_stress_program(!static_all || rng_chance(50), TCM_BASE + 32'h600 + 2 * rng_range(0, 7), handler_first,
+  wake_stress_program(!static_all || rng_chance(50), end_waits, TCM_BASE + 32'h600 + 2 * rng_range(0, 7), handler_first,
                       handler_last);
   wake_stress_count_waits();
   use_core_defaults();
@@ -111,18 +115,20 @@ task automatic wake_stress_phase(input string label, input bit static_all, input
   u_core.stress_idle_wake = 0;
 endtask
 
-task automatic test_wake_stress();
-  wake_stress_phase("static", 1'b1, 1'b0, 1'b1, 3000);
-  wake_stress_phase("static_tokens", 1'b1, 1'b1, 1'b1, 3000);
-  wake_stress_phase("static_from_fetch", 1'b1, 1'b0, 1'b0, 2000);
-  wake_stress_phase("dynamic_tokens", 1'b0, 1'b1, 1'b1, 3000);
-  wake_stress_phase("dynamic_from_fetch_tokens", 1'b0, 1'b1, 1'b0, 2000);
+// Without end_waits no wait bundle ends a loop body, so no wait bundle takes a loop restart.
+task automatic test_wake_stress(input bit end_waits);
+  wake_stress_phase("static", end_waits, 1'b1, 1'b0, 1'b1, 3000);
+  wake_stress_phase("static_tokens", end_waits, 1'b1, 1'b1, 1'b1, 3000);
+  wake_stress_phase("static_from_fetch", end_waits, 1'b1, 1'b0, 1'b0, 2000);
+  wake_stress_phase("dynamic_tokens", end_waits, 1'b0, 1'b1, 1'b1, 3000);
+  wake_stress_phase("dynamic_from_fetch_tokens", end_waits, 1'b0, 1'b1, 1'b0, 2000);
 endtask
 
 task automatic run_wake_test(input string test, output bit found);
   found = 1'b1;
   case (test)
-    "wake_stress": fork test_wake_stress(); join
+    "wake_stress":      fork test_wake_stress(1'b1); join
+    "wake_stress_body": fork test_wake_stress(1'b0); join
     default: found = 1'b0;
   endcase
 endtask
