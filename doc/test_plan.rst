@@ -883,9 +883,10 @@ Wake stress
      - Random TCM programs with loops of up to three levels, buffered, run
        from fetch and with a count of one, and sleep or wait-for-frame bundles
        in the bodies, as a body's first bundle and as its last. Wakes come at
-       random cycles, back to back, in the cycle a wait bundle is first
-       presented and in the cycle of a redirect, and interrupts come with a
-       wake or up to five cycles after one. Decode backpressure, slow resolves,
+       random cycles and in the cycle of a redirect, and interrupts come with a
+       wake or up to five cycles after one. In static mode wakes also come back
+       to back and in the cycle a wait bundle is first presented, which the
+       timing model gives a cycle ahead. Decode backpressure, slow resolves,
        re-executes, completed redirects and interrupts that save and restore the
        loop stack. In static mode the timing model checks every bundle's cycle.
        In dynamic mode the core gives a wake only while no earlier wake is
