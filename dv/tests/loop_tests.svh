@@ -1822,6 +1822,116 @@ task automatic test_loop_reset();
   tb_measure("loop_reset_saved_levels_by_round", $sformatf("%04d", saved_levels));
 endtask
 
+// A wait bundle at the end of a buffered loop whose capture was dropped by a jump in the body takes
+// a loop restart on its first delivery and parks on the loop start. The loop start then comes in
+// cycle w+3 or d+4, whichever is later, for a wake w after the delivery d, in the cycle of the
+// delivery, while the bundle waits for decode, or latched before its park began.
+
+task automatic test_loop_restart_wake();
+  gen_cfg          cfg;
+  bundle_desc      b;
+  bundle_desc      setup;
+  bundle_desc      w;
+  bundle_desc      lead;
+  int              first;
+  int              count;
+  int              from;
+  int              next;
+  int              kind;
+  int              served;
+  int unsigned     successor;
+  longint unsigned delivered;
+  longint unsigned expected;
+  cfg = default_cfg();
+  count = 3;
+  prog = new();
+  for (int i = 0; i < 3; i++) void'(prog.plain_bundle(cfg));
+  setup = prog.loop_setup(cfg, count, 1'b1);
+  first = prog.bundles.size();
+  b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+  b.target_index = first + 1;
+  lead = prog.plain_bundle(cfg);
+  w = prog.plain_bundle(cfg);
+  w.wait_kind = WAIT_FRAME;
+  setup.loop_body = prog.bundles.size() - first;
+  repeat (2) void'(prog.plain_bundle(cfg));
+  b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+  b.target_index = 0;
+  prog.main_count = prog.bundles.size();
+  prog.place(TCM_BASE + 32'h3400 + 2 * rng_range(0, 7));
+
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.watchdog_limit = 2000;
+  u_core.hold_addr <= w.addr;
+  u_core.hold_en <= 1'b1;
+  loop_bring_up(1'b0);
+  served = 0;
+  from = 0;
+  for (int n = 0; n < 8 * count; n++) begin
+    // the first run of each pass through the loop takes the loop restart
+    kind = (n % count == 0) ? (n / count) % 4 : 0;
+    if (kind == 3) begin
+      next = present_index(lead.addr, from);
+      while (next < 0) begin
+        @(posedge clk);
+        next = present_index(lead.addr, from);
+      end
+      u_core.pulse_wake();
+    end
+    next = present_index(w.addr, from);
+    while (next < 0) begin
+      @(posedge clk);
+      next = present_index(w.addr, from);
+    end
+    from = next + 1;
+    repeat (2) @(posedge clk);
+    case (kind)
+      1: begin
+        // wake while the bundle waits for decode
+        u_core.pulse_wake();
+        repeat (2) @(posedge clk);
+        u_core.hold_en <= 1'b0;
+      end
+      2: begin
+        // wake in the cycle of the delivery
+        u_core.hold_en <= 1'b0;
+        u_core.wake_request = 1'b1;
+      end
+      default: u_core.hold_en <= 1'b0;
+    endcase
+    wait_delivered(w.addr);
+    delivered = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+    successor = model.pc();
+    u_core.hold_en <= 1'b1;
+    if (kind == 0) begin
+      repeat (rng_range(1, 4)) @(posedge clk);
+      if (present_after(delivered) >= 0) tb_fail("a bundle was presented while parked");
+      u_core.pulse_wake();
+    end
+    repeat (8) @(posedge clk);
+    expected = (u_core.last_wake <= delivered) ? delivered + 4 : u_core.last_wake + 3;
+    if (kind == 2 && u_core.last_wake != delivered) begin
+      tb_fail($sformatf("wake in cycle %0d, not in the delivery cycle %0d", u_core.last_wake, delivered));
+    end
+    next = present_after(delivered);
+    if (next < 0) begin
+      tb_fail($sformatf("run %0d: nothing presented after the wait bundle delivered in cycle %0d, wake in cycle %0d",
+                        n, delivered, u_core.last_wake));
+    end else if (u_core.present_log[next].addr != successor || u_core.present_log[next].cycle != expected) begin
+      tb_fail($sformatf("run %0d: 0x%08h in cycle %0d after the wait bundle (delivered %0d, wake %0d), expected 0x%08h in cycle %0d",
+                        n, u_core.present_log[next].addr, u_core.present_log[next].cycle, delivered,
+                        u_core.last_wake, successor, expected));
+    end
+    served++;
+  end
+  u_core.hold_en <= 1'b0;
+  u_core.auto_wake = 1'b1;
+  run_until_checked(u_core.checked + 20);
+  stop_core();
+  tb_measure("loop_restart_wake_runs", $sformatf("%0d", served));
+endtask
+
 // dispatch
 task automatic run_loop_test(input string test, output bit found);
   found = 1'b1;
@@ -1842,6 +1952,7 @@ task automatic run_loop_test(input string test, output bit found);
     "loop_redirect":      fork test_loop_redirect(); join
     "loop_fault_retry":   fork test_loop_fault_retry(); join
     "loop_reset":         fork test_loop_reset(); join
+    "loop_restart_wake":  fork test_loop_restart_wake(); join
     default: found = 1'b0;
   endcase
 endtask

@@ -1484,6 +1484,229 @@ module tb_ftg;
     end
   endtask
 
+  // A wait bundle at a loop end whose delivery takes a loop restart parks the FTG on the loop start.
+  // A wake that released the bundle's park before or in the cycle of the restart has been taken,
+  // so the loop start is offered from the cycle after the restart without another wake, and a
+  // redirect that later drops the bundle gives that wake back. wake_at counts from the cycle of the
+  // park correction (0 is latched before the park), -1 is no wake before the restart. The bundle is
+  // fetched and parks the FTG from X, or replayed and released by the loop unit (early, before its
+  // delivery, or in the cycle of its delivery). With drop_x a second fetched wait bundle, parked in
+  // X after a second wake, is dropped by the restart and its wake goes back to the latch.
+  task automatic restart_park_case(bit replayed, int wake_at, int restart_at, bit drop_x);
+    pc_t base_pc;
+    pc_t start_pc;
+    bit  released;
+    base_pc = {WINDOW_PKT + 28'd44, 3'd0};
+    start_pc = base_pc + 16;
+    released = 0;
+    do_reset(2);
+    next_edge();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc);
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    exe_redirect = 0;
+    step(0);
+
+    // cycle 0: a fetched wait bundle parks the FTG from X
+    for (int now = 0; now < restart_at; now++) begin
+      next_edge();
+      idle_inputs();
+      if (!replayed && (now == 0)) begin
+        fix_valid = 1;
+        fix = jump_to(base_pc + 40);
+        fix.park = 1;
+      end
+      // A wake in cycle 0 is latched and taken in the first parked cycle. A replayed bundle is
+      // released early by the loop unit, which records it then.
+      if (wake_at == now) begin
+        released = 1;
+        if (replayed) begin
+          loop_park = 1;
+          loop_release = 1;
+        end else begin
+          wake = 1;
+        end
+      end
+      // a second fetched wait bundle parks in X and is released too
+      if (drop_x && (now == restart_at - 2)) begin
+        fix_valid = 1;
+        fix = jump_to(base_pc + 60);
+        fix.park = 1;
+      end
+      if (drop_x && (now == restart_at - 1)) wake = 1;
+      step(0);
+    end
+
+    // the delivery of the wait bundle takes a loop restart that parks on the loop start
+    next_edge();
+    idle_inputs();
+    exe_valid = 1;
+    exe = jump_to(start_pc);
+    exe.park = 1;
+    wait_dropped = drop_x && released;
+    if (replayed) begin
+      if (!released) begin
+        loop_park = 1;
+        loop_release = (wake_at == restart_at);
+        released = loop_release;
+      end
+    end else begin
+      wake = (wake_at == restart_at);
+      if (wake_at == restart_at) released = 1;
+    end
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    expect_true(t_valid == released && parked == !released,
+                $sformatf("%s wait bundle, wake %0d, restart %0d, drop %0d: loop start %s",
+                          replayed ? "replayed" : "fetched", wake_at, restart_at, drop_x,
+                          released ? "not offered without another wake" : "offered without a wake"));
+    if (drop_x && released) begin
+      expect_true(wake_pending, "wake of the dropped bundle in X not given back");
+    end
+
+    // a later wake releases a park still held
+    if (!released) begin
+      next_edge();
+      wake = 1;
+      step(0);
+      expect_true(t_valid, "park on the loop start not released by its wake");
+      next_edge();
+      wake = 0;
+      step(0);
+    end
+
+    // a redirect drops the bundle before it completes and gives its wake back
+    next_edge();
+    idle_inputs();
+    wake_clear = 1;
+    step(0);
+    next_edge();
+    idle_inputs();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc + 100);
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    expect_true(wake_pending, $sformatf("%s wait bundle, wake %0d, restart %0d, drop %0d: redirect over the released bundle gave no wake back",
+                                        replayed ? "replayed" : "fetched", wake_at, restart_at, drop_x));
+  endtask
+
+  task automatic directed_restart_park();
+    for (int replayed = 0; replayed < 2; replayed++) begin
+      for (int restart_at = 1; restart_at <= 5; restart_at++) begin
+        for (int wake_at = -1; wake_at <= restart_at; wake_at++) begin
+          if (replayed && wake_at == 0) continue;
+          restart_park_case(replayed[0], wake_at, restart_at, 1'b0);
+          if (!replayed && restart_at >= 4 && wake_at >= 0 && wake_at <= restart_at - 3) begin
+            restart_park_case(1'b0, wake_at, restart_at, 1'b1);
+          end
+        end
+      end
+    end
+  endtask
+
+  // The FTG's park is released in the cycle in which the loop unit records a replayed park (mode 0)
+  // or releases one it recorded before (mode 1). With older_replayed the loop unit recorded a
+  // replayed park, not released, while the FTG was parked, so the FTG's own record is not the
+  // youngest one. A redirect then drops every bundle, or only the replayed ones after the FTG's
+  // bundle has completed, and must give a wake back exactly when a dropped bundle's park was
+  // released.
+  task automatic release_record_case(int mode, bit older_replayed, bit replayed_released,
+                                     bit resolve_first);
+    pc_t base_pc;
+    bit  expect_latch;
+    base_pc = {WINDOW_PKT + 28'd48, 3'd0};
+    do_reset(2);
+    next_edge();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc);
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+
+    // the FTG parks on a fetched wait bundle
+    next_edge();
+    fix_valid = 1;
+    fix = jump_to(base_pc + 24);
+    fix.park = 1;
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    if (older_replayed) begin
+      next_edge();
+      loop_park = 1;
+      step(0);
+      next_edge();
+      idle_inputs();
+      step(0);
+    end
+    expect_true(parked && !t_valid, "FTG parked");
+
+    // one cycle: the FTG's release and a replayed park recorded or released
+    next_edge();
+    wake = 1;
+    if (mode == 0) begin
+      loop_park = 1;
+      loop_release = replayed_released;
+    end else begin
+      loop_release = 1;
+    end
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    expect_true(!parked && t_valid, "FTG released");
+
+    if (resolve_first) begin
+      next_edge();
+      wait_resolved = 1;
+      step(0);
+      next_edge();
+      idle_inputs();
+      step(0);
+      expect_latch = (mode == 0) ? replayed_released : 1'b1;
+    end else begin
+      expect_latch = 1;
+    end
+    expect_true(!wake_pending, "no wake pending before the redirect");
+    next_edge();
+    idle_inputs();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc + 100);
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    expect_true(wake_pending == expect_latch, $sformatf(
+                "same-cycle release (mode %0d, older replayed %0d, released %0d, resolved first %0d): latch %0d after the redirect, expected %0d",
+                mode, older_replayed, replayed_released, resolve_first, wake_pending,
+                expect_latch));
+  endtask
+
+  task automatic directed_release_record();
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int older = 0; older < 2; older++) begin
+        for (int rel = 0; rel < 2; rel++) begin
+          for (int resolve_first = 0; resolve_first < 2; resolve_first++) begin
+            if (mode == 1 && (!older || rel)) continue;
+            release_record_case(mode, older[0], rel[0], resolve_first[0]);
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic next_edge();
     @(posedge clk);
     #1;
@@ -1938,9 +2161,14 @@ module tb_ftg;
     idle_inputs();
     model_reset();
 
-    // the wake cases after a replay alone
-    if ($value$plusargs("test=%s", test_name) && (test_name == "replay_wake")) begin
-      directed_replay_wake();
+    // directed wake cases alone
+    if ($value$plusargs("test=%s", test_name) && (test_name != "random")) begin
+      case (test_name)
+        "replay_wake": directed_replay_wake();
+        "restart_park": directed_restart_park();
+        "release_record": directed_release_record();
+        default: expect_true(0, {"unknown test ", test_name});
+      endcase
       if (errors == 0) $display("PASSED");
       else $display("FAILED with %0d errors", errors);
       $finish;
@@ -1951,6 +2179,8 @@ module tb_ftg;
     directed_restore();
     directed_static_boundary();
     directed_replay_wake();
+    directed_restart_park();
+    directed_release_record();
 
     // random traffic in phases with different weights, a reset in mid-traffic between phases
     do_reset(2);
