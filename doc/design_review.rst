@@ -477,3 +477,50 @@ Review of loops, the cache and the external path
        ``wake_interrupt`` expects no wake latched after an interrupt in the
        cycle of a wake over an unresolved wait bundle. ``make lint`` and
        ``make elab`` pass.
+   * - R4-10
+     - A wait bundle at a loop end whose delivery takes a loop restart parks
+       the FTG on the loop start. When a wake had already released the
+       bundle's park (while the bundle waited for decode, or as the latched
+       wake in the first parked cycle, which is the cycle of the delivery
+       when decode is ready), the restart parked the FTG again with no wake
+       left, and the core stayed parked until another wake. A replayed wait
+       bundle that the loop unit released before or in the cycle of its
+       delivery did the same. The park of such a restart had no record of its
+       own and relied on the youngest one.
+     - high
+     - Every park now carries the record of its own wait bundle as a one-hot
+       slot that moves with the record, and a release marks that record. A
+       loop restart that parks takes the youngest record, which belongs to
+       the wait bundle it delivers, and does not park when that record is
+       marked released. Assertions ``a_held_park_unreleased``,
+       ``a_release_recorded`` and ``a_slots_in_queue`` in the FTG check the
+       rule in simulation. It is not proved formally.
+     - ``unit/ftg/restart_park``, ``loop_restart_wake`` (fetched and replayed
+       wait bundles, a wake after the delivery, in its cycle, while it waits
+       for decode and latched before the park), ``unit/ftg/random``
+     - ``restart_park`` fails on the FTG before the change in every case
+       whose wake came first, and ``loop_restart_wake`` hangs there. Both
+       pass with the change. On copies, removing the check makes
+       ``a_held_park_unreleased`` fire, and marking the youngest record makes
+       ``a_release_recorded`` fire.
+   * - R4-11
+     - The FTG's park released in the cycle in which the loop unit records a
+       replayed park marked the youngest record before the new one. When the
+       loop unit had recorded another replayed park, not yet released, while
+       the FTG was parked, that record was marked instead of the FTG's own.
+       Once the FTG's wait bundle had completed, a redirect over the replayed
+       ones gave back a wake that no park had taken, and until then the FTG's
+       bundle had no mark of its own.
+     - medium
+     - The slot of R4-10. The FTG's release marks its own record and the
+       loop unit's release marks the record of its replayed park, also in
+       the same cycle. The order of records that fails was driven at the
+       FTG's ports. It was not shown that the top level can produce it: the
+       loop unit takes the wake whenever its wait window is open, so the FTG
+       can then release only with its latched wake in its first parked cycle.
+       This was argued and not proved.
+     - ``unit/ftg/release_record``, ``unit/ftg/random``
+     - ``release_record`` fails on the FTG before the change in the case of
+       an older replayed record, a replayed park that is not released and
+       the FTG's bundle completed before the redirect. It passes with the
+       change.

@@ -652,7 +652,10 @@ A fetched wait bundle at the end of the first iteration parks the front end on t
 fall-through bundle as usual. The wake then releases the front end, and the replay
 presents the loop start in cycle w+3. A wait bundle whose delivery in cycle d takes a
 loop restart parks on the loop start, which is then presented in cycle w+3 or d+4,
-whichever is later.
+whichever is later. The wake w is the one that released the bundle's park, so a wake
+taken before the delivery (while the bundle waits for decode, or the latched wake in the
+first parked cycle) gives the loop start in cycle d+4 and is not needed again. This
+holds for a replayed wait bundle released before or in the cycle of its delivery too.
 
 A wait bundle that is the fall-through bundle of a replay is fetched, but its park
 begins in the cycle in which it is first presented, after the replay, as if it had been

@@ -551,12 +551,28 @@ module gsi_ftg
   assign o_t_block.attr = t_attr;
   assign o_t_block.ckpt = t_ckpt_r;
 
+  // Every park carries the record of its own wait bundle as a one-hot slot, which moves with the
+  // record, and a release marks that record. A loop restart that parks holds for the wait bundle
+  // it delivers, whose record is then the youngest one. When that bundle's park has been released
+  // already, its wake is taken and the restart does not park again.
+  logic [WAIT_QUEUE-1:0] park_slot_r;
+  logic [WAIT_QUEUE-1:0] park_slot_nxt;
+  logic [WAIT_QUEUE-1:0] loop_slot_r;
+  logic [WAIT_QUEUE-1:0] loop_slot_nxt;
+  logic                  loop_restart;
+  logic                  park_taken;
+
+  // first free slot of a record queue filled from bit 0
+  function automatic logic [WAIT_QUEUE-1:0] free_slot(logic [WAIT_QUEUE-1:0] valid);
+    return ~valid & (valid + 1'b1);
+  endfunction
+
   // park, wake and start
   always_comb begin
     parked_nxt       = parked_r;
     wake_pending_nxt = wake_pending_r;
     if (restart_valid) begin
-      parked_nxt = restart.park;
+      parked_nxt = restart.park && !park_taken;
     end else if (release_park) begin
       parked_nxt = 1'b0;
     end
@@ -574,52 +590,73 @@ module gsi_ftg
 
   // wake latch bookkeeping
   assign park_push = i_fix_restart_valid && i_fix_restart.park && started_r && !i_exe_restart_valid;
+  assign loop_restart = i_exe_restart_valid && !i_exe_redirect;
 
   always_comb begin
     wait_valid_nxt = wait_valid_r;
     wait_used_nxt  = wait_used_r;
+    park_slot_nxt  = park_slot_r;
+    loop_slot_nxt  = loop_slot_r;
     if (i_wait_resolved) begin
       wait_valid_nxt = wait_valid_r >> 1;
       wait_used_nxt  = wait_used_r >> 1;
+      park_slot_nxt  = park_slot_r >> 1;
+      loop_slot_nxt  = loop_slot_r >> 1;
     end
     if (defer_begin) begin
+      park_slot_nxt  = free_slot(wait_valid_nxt);
       wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
     end
-    wait_youngest = wait_valid_nxt & ~(wait_valid_nxt >> 1);
 
-    // A park released in the cycle of a restart takes its wake before the restart drops it. The
-    // park being released is always the youngest entry, a deferred one included, because nothing
-    // younger is delivered while it holds.
-    if (release_park || (i_loop_release && !i_loop_park)) begin
-      wait_used_nxt = wait_used_nxt | wait_youngest;
+    // A park released in the cycle of a restart takes its wake before the restart drops it.
+    if (release_park) begin
+      wait_used_nxt = wait_used_nxt | park_slot_nxt;
+    end
+    if (i_loop_release && !i_loop_park) begin
+      wait_used_nxt = wait_used_nxt | loop_slot_nxt;
     end
 
     // A loop restart keeps the delivered bundles and drops at most the parked wait bundle in X,
     // which is the youngest entry. A deferred park has no entry yet. A replayed wait bundle that
     // is released in the cycle of a redirect, before its delivery, is dropped without an entry.
-    wait_drop = i_exe_restart_valid && !i_exe_redirect && i_wait_dropped && !defer_r;
-    wake_return   = (restore_commit && ((wait_used_nxt != '0) || (i_loop_park && i_loop_release))) ||
+    wait_youngest = wait_valid_nxt & ~(wait_valid_nxt >> 1);
+    wait_drop = loop_restart && i_wait_dropped && !defer_r;
+    wake_return = (restore_commit && ((wait_used_nxt != '0) || (i_loop_park && i_loop_release))) ||
         (wait_drop && ((wait_used_nxt & wait_youngest) != '0));
     if (restore_commit) begin
       wait_valid_nxt = '0;
       wait_used_nxt  = '0;
+      park_slot_nxt  = '0;
+      loop_slot_nxt  = '0;
     end else if (wait_drop) begin
       wait_valid_nxt = wait_valid_nxt & ~wait_youngest;
       wait_used_nxt  = wait_used_nxt & ~wait_youngest;
+      park_slot_nxt  = park_slot_nxt & ~wait_youngest;
+      loop_slot_nxt  = loop_slot_nxt & ~wait_youngest;
     end else begin
-      if (park_push && !i_park_defer) begin
-        if (wake_now) begin
-          wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
+      // A deferred park has no slot until it begins.
+      if (park_push) begin
+        park_slot_nxt = '0;
+        if (!i_park_defer) begin
+          park_slot_nxt  = free_slot(wait_valid_nxt);
+          wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
         end
-        wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
       end
       // replayed wait bundle
       if (i_loop_park) begin
+        loop_slot_nxt = free_slot(wait_valid_nxt);
         if (i_loop_release) begin
-          wait_used_nxt = wait_used_nxt | (~wait_valid_nxt & (wait_valid_nxt + 1'b1));
+          wait_used_nxt = wait_used_nxt | loop_slot_nxt;
         end
         wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
       end
+    end
+
+    // park of a loop restart
+    park_taken = 1'b0;
+    if (loop_restart && i_exe_restart.park) begin
+      park_slot_nxt = wait_valid_nxt & ~(wait_valid_nxt >> 1);
+      park_taken    = (wait_used_nxt & park_slot_nxt) != '0;
     end
   end
 
@@ -630,6 +667,8 @@ module gsi_ftg
       wake_pending_r <= 1'b0;
       wait_valid_r   <= '0;
       wait_used_r    <= '0;
+      park_slot_r    <= '0;
+      loop_slot_r    <= '0;
       defer_r        <= 1'b0;
       defer_seen_r   <= 1'b0;
     end else begin
@@ -647,6 +686,8 @@ module gsi_ftg
       wake_pending_r <= wake_pending_nxt;
       wait_valid_r   <= wait_valid_nxt;
       wait_used_r    <= wait_used_nxt;
+      park_slot_r    <= park_slot_nxt;
+      loop_slot_r    <= loop_slot_nxt;
     end
   end
 
@@ -721,8 +762,20 @@ module gsi_ftg
 
   a_release_recorded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && release_park && !restart_valid && !i_loop_park && (wait_valid_nxt != '0)) |=>
-    ((wait_used_r & wait_valid_r & ~(wait_valid_r >> 1)) != '0));
+    (i_rst_n && release_park && !restart_valid) |=> ((wait_used_r & park_slot_r) == park_slot_r));
+
+  a_park_slot_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(park_slot_r));
+  a_loop_slot_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(loop_slot_r));
+  a_slots_in_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((park_slot_r | loop_slot_r) & ~wait_valid_r) == '0);
+
+  // The FTG never holds for a wait bundle whose park has been released.
+  a_held_park_unreleased :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (parked_r && !defer_r && !wake_now) |-> ((park_slot_r & wait_used_r) == '0));
 
   a_released_redirect_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

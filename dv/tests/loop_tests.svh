@@ -1825,110 +1825,124 @@ endtask
 // A wait bundle at the end of a buffered loop whose capture was dropped by a jump in the body takes
 // a loop restart on its first delivery and parks on the loop start. The loop start then comes in
 // cycle w+3 or d+4, whichever is later, for a wake w after the delivery d, in the cycle of the
-// delivery, while the bundle waits for decode, or latched before its park began.
+// delivery, while the bundle waits for decode, or latched before its park began. In the first
+// program the wait bundle is fetched. In the second it ends an inner buffered loop that shares the
+// end, so it is replayed when it takes the restart, and a wake while it waits for decode releases
+// the replay before its delivery.
 
 task automatic test_loop_restart_wake();
   gen_cfg          cfg;
   bundle_desc      b;
   bundle_desc      setup;
+  bundle_desc      inner;
   bundle_desc      w;
   bundle_desc      lead;
   int              first;
-  int              count;
+  int              inner_first;
+  int              runs;
   int              from;
   int              next;
   int              kind;
   int              served;
   int unsigned     successor;
+  longint unsigned presented;
   longint unsigned delivered;
   longint unsigned expected;
   cfg = default_cfg();
-  count = 3;
-  prog = new();
-  for (int i = 0; i < 3; i++) void'(prog.plain_bundle(cfg));
-  setup = prog.loop_setup(cfg, count, 1'b1);
-  first = prog.bundles.size();
-  b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
-  b.target_index = first + 1;
-  lead = prog.plain_bundle(cfg);
-  w = prog.plain_bundle(cfg);
-  w.wait_kind = WAIT_FRAME;
-  setup.loop_body = prog.bundles.size() - first;
-  repeat (2) void'(prog.plain_bundle(cfg));
-  b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
-  b.target_index = 0;
-  prog.main_count = prog.bundles.size();
-  prog.place(TCM_BASE + 32'h3400 + 2 * rng_range(0, 7));
-
-  use_core_defaults();
-  u_core.auto_wake = 1'b0;
-  u_core.watchdog_limit = 2000;
-  u_core.hold_addr <= w.addr;
-  u_core.hold_en <= 1'b1;
-  loop_bring_up(1'b0);
   served = 0;
-  from = 0;
-  for (int n = 0; n < 8 * count; n++) begin
-    // the first run of each pass through the loop takes the loop restart
-    kind = (n % count == 0) ? (n / count) % 4 : 0;
-    if (kind == 3) begin
-      next = present_index(lead.addr, from);
+  for (int phase = 0; phase < 2; phase++) begin
+    // phase 0: three runs of [jump, lead, wait]; phase 1: two runs of [jump, two runs of [lead, wait]]
+    prog = new();
+    for (int i = 0; i < 3; i++) void'(prog.plain_bundle(cfg));
+    setup = prog.loop_setup(cfg, phase ? 2 : 3, 1'b1);
+    first = prog.bundles.size();
+    b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+    b.target_index = first + 1;
+    if (phase == 1) begin
+      inner = prog.loop_setup(cfg, 2, 1'b1);
+      inner_first = prog.bundles.size();
+    end
+    lead = prog.plain_bundle(cfg);
+    w = prog.plain_bundle(cfg);
+    w.wait_kind = WAIT_FRAME;
+    if (phase == 1) inner.loop_body = prog.bundles.size() - inner_first;
+    setup.loop_body = prog.bundles.size() - first;
+    repeat (2) void'(prog.plain_bundle(cfg));
+    b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+    b.target_index = 0;
+    prog.main_count = prog.bundles.size();
+    prog.place(TCM_BASE + 32'h3400 + 2 * rng_range(0, 7));
+
+    use_core_defaults();
+    u_core.auto_wake = 1'b0;
+    u_core.watchdog_limit = 2000;
+    u_core.hold_addr <= w.addr;
+    u_core.hold_en <= 1'b1;
+    loop_bring_up(1'b0);
+    from = 0;
+    runs = phase ? 4 : 3;
+    for (int n = 0; n < 8 * runs; n++) begin
+      // the restart comes at the first run of the outer loop, the second wait bundle in phase 1
+      kind = (n % runs == phase) ? (n / runs) % 4 : 0;
+      // A wake before the run is latched. In phase 1 the replay may take it before the wait bundle
+      // is presented.
+      if (kind == 3) u_core.pulse_wake();
+      next = present_index(w.addr, from);
       while (next < 0) begin
         @(posedge clk);
-        next = present_index(lead.addr, from);
+        next = present_index(w.addr, from);
       end
-      u_core.pulse_wake();
-    end
-    next = present_index(w.addr, from);
-    while (next < 0) begin
-      @(posedge clk);
-      next = present_index(w.addr, from);
-    end
-    from = next + 1;
-    repeat (2) @(posedge clk);
-    case (kind)
-      1: begin
-        // wake while the bundle waits for decode
+      from = next + 1;
+      presented = u_core.present_log[next].cycle;
+      repeat (2) @(posedge clk);
+      case (kind)
+        1: begin
+          // wake while the bundle waits for decode
+          u_core.pulse_wake();
+          repeat (2) @(posedge clk);
+          u_core.hold_en <= 1'b0;
+        end
+        2: begin
+          // wake in the cycle of the delivery
+          u_core.hold_en <= 1'b0;
+          u_core.wake_request = 1'b1;
+        end
+        default: u_core.hold_en <= 1'b0;
+      endcase
+      wait_delivered(w.addr);
+      delivered = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
+      successor = model.pc();
+      u_core.hold_en <= 1'b1;
+      if (kind == 0) begin
+        repeat (rng_range(1, 4)) @(posedge clk);
+        if (present_after(delivered) >= 0) tb_fail("a bundle was presented while parked");
         u_core.pulse_wake();
-        repeat (2) @(posedge clk);
-        u_core.hold_en <= 1'b0;
       end
-      2: begin
-        // wake in the cycle of the delivery
-        u_core.hold_en <= 1'b0;
-        u_core.wake_request = 1'b1;
+      repeat (8) @(posedge clk);
+      if ((kind == 1 && !(u_core.last_wake > presented && u_core.last_wake < delivered)) ||
+          (kind == 2 && u_core.last_wake != delivered) ||
+          (kind == 3 && (u_core.last_wake >= delivered || (phase == 0 && u_core.last_wake >= presented)))) begin
+        tb_fail($sformatf("phase %0d run %0d: wake in cycle %0d misplaced (presented %0d, delivered %0d)",
+                          phase, n, u_core.last_wake, presented, delivered));
       end
-      default: u_core.hold_en <= 1'b0;
-    endcase
-    wait_delivered(w.addr);
-    delivered = u_core.deliver_log[u_core.deliver_log.size() - 1].cycle;
-    successor = model.pc();
-    u_core.hold_en <= 1'b1;
-    if (kind == 0) begin
-      repeat (rng_range(1, 4)) @(posedge clk);
-      if (present_after(delivered) >= 0) tb_fail("a bundle was presented while parked");
-      u_core.pulse_wake();
+      expected = (u_core.last_wake <= delivered) ? delivered + 4 : u_core.last_wake + 3;
+      next = present_after(delivered);
+      if (next < 0) begin
+        tb_fail($sformatf("phase %0d run %0d: nothing presented after the wait bundle delivered in cycle %0d, wake in cycle %0d",
+                          phase, n, delivered, u_core.last_wake));
+      end else if (u_core.present_log[next].addr != successor || u_core.present_log[next].cycle != expected) begin
+        tb_fail($sformatf("phase %0d run %0d: 0x%08h in cycle %0d after the wait bundle (delivered %0d, wake %0d), expected 0x%08h in cycle %0d",
+                          phase, n, u_core.present_log[next].addr, u_core.present_log[next].cycle,
+                          delivered, u_core.last_wake, successor, expected));
+      end
+      served++;
     end
-    repeat (8) @(posedge clk);
-    expected = (u_core.last_wake <= delivered) ? delivered + 4 : u_core.last_wake + 3;
-    if (kind == 2 && u_core.last_wake != delivered) begin
-      tb_fail($sformatf("wake in cycle %0d, not in the delivery cycle %0d", u_core.last_wake, delivered));
-    end
-    next = present_after(delivered);
-    if (next < 0) begin
-      tb_fail($sformatf("run %0d: nothing presented after the wait bundle delivered in cycle %0d, wake in cycle %0d",
-                        n, delivered, u_core.last_wake));
-    end else if (u_core.present_log[next].addr != successor || u_core.present_log[next].cycle != expected) begin
-      tb_fail($sformatf("run %0d: 0x%08h in cycle %0d after the wait bundle (delivered %0d, wake %0d), expected 0x%08h in cycle %0d",
-                        n, u_core.present_log[next].addr, u_core.present_log[next].cycle, delivered,
-                        u_core.last_wake, successor, expected));
-    end
-    served++;
+    u_core.hold_en <= 1'b0;
+    u_core.auto_wake = 1'b1;
+    run_until_checked(u_core.checked + 20);
+    stop_core();
+    repeat (4) @(posedge clk);
   end
-  u_core.hold_en <= 1'b0;
-  u_core.auto_wake = 1'b1;
-  run_until_checked(u_core.checked + 20);
-  stop_core();
   tb_measure("loop_restart_wake_runs", $sformatf("%0d", served));
 endtask
 

@@ -145,7 +145,11 @@ module tb_ftg;
   bit m_pending;
   bit m_defer;  // a park that begins only after the replay hold that follows it
   bit m_defer_seen;
-  bit m_wait_used[$];
+  bit m_wait_used[$];  // parked wait bundles not completed, oldest first, and their releases
+  int m_wait_id[$];
+  int m_park_id;  // record of the FTG's park, -1 for none
+  int m_loop_id;  // record of the last replayed park
+  int m_next_id;
   logic wait_resolved;
   logic wait_dropped;
   logic loop_park;
@@ -168,7 +172,7 @@ module tb_ftg;
   int n_inval, n_train, n_attr_hit, n_attr_tcm, n_entry_skip;
   int n_loop_back, n_loop_pops, n_loop_shared, n_loop_after_btb, n_hold, n_oldest;
   int n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_wait_dropped, n_loop_park;
-  int n_defer_begin, n_defer_latched, n_loop_release;
+  int n_defer_begin, n_defer_latched, n_loop_release, n_restart_park, n_restart_taken;
 
   function automatic pkt_attr_t model_attr(pkt_addr_t pkt);
     pkt_attr_t a;
@@ -471,6 +475,10 @@ module tb_ftg;
     m_defer = 0;
     m_defer_seen = 0;
     m_wait_used.delete();
+    m_wait_id.delete();
+    m_park_id = -1;
+    m_loop_id = -1;
+    m_next_id = 0;
     m_t_valid = 0;
     m_t_pkt = '0;
     m_t_entry = '0;
@@ -550,6 +558,18 @@ module tb_ftg;
     end
   endtask
 
+  // new record at the young end, its id returned
+  function automatic int model_push(bit used);
+    m_wait_used.push_back(used);
+    m_wait_id.push_back(m_next_id);
+    m_next_id++;
+    return m_next_id - 1;
+  endfunction
+
+  function automatic void model_mark(int id);
+    foreach (m_wait_id[i]) if (m_wait_id[i] == id) m_wait_used[i] = 1;
+  endfunction
+
   // model state update at the clock edge
   task automatic model_step();
     bit          restart_valid;
@@ -562,6 +582,7 @@ module tb_ftg;
     pred_ckpt_t  base;
     bit          use_live;
     loop_stack_t seq_lpred;
+    bit          taken;
 
     restart_valid = exe_valid || (fix_valid && m_started);
     r = exe_valid ? exe : fix;
@@ -615,43 +636,65 @@ module tb_ftg;
       m_ras[m_pred_state.ras_ptr] = m_pred_state.ras_top;
     end
 
-    // parked wait bundles not completed yet, and whether each has been released
-    // A park released in the cycle of a restart is marked before the restart drops it.
+    // Parked wait bundles not completed yet, and whether each has been released. A release marks
+    // the record of its own park, and one in the cycle of a restart is marked before the restart
+    // drops it.
+    taken = 0;
     begin
       bit given_back;
-      bit used;
       bit defer_begin;
       bit released;
-      used = m_pending || wake;
       defer_begin = m_defer && m_defer_seen && !hold;
       released = m_parked && (wake || m_pending) && !e_deferring;
-      if (wait_resolved) void'(m_wait_used.pop_front());
+      if (wait_resolved) begin
+        if (m_wait_id[0] == m_park_id) m_park_id = -1;
+        if (m_wait_id[0] == m_loop_id) m_loop_id = -1;
+        void'(m_wait_used.pop_front());
+        void'(m_wait_id.pop_front());
+      end
       if (defer_begin) begin
-        m_wait_used.push_back(0);
+        m_park_id = model_push(0);
         n_defer_begin++;
         if (m_pending) n_defer_latched++;
       end
-      if ((released || (loop_release && !loop_park)) && (m_wait_used.size() > 0)) begin
-        m_wait_used[m_wait_used.size()-1] = 1;
-        if (!released) n_loop_release++;
+      if (released) model_mark(m_park_id);
+      if (loop_release && !loop_park) begin
+        model_mark(m_loop_id);
+        n_loop_release++;
       end
       given_back = 0;
       if (exe_valid && exe_redirect) begin
         foreach (m_wait_used[i]) given_back |= m_wait_used[i];
         given_back |= loop_park && loop_release;
         m_wait_used.delete();
+        m_wait_id.delete();
+        m_park_id = -1;
+        m_loop_id = -1;
       end else if (exe_valid && wait_dropped && !m_defer) begin
         // a loop restart drops only the parked wait bundle in X, the youngest one
-        if (m_wait_used.size() > 0) given_back = m_wait_used.pop_back();
+        if (m_wait_used.size() > 0) begin
+          given_back = m_wait_used.pop_back();
+          if (m_wait_id[$] == m_park_id) m_park_id = -1;
+          if (m_wait_id[$] == m_loop_id) m_loop_id = -1;
+          void'(m_wait_id.pop_back());
+        end
         n_wait_dropped++;
       end else begin
-        if (fix_valid && fix.park && m_started && !exe_valid && !park_defer) begin
-          m_wait_used.push_back(used);
+        if (fix_valid && fix.park && m_started && !exe_valid) begin
+          m_park_id = park_defer ? -1 : model_push(0);
         end
         if (loop_park) begin
-          m_wait_used.push_back(loop_release);
+          m_loop_id = model_push(loop_release);
           n_loop_park++;
         end
+      end
+      // A loop restart that parks holds for the wait bundle it delivers, the youngest one, and not
+      // at all when that bundle's park has been released.
+      if (exe_valid && !exe_redirect && exe.park) begin
+        m_park_id = (m_wait_id.size() > 0) ? m_wait_id[$] : -1;
+        taken = (m_wait_used.size() > 0) && m_wait_used[$];
+        n_restart_park++;
+        if (taken) n_restart_taken++;
       end
       if (exe_valid && given_back) n_given_back++;
       if (m_parked && (wake || m_pending) && !e_deferring) begin
@@ -675,7 +718,7 @@ module tb_ftg;
     end else if (m_defer && hold) begin
       m_defer_seen = 1;
     end
-    if (restart_valid) m_parked = r.park;
+    if (restart_valid) m_parked = r.park && !taken;
     if (exe_valid) m_started = 1;
 
     // T register
@@ -895,6 +938,8 @@ module tb_ftg;
     exe = random_restart(0);
     // most execute restarts come from the core, the rest are loop restarts
     exe_redirect = exe_valid && ($urandom_range(99) < 70);
+    // a loop restart parks when it delivers a wait bundle
+    exe.park = exe_valid && !exe_redirect && ($urandom_range(99) < w_park);
     resolve_valid = ($urandom_range(99) < 40);
     resolve = random_restart(0);
     resolve.apply = ($urandom_range(99) < 80);
@@ -909,7 +954,9 @@ module tb_ftg;
     wait_resolved = (m_wait_used.size() > 0) && ($urandom_range(3) == 0);
     wait_dropped = (m_wait_used.size() > 0) && ($urandom_range(1) == 0);
     loop_park = (m_wait_used.size() < 12) && ($urandom_range(99) < 2);
-    loop_release = loop_park ? ($urandom_range(1) == 1) : ($urandom_range(99) < 2);
+    // the loop unit releases only its own replayed park, never one the FTG holds after a restart
+    loop_release = loop_park ? ($urandom_range(1) == 1) :
+        ((m_loop_id >= 0) && (m_loop_id != m_park_id) && ($urandom_range(99) < 2));
     park_defer = ($urandom_range(99) < 30);
     if (m_wait_used.size() >= 16) exe_valid = 1;
     t_ready = ($urandom_range(99) < w_ready);
@@ -2236,6 +2283,8 @@ module tb_ftg;
     $display(
         "replay parks %0d (released later %0d), parks dropped by a loop restart %0d, deferred parks %0d (latched %0d)",
         n_loop_park, n_loop_release, n_wait_dropped, n_defer_begin, n_defer_latched);
+    $display("loop restarts that park %0d, on a released wait bundle %0d", n_restart_park,
+             n_restart_taken);
     wait (predecode_done);
     $display(
         "predecode: loop-backs %0d (as predicted %0d), loop corrections %0d, setups %0d, pops %0d, hinted %0d",
@@ -2257,6 +2306,7 @@ module tb_ftg;
     expect_true(n_given_back > 5, "too few latched wakes given back by a redirect");
     expect_true(n_loop_park > 20 && n_wait_dropped > 5, "too few replay parks or dropped parks");
     expect_true(n_defer_begin > 20 && n_defer_latched > 5, "too few deferred parks");
+    expect_true(n_restart_park > 20 && n_restart_taken > 5, "too few loop restarts that park");
     expect_true(n_static_skip > 10 && n_attr_hit > 100 && n_attr_tcm > 5,
                 "too few static or region cases");
     expect_true(
