@@ -524,3 +524,15 @@ Review of loops, the cache and the external path
        an older replayed record, a replayed park that is not released and
        the FTG's bundle completed before the redirect. It passes with the
        change.
+   * - R4-12
+     - The assertion ``a_next_wait_read`` of the loop unit failed in every
+       cycle of a run started from unknown values without the simulator's
+       random two-state start, until the rows it read had been written. The
+       wait flags of the loop buffer rows have no reset, and the successor
+       select also reads rows not captured yet, where its result is unused.
+     - low
+     - The wait flags are reset. The assertion is unchanged.
+     - ``unit/loop/*`` and ``loop_restart_wake`` run from unknown values
+       without the random start (by hand, not in CI)
+     - No failure from unknown values. On copies, a wrong next row index and
+       a wrong level for the loop start flags still make the assertion fire.

@@ -469,8 +469,14 @@ module gsi_loop
   assign o_park_defer = rep_r || (cur_valid && !rep_r && in_capture) ||
       ((gate_r != GATE_NONE) && gate_buf_r);
 
+  // The successor select also reads rows not captured yet, where its result is not used. The flags
+  // are reset so that such a read is never unknown.
   always_ff @(posedge i_clk) begin
-    if (wr_now) wait_at_r[ram_addr] <= (ram_wdata.entry.header.wait_kind != WAIT_NONE);
+    if (!i_rst_n) begin
+      wait_at_r <= '0;
+    end else if (wr_now) begin
+      wait_at_r[ram_addr] <= (ram_wdata.entry.header.wait_kind != WAIT_NONE);
+    end
   end
 
   assign gate_read = (gate_r == GATE_REL2) && gate_buf_r;
