@@ -493,16 +493,24 @@ Review of loops, the cache and the external path
        loop restart that parks takes the youngest record, which belongs to
        the wait bundle it delivers, and does not park when that record is
        marked released. Assertions ``a_held_park_unreleased``,
-       ``a_release_recorded`` and ``a_slots_in_queue`` in the FTG check the
-       rule in simulation. It is not proved formally.
+       ``a_release_recorded``, ``a_loop_release_recorded`` and
+       ``a_slots_in_queue`` in the FTG check the rule, and the formal job
+       ``ftg_wake`` proves them unbounded for every input sequence at the
+       FTG's ports. It assumes that only a wait bundle with a record
+       completes, that the record queue never overflows, and that the loop
+       unit never releases a park the FTG holds after a loop restart. That
+       the youngest record belongs to
+       the delivered wait bundle is a property of the whole IFU and is not
+       proved.
      - ``unit/ftg/restart_park``, ``loop_restart_wake`` (fetched and replayed
        wait bundles, a wake after the delivery, in its cycle, while it waits
-       for decode and latched before the park), ``unit/ftg/random``
+       for decode and latched before the park), ``unit/ftg/random``,
+       ``formal ftg_wake``
      - ``restart_park`` fails on the FTG before the change in every case
        whose wake came first, and ``loop_restart_wake`` hangs there. Both
        pass with the change. On copies, removing the check makes
-       ``a_held_park_unreleased`` fire, and marking the youngest record makes
-       ``a_release_recorded`` fire.
+       ``a_held_park_unreleased`` fire and ``ftg_wake`` fail, and marking the
+       youngest record does the same for ``a_release_recorded``.
    * - R4-11
      - The FTG's park released in the cycle in which the loop unit records a
        replayed park marked the youngest record before the new one. When the
@@ -519,7 +527,8 @@ Review of loops, the cache and the external path
        loop unit takes the wake whenever its wait window is open, so the FTG
        can then release only with its latched wake in its first parked cycle.
        This was argued and not proved.
-     - ``unit/ftg/release_record``, ``unit/ftg/random``
+     - ``unit/ftg/release_record``, ``unit/ftg/random``, ``formal ftg_wake``
+       (every order of records at the FTG's ports)
      - ``release_record`` fails on the FTG before the change in the case of
        an older replayed record, a replayed park that is not released and
        the FTG's bundle completed before the redirect. It passes with the

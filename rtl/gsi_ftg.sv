@@ -770,7 +770,11 @@ module gsi_ftg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(loop_slot_r));
   a_slots_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((park_slot_r | loop_slot_r) & ~wait_valid_r) == '0);
+    ((park_slot_r | loop_slot_r | wait_used_r) & ~wait_valid_r) == '0);
+
+  a_loop_release_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && i_loop_release && !i_exe_restart_valid) |=> ((wait_used_r & loop_slot_r) == loop_slot_r));
 
   // The FTG never holds for a wait bundle whose park has been released.
   a_held_park_unreleased :
