@@ -145,7 +145,11 @@ module tb_ftg;
   bit m_pending;
   bit m_defer;  // a park that begins only after the replay hold that follows it
   bit m_defer_seen;
-  bit m_wait_used[$];
+  bit m_wait_used[$];  // parked wait bundles not completed, oldest first, and their releases
+  int m_wait_id[$];
+  int m_park_id;  // record of the FTG's park, -1 for none
+  int m_loop_id;  // record of the last replayed park
+  int m_next_id;
   logic wait_resolved;
   logic wait_dropped;
   logic loop_park;
@@ -168,7 +172,7 @@ module tb_ftg;
   int n_inval, n_train, n_attr_hit, n_attr_tcm, n_entry_skip;
   int n_loop_back, n_loop_pops, n_loop_shared, n_loop_after_btb, n_hold, n_oldest;
   int n_x_setup, n_x_pop, n_x_back, n_x_end_pop, n_wait_dropped, n_loop_park;
-  int n_defer_begin, n_defer_latched, n_loop_release;
+  int n_defer_begin, n_defer_latched, n_loop_release, n_restart_park, n_restart_taken;
 
   function automatic pkt_attr_t model_attr(pkt_addr_t pkt);
     pkt_attr_t a;
@@ -471,6 +475,10 @@ module tb_ftg;
     m_defer = 0;
     m_defer_seen = 0;
     m_wait_used.delete();
+    m_wait_id.delete();
+    m_park_id = -1;
+    m_loop_id = -1;
+    m_next_id = 0;
     m_t_valid = 0;
     m_t_pkt = '0;
     m_t_entry = '0;
@@ -550,6 +558,18 @@ module tb_ftg;
     end
   endtask
 
+  // new record at the young end, its id returned
+  function automatic int model_push(bit used);
+    m_wait_used.push_back(used);
+    m_wait_id.push_back(m_next_id);
+    m_next_id++;
+    return m_next_id - 1;
+  endfunction
+
+  function automatic void model_mark(int id);
+    foreach (m_wait_id[i]) if (m_wait_id[i] == id) m_wait_used[i] = 1;
+  endfunction
+
   // model state update at the clock edge
   task automatic model_step();
     bit          restart_valid;
@@ -562,6 +582,7 @@ module tb_ftg;
     pred_ckpt_t  base;
     bit          use_live;
     loop_stack_t seq_lpred;
+    bit          taken;
 
     restart_valid = exe_valid || (fix_valid && m_started);
     r = exe_valid ? exe : fix;
@@ -615,43 +636,65 @@ module tb_ftg;
       m_ras[m_pred_state.ras_ptr] = m_pred_state.ras_top;
     end
 
-    // parked wait bundles not completed yet, and whether each has been released
-    // A park released in the cycle of a restart is marked before the restart drops it.
+    // Parked wait bundles not completed yet, and whether each has been released. A release marks
+    // the record of its own park, and one in the cycle of a restart is marked before the restart
+    // drops it.
+    taken = 0;
     begin
       bit given_back;
-      bit used;
       bit defer_begin;
       bit released;
-      used = m_pending || wake;
       defer_begin = m_defer && m_defer_seen && !hold;
       released = m_parked && (wake || m_pending) && !e_deferring;
-      if (wait_resolved) void'(m_wait_used.pop_front());
+      if (wait_resolved) begin
+        if (m_wait_id[0] == m_park_id) m_park_id = -1;
+        if (m_wait_id[0] == m_loop_id) m_loop_id = -1;
+        void'(m_wait_used.pop_front());
+        void'(m_wait_id.pop_front());
+      end
       if (defer_begin) begin
-        m_wait_used.push_back(0);
+        m_park_id = model_push(0);
         n_defer_begin++;
         if (m_pending) n_defer_latched++;
       end
-      if ((released || (loop_release && !loop_park)) && (m_wait_used.size() > 0)) begin
-        m_wait_used[m_wait_used.size()-1] = 1;
-        if (!released) n_loop_release++;
+      if (released) model_mark(m_park_id);
+      if (loop_release && !loop_park) begin
+        model_mark(m_loop_id);
+        n_loop_release++;
       end
       given_back = 0;
       if (exe_valid && exe_redirect) begin
         foreach (m_wait_used[i]) given_back |= m_wait_used[i];
         given_back |= loop_park && loop_release;
         m_wait_used.delete();
+        m_wait_id.delete();
+        m_park_id = -1;
+        m_loop_id = -1;
       end else if (exe_valid && wait_dropped && !m_defer) begin
         // a loop restart drops only the parked wait bundle in X, the youngest one
-        if (m_wait_used.size() > 0) given_back = m_wait_used.pop_back();
+        if (m_wait_used.size() > 0) begin
+          given_back = m_wait_used.pop_back();
+          if (m_wait_id[$] == m_park_id) m_park_id = -1;
+          if (m_wait_id[$] == m_loop_id) m_loop_id = -1;
+          void'(m_wait_id.pop_back());
+        end
         n_wait_dropped++;
       end else begin
-        if (fix_valid && fix.park && m_started && !exe_valid && !park_defer) begin
-          m_wait_used.push_back(used);
+        if (fix_valid && fix.park && m_started && !exe_valid) begin
+          m_park_id = park_defer ? -1 : model_push(0);
         end
         if (loop_park) begin
-          m_wait_used.push_back(loop_release);
+          m_loop_id = model_push(loop_release);
           n_loop_park++;
         end
+      end
+      // A loop restart that parks holds for the wait bundle it delivers, the youngest one, and not
+      // at all when that bundle's park has been released.
+      if (exe_valid && !exe_redirect && exe.park) begin
+        m_park_id = (m_wait_id.size() > 0) ? m_wait_id[$] : -1;
+        taken = (m_wait_used.size() > 0) && m_wait_used[$];
+        n_restart_park++;
+        if (taken) n_restart_taken++;
       end
       if (exe_valid && given_back) n_given_back++;
       if (m_parked && (wake || m_pending) && !e_deferring) begin
@@ -675,7 +718,7 @@ module tb_ftg;
     end else if (m_defer && hold) begin
       m_defer_seen = 1;
     end
-    if (restart_valid) m_parked = r.park;
+    if (restart_valid) m_parked = r.park && !taken;
     if (exe_valid) m_started = 1;
 
     // T register
@@ -895,6 +938,8 @@ module tb_ftg;
     exe = random_restart(0);
     // most execute restarts come from the core, the rest are loop restarts
     exe_redirect = exe_valid && ($urandom_range(99) < 70);
+    // a loop restart parks when it delivers a wait bundle
+    exe.park = exe_valid && !exe_redirect && ($urandom_range(99) < w_park);
     resolve_valid = ($urandom_range(99) < 40);
     resolve = random_restart(0);
     resolve.apply = ($urandom_range(99) < 80);
@@ -909,7 +954,9 @@ module tb_ftg;
     wait_resolved = (m_wait_used.size() > 0) && ($urandom_range(3) == 0);
     wait_dropped = (m_wait_used.size() > 0) && ($urandom_range(1) == 0);
     loop_park = (m_wait_used.size() < 12) && ($urandom_range(99) < 2);
-    loop_release = loop_park ? ($urandom_range(1) == 1) : ($urandom_range(99) < 2);
+    // the loop unit releases only its own replayed park, never one the FTG holds after a restart
+    loop_release = loop_park ? ($urandom_range(1) == 1) :
+        ((m_loop_id >= 0) && (m_loop_id != m_park_id) && ($urandom_range(99) < 2));
     park_defer = ($urandom_range(99) < 30);
     if (m_wait_used.size() >= 16) exe_valid = 1;
     t_ready = ($urandom_range(99) < w_ready);
@@ -1484,6 +1531,229 @@ module tb_ftg;
     end
   endtask
 
+  // A wait bundle at a loop end whose delivery takes a loop restart parks the FTG on the loop start.
+  // A wake that released the bundle's park before or in the cycle of the restart has been taken,
+  // so the loop start is offered from the cycle after the restart without another wake, and a
+  // redirect that later drops the bundle gives that wake back. wake_at counts from the cycle of the
+  // park correction (0 is latched before the park), -1 is no wake before the restart. The bundle is
+  // fetched and parks the FTG from X, or replayed and released by the loop unit (early, before its
+  // delivery, or in the cycle of its delivery). With drop_x a second fetched wait bundle, parked in
+  // X after a second wake, is dropped by the restart and its wake goes back to the latch.
+  task automatic restart_park_case(bit replayed, int wake_at, int restart_at, bit drop_x);
+    pc_t base_pc;
+    pc_t start_pc;
+    bit  released;
+    base_pc = {WINDOW_PKT + 28'd44, 3'd0};
+    start_pc = base_pc + 16;
+    released = 0;
+    do_reset(2);
+    next_edge();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc);
+    step(0);
+    next_edge();
+    exe_valid = 0;
+    exe_redirect = 0;
+    step(0);
+
+    // cycle 0: a fetched wait bundle parks the FTG from X
+    for (int now = 0; now < restart_at; now++) begin
+      next_edge();
+      idle_inputs();
+      if (!replayed && (now == 0)) begin
+        fix_valid = 1;
+        fix = jump_to(base_pc + 40);
+        fix.park = 1;
+      end
+      // A wake in cycle 0 is latched and taken in the first parked cycle. A replayed bundle is
+      // released early by the loop unit, which records it then.
+      if (wake_at == now) begin
+        released = 1;
+        if (replayed) begin
+          loop_park = 1;
+          loop_release = 1;
+        end else begin
+          wake = 1;
+        end
+      end
+      // a second fetched wait bundle parks in X and is released too
+      if (drop_x && (now == restart_at - 2)) begin
+        fix_valid = 1;
+        fix = jump_to(base_pc + 60);
+        fix.park = 1;
+      end
+      if (drop_x && (now == restart_at - 1)) wake = 1;
+      step(0);
+    end
+
+    // the delivery of the wait bundle takes a loop restart that parks on the loop start
+    next_edge();
+    idle_inputs();
+    exe_valid = 1;
+    exe = jump_to(start_pc);
+    exe.park = 1;
+    wait_dropped = drop_x && released;
+    if (replayed) begin
+      if (!released) begin
+        loop_park = 1;
+        loop_release = (wake_at == restart_at);
+        released = loop_release;
+      end
+    end else begin
+      wake = (wake_at == restart_at);
+      if (wake_at == restart_at) released = 1;
+    end
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    expect_true(t_valid == released && parked == !released,
+                $sformatf("%s wait bundle, wake %0d, restart %0d, drop %0d: loop start %s",
+                          replayed ? "replayed" : "fetched", wake_at, restart_at, drop_x,
+                          released ? "not offered without another wake" : "offered without a wake"));
+    if (drop_x && released) begin
+      expect_true(wake_pending, "wake of the dropped bundle in X not given back");
+    end
+
+    // a later wake releases a park still held
+    if (!released) begin
+      next_edge();
+      wake = 1;
+      step(0);
+      expect_true(t_valid, "park on the loop start not released by its wake");
+      next_edge();
+      wake = 0;
+      step(0);
+    end
+
+    // a redirect drops the bundle before it completes and gives its wake back
+    next_edge();
+    idle_inputs();
+    wake_clear = 1;
+    step(0);
+    next_edge();
+    idle_inputs();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc + 100);
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    expect_true(wake_pending, $sformatf("%s wait bundle, wake %0d, restart %0d, drop %0d: redirect over the released bundle gave no wake back",
+                                        replayed ? "replayed" : "fetched", wake_at, restart_at, drop_x));
+  endtask
+
+  task automatic directed_restart_park();
+    for (int replayed = 0; replayed < 2; replayed++) begin
+      for (int restart_at = 1; restart_at <= 5; restart_at++) begin
+        for (int wake_at = -1; wake_at <= restart_at; wake_at++) begin
+          if (replayed && wake_at == 0) continue;
+          restart_park_case(replayed[0], wake_at, restart_at, 1'b0);
+          if (!replayed && restart_at >= 4 && wake_at >= 0 && wake_at <= restart_at - 3) begin
+            restart_park_case(1'b0, wake_at, restart_at, 1'b1);
+          end
+        end
+      end
+    end
+  endtask
+
+  // The FTG's park is released in the cycle in which the loop unit records a replayed park (mode 0)
+  // or releases one it recorded before (mode 1). With older_replayed the loop unit recorded a
+  // replayed park, not released, while the FTG was parked, so the FTG's own record is not the
+  // youngest one. A redirect then drops every bundle, or only the replayed ones after the FTG's
+  // bundle has completed, and must give a wake back exactly when a dropped bundle's park was
+  // released.
+  task automatic release_record_case(int mode, bit older_replayed, bit replayed_released,
+                                     bit resolve_first);
+    pc_t base_pc;
+    bit  expect_latch;
+    base_pc = {WINDOW_PKT + 28'd48, 3'd0};
+    do_reset(2);
+    next_edge();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc);
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+
+    // the FTG parks on a fetched wait bundle
+    next_edge();
+    fix_valid = 1;
+    fix = jump_to(base_pc + 24);
+    fix.park = 1;
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    if (older_replayed) begin
+      next_edge();
+      loop_park = 1;
+      step(0);
+      next_edge();
+      idle_inputs();
+      step(0);
+    end
+    expect_true(parked && !t_valid, "FTG parked");
+
+    // one cycle: the FTG's release and a replayed park recorded or released
+    next_edge();
+    wake = 1;
+    if (mode == 0) begin
+      loop_park = 1;
+      loop_release = replayed_released;
+    end else begin
+      loop_release = 1;
+    end
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    expect_true(!parked && t_valid, "FTG released");
+
+    if (resolve_first) begin
+      next_edge();
+      wait_resolved = 1;
+      step(0);
+      next_edge();
+      idle_inputs();
+      step(0);
+      expect_latch = (mode == 0) ? replayed_released : 1'b1;
+    end else begin
+      expect_latch = 1;
+    end
+    expect_true(!wake_pending, "no wake pending before the redirect");
+    next_edge();
+    idle_inputs();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc + 100);
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+    expect_true(wake_pending == expect_latch, $sformatf(
+                "same-cycle release (mode %0d, older replayed %0d, released %0d, resolved first %0d): latch %0d after the redirect, expected %0d",
+                mode, older_replayed, replayed_released, resolve_first, wake_pending,
+                expect_latch));
+  endtask
+
+  task automatic directed_release_record();
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int older = 0; older < 2; older++) begin
+        for (int rel = 0; rel < 2; rel++) begin
+          for (int resolve_first = 0; resolve_first < 2; resolve_first++) begin
+            if (mode == 1 && (!older || rel)) continue;
+            release_record_case(mode, older[0], rel[0], resolve_first[0]);
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic next_edge();
     @(posedge clk);
     #1;
@@ -1938,9 +2208,14 @@ module tb_ftg;
     idle_inputs();
     model_reset();
 
-    // the wake cases after a replay alone
-    if ($value$plusargs("test=%s", test_name) && (test_name == "replay_wake")) begin
-      directed_replay_wake();
+    // directed wake cases alone
+    if ($value$plusargs("test=%s", test_name) && (test_name != "random")) begin
+      case (test_name)
+        "replay_wake": directed_replay_wake();
+        "restart_park": directed_restart_park();
+        "release_record": directed_release_record();
+        default: expect_true(0, {"unknown test ", test_name});
+      endcase
       if (errors == 0) $display("PASSED");
       else $display("FAILED with %0d errors", errors);
       $finish;
@@ -1951,6 +2226,8 @@ module tb_ftg;
     directed_restore();
     directed_static_boundary();
     directed_replay_wake();
+    directed_restart_park();
+    directed_release_record();
 
     // random traffic in phases with different weights, a reset in mid-traffic between phases
     do_reset(2);
@@ -2006,6 +2283,8 @@ module tb_ftg;
     $display(
         "replay parks %0d (released later %0d), parks dropped by a loop restart %0d, deferred parks %0d (latched %0d)",
         n_loop_park, n_loop_release, n_wait_dropped, n_defer_begin, n_defer_latched);
+    $display("loop restarts that park %0d, on a released wait bundle %0d", n_restart_park,
+             n_restart_taken);
     wait (predecode_done);
     $display(
         "predecode: loop-backs %0d (as predicted %0d), loop corrections %0d, setups %0d, pops %0d, hinted %0d",
@@ -2027,6 +2306,7 @@ module tb_ftg;
     expect_true(n_given_back > 5, "too few latched wakes given back by a redirect");
     expect_true(n_loop_park > 20 && n_wait_dropped > 5, "too few replay parks or dropped parks");
     expect_true(n_defer_begin > 20 && n_defer_latched > 5, "too few deferred parks");
+    expect_true(n_restart_park > 20 && n_restart_taken > 5, "too few loop restarts that park");
     expect_true(n_static_skip > 10 && n_attr_hit > 100 && n_attr_tcm > 5,
                 "too few static or region cases");
     expect_true(
