@@ -405,6 +405,7 @@ endtask
 bit          reg_return_monitor_en;
 int unsigned reg_return_checked;
 int unsigned reg_return_missed;
+int unsigned reg_return_unpredicted;
 int unsigned reg_return_seen[int unsigned];
 string       reg_return_first_miss;
 
@@ -422,7 +423,10 @@ always @(negedge clk) begin
       expected = u_core.calls[depth - 1];
       if (reg_return_seen.exists(bundle_addr)) begin
         reg_return_checked++;
-        if (bundle_pred_next !== expected) begin
+        if (bundle_pred_next === bundle_addr + 2 * bundle_len(header)) begin
+          // not predicted at all: its BTB entry was evicted, which says nothing of the stack
+          reg_return_unpredicted++;
+        end else if (bundle_pred_next !== expected) begin
           reg_return_missed++;
           if (reg_return_first_miss == "") begin
             reg_return_first_miss = $sformatf("return 0x%08h at depth %0d in cycle %0d predicted 0x%08h, returns to 0x%08h",
@@ -499,6 +503,7 @@ task automatic test_interrupt_returns();
   run_until_checked(800);
   reg_return_checked = 0;
   reg_return_missed = 0;
+  reg_return_unpredicted = 0;
   reg_return_first_miss = "";
 
   // Decode stalls, so the front end fills up with predicted blocks, and the core resolves every
@@ -543,8 +548,14 @@ task automatic test_interrupt_returns();
   tb_measure("interrupt_returns_back_to_back", $sformatf("%0d", back_to_back));
   tb_measure("interrupt_returns_returns_checked", $sformatf("%0d", reg_return_checked));
   tb_measure("interrupt_returns_returns_mispredicted", $sformatf("%0d", reg_return_missed));
+  tb_measure("interrupt_returns_returns_not_in_btb", $sformatf("%0d", reg_return_unpredicted));
   tb_measure("interrupt_returns_interrupts_followed_by_a_miss", $sformatf("%0d", missed_after_interrupt));
   if (reg_return_checked < 200) tb_fail($sformatf("only %0d returns checked", reg_return_checked));
+  // A return that the BTB has lost runs on sequentially. The program's calls and returns share
+  // few sets, so more than one in a hundred points at the BTB rather than at eviction.
+  if (reg_return_unpredicted * 100 > reg_return_checked) begin
+    tb_fail($sformatf("%0d of %0d returns not predicted", reg_return_unpredicted, reg_return_checked));
+  end
   if (reg_return_missed != 0) begin
     tb_fail($sformatf("%0d returns mispredicted, first: %s", reg_return_missed, reg_return_first_miss));
   end
