@@ -423,7 +423,7 @@ always @(negedge clk) begin
       expected = u_core.calls[depth - 1];
       if (reg_return_seen.exists(bundle_addr)) begin
         reg_return_checked++;
-        if (bundle_pred_next === bundle_addr + 2 * bundle_len(header)) begin
+        if (bundle_pred_next === bundle_addr + 2 * bundle_len) begin
           // not predicted at all: its BTB entry was evicted, which says nothing of the stack
           reg_return_unpredicted++;
         end else if (bundle_pred_next !== expected) begin
