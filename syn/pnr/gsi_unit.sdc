@@ -3,18 +3,45 @@
 set clock_period 2500
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
-# A unit alone sees the other units and the subsystem's ports through its own. In the full design's
-# synthesis (make synth) the top ports take 30% of the period outside and the worst path still
-# meets 400 MHz, so every unit port gets the same 30% for the logic beyond it. The minimum of 50 ps
-# stands for a flop of another unit and its wire, so that hold is fixed against a short path.
-set io_max [expr {0.3 * $clock_period}]
-set io_min 50
-set data_inputs [all_inputs -no_clocks]
+# A unit alone must meet the timing it has inside the full design, so each port's delays are those
+# of the synthesized full design at that unit pin: the latest and earliest arrival at an input, and
+# at an output the time its latest and earliest paths need beyond the pin to reach their capture.
+# Budgets are generated per unit into budgets/ by make pnr-budgets. A port that the full design
+# does not time (a constant, an open output, the asynchronous Q-Channel request) gets the budget of
+# the subsystem's own ports: 30% of the period and a 50 ps minimum.
+set default_max [expr {0.3 * $clock_period}]
+set default_min 50
 
-set_input_delay -clock core_clk -max $io_max $data_inputs
-set_input_delay -clock core_clk -min $io_min $data_inputs
-set_output_delay -clock core_clk -max $io_max [all_outputs]
-set_output_delay -clock core_clk -min $io_min [all_outputs]
+source [file join $::env(DESIGN_DIR) budgets $::env(DESIGN_NICKNAME).sdc]
+
+foreach {port direction max min origin} $port_budgets {
+  set budget($port) [list $direction \
+    [expr {$max eq "default" ? $default_max : $max}] \
+    [expr {$min eq "default" ? $default_min : $min}]]
+  set unused($port) 1
+}
+
+# every port bit takes the budget of its port
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    set name [regsub {\[\d+\]$} [get_full_name $port] ""]
+    if {![info exists budget($name)] || [lindex $budget($name) 0] ne $direction} {
+      error "no $direction budget for port $name of $::env(DESIGN_NICKNAME)"
+    }
+    unset -nocomplain unused($name)
+    lassign $budget($name) -> max min
+    if {$direction eq "input"} {
+      set_input_delay -clock core_clk -max $max $port
+      set_input_delay -clock core_clk -min $min $port
+    } else {
+      set_output_delay -clock core_clk -max $max $port
+      set_output_delay -clock core_clk -min $min $port
+    }
+  }
+}
+if {[array size unused] > 0} {
+  error "budgets for ports that $::env(DESIGN_NICKNAME) lacks: [lsort [array names unused]]"
+}
 
 # The Q-Channel request is asynchronous and only enters through the two-flop synchronizer.
 set qreq [get_ports -quiet i_qreq_n]
