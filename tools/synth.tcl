@@ -62,7 +62,13 @@ set_memory_limit 16384
 set_design_rules -same_polarity
 set_thread_count $::env(SYNTH_THREADS)
 read_sdc $sdc
-synthesize
+
+# SYNTH_STAGES names a folder for the inner stages that guide the equivalence check.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # reports
 file mkdir $out_dir
