@@ -60,6 +60,21 @@ synth:
 	$(SYNTH) $(TOP) syn/gsi_ifu.sdc $(OUT)/synth $(RTL_LIST) rtl/build/$(SYNTH_BUILD).f 2>&1 | tee $(OUT)/synth/synth.log
 	@if grep -E "$(SYNTH_LOG_ERRORS)" $(OUT)/synth/synth.log; then echo "synth: constraints not applied or clock out of reach"; exit 1; fi
 
+# Equivalence of the synthesized full design with its RTL, outside CI. It covers the glue logic of
+# the top level, which no unit layout holds.
+SYNTH_LEC_DIR = $(abspath $(OUT)/synth-lec)
+
+.PHONY: synth-lec
+
+synth-lec:
+	@rm -rf $(SYNTH_LEC_DIR)
+	@mkdir -p $(SYNTH_LEC_DIR)/in
+	$(MAKE) synth SYNTH_STAGES=$(SYNTH_LEC_DIR)/in/stages SYNTH_SLACK_INFO=1
+	cp $(OUT)/synth/$(TOP).v $(SYNTH_LEC_DIR)/in/netlist.v
+	$(SYNTH_REF) -o $(SYNTH_LEC_DIR)/in/ref.v -F $(RTL_LIST) -f rtl/build/$(SYNTH_BUILD).f \
+		> $(SYNTH_LEC_DIR)/ref.log 2>&1 || { tail -20 $(SYNTH_LEC_DIR)/ref.log; exit 1; }
+	$(call SYNTH_LEC,$(SYNTH_LEC_DIR))
+
 # protocol models, outside CI
 model:
 	@if [ -z "$(MODELS)" ]; then echo "model: no protocol model (dv/murphi/*.m) exists yet, so nothing was checked"; exit 1; fi
