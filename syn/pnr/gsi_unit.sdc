@@ -3,33 +3,42 @@
 set clock_period 2500
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
-# A unit alone must meet the timing it has inside the full design, so each port's delays are those
-# of the synthesized full design at that unit pin: the latest and earliest arrival at an input, and
-# at an output the time its latest and earliest paths need beyond the pin to reach their capture.
-# Budgets are generated per unit into budgets/ by make pnr-budgets. A port that the full design
-# does not time (a constant, an open output, the asynchronous Q-Channel request) gets the budget of
-# the subsystem's own ports: 30% of the period and a 50 ps minimum.
+# A unit alone must meet the timing it has inside the full design, so each port bit's delays are
+# those of the synthesized full design at that unit pin: the latest and earliest arrival at an
+# input, and at an output the time its latest and earliest paths need beyond the pin to reach their
+# capture. Budgets are generated per unit into budgets/ by make pnr-budgets. A bit that the full
+# design does not time (a constant, an open output, the asynchronous Q-Channel request) gets the
+# budget of the subsystem's own ports: 30% of the period and a 50 ps minimum.
 set default_max [expr {0.3 * $clock_period}]
 set default_min 50
 
 source [file join $::env(DESIGN_DIR) budgets $::env(DESIGN_NICKNAME).sdc]
 
-foreach {port direction max min origin} $port_budgets {
-  set budget($port) [list $direction \
-    [expr {$max eq "default" ? $default_max : $max}] \
-    [expr {$min eq "default" ? $default_min : $min}]]
-  set unused($port) 1
+foreach {port first last direction max min origin} $port_budgets {
+  if {$max eq "default"} {
+    set max $default_max
+  }
+  if {$min eq "default"} {
+    set min $default_min
+  }
+  if {$first eq "-"} {
+    set budget($port) [list $direction $max $min]
+    continue
+  }
+  for {set index $first} {$index <= $last} {incr index} {
+    set budget($port\[$index\]) [list $direction $max $min]
+  }
 }
 
-# every port bit takes the budget of its port
+# every port bit takes its own budget
 foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
   foreach port $ports {
-    set name [regsub {\[\d+\]$} [get_full_name $port] ""]
+    set name [get_full_name $port]
     if {![info exists budget($name)] || [lindex $budget($name) 0] ne $direction} {
       error "no $direction budget for port $name of $::env(DESIGN_NICKNAME)"
     }
-    unset -nocomplain unused($name)
     lassign $budget($name) -> max min
+    unset budget($name)
     if {$direction eq "input"} {
       set_input_delay -clock core_clk -max $max $port
       set_input_delay -clock core_clk -min $min $port
@@ -39,8 +48,8 @@ foreach {direction ports} [list input [all_inputs -no_clocks] output [all_output
     }
   }
 }
-if {[array size unused] > 0} {
-  error "budgets for ports that $::env(DESIGN_NICKNAME) lacks: [lsort [array names unused]]"
+if {[array size budget] > 0} {
+  error "budgets for ports that $::env(DESIGN_NICKNAME) lacks: [lrange [lsort [array names budget]] 0 9]"
 }
 
 # The Q-Channel request is asynchronous and only enters through the two-flop synchronizer.

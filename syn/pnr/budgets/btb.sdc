@@ -4,19 +4,88 @@
 # delays from the fast corner, rounded down. Ports that the full design does not time take the
 # defaults of gsi_unit.sdc.
 
-# port, direction, maximum, minimum, origin
+# port, first bit, last bit, direction, maximum, minimum, origin
 set port_budgets {
-  i_first_pkt   input  450  50  timed
-  i_inval_pkt   input  650  50  timed
-  i_inval_valid input  900  50  timed
-  i_inval_way   input  125  25  timed
-  i_rst_n       input  1075 150 timed
-  i_second_pkt  input  275  75  timed
-  i_train       input  225  25  timed
-  i_train_valid input  125  25  timed
-  o_exit        output 550  -25 timed
-  o_hit         output 225  0   timed
-  o_kind        output 500  -25 timed
-  o_target      output 75   0   timed
-  o_two_packets output 325  25  timed
+  i_first_pkt   0  0   input  250     75      timed
+  i_first_pkt   1  1   input  200     75      timed
+  i_first_pkt   2  3   input  300     100     timed
+  i_first_pkt   4  4   input  225     75      timed
+  i_first_pkt   5  5   input  250     100     timed
+  i_first_pkt   6  6   input  350     125     timed
+  i_first_pkt   7  7   input  275     100     timed
+  i_first_pkt   8  8   input  325     125     timed
+  i_first_pkt   9  9   input  200     75      timed
+  i_first_pkt   10 10  input  175     50      timed
+  i_first_pkt   11 11  input  400     125     timed
+  i_first_pkt   12 12  input  400     150     timed
+  i_first_pkt   13 13  input  350     125     timed
+  i_first_pkt   14 16  input  375     125     timed
+  i_first_pkt   17 17  input  350     125     timed
+  i_first_pkt   18 18  input  450     150     timed
+  i_first_pkt   19 27  input  default default untimed
+  i_inval_pkt   0  0   input  375     75      timed
+  i_inval_pkt   1  1   input  350     50      timed
+  i_inval_pkt   2  2   input  400     50      timed
+  i_inval_pkt   3  3   input  425     50      timed
+  i_inval_pkt   4  4   input  500     75      timed
+  i_inval_pkt   5  5   input  500     50      timed
+  i_inval_pkt   6  6   input  650     75      timed
+  i_inval_pkt   7  27  input  default default untimed
+  i_inval_valid -  -   input  900     50      timed
+  i_inval_way   -  -   input  125     25      timed
+  i_rst_n       -  -   input  1075    150     timed
+  i_second_pkt  0  0   input  225     75      timed
+  i_second_pkt  1  1   input  250     75      timed
+  i_second_pkt  2  2   input  275     100     timed
+  i_second_pkt  3  4   input  225     75      timed
+  i_second_pkt  5  6   input  250     75      timed
+  i_second_pkt  7  9   input  200     75      timed
+  i_second_pkt  10 10  input  225     75      timed
+  i_second_pkt  11 11  input  200     75      timed
+  i_second_pkt  12 12  input  225     75      timed
+  i_second_pkt  13 18  input  200     75      timed
+  i_second_pkt  19 27  input  default default untimed
+  i_train       0  0   input  100     25      timed
+  i_train       1  1   input  default default untimed
+  i_train       2  2   input  100     25      timed
+  i_train       3  12  input  default default untimed
+  i_train       13 17  input  100     25      timed
+  i_train       18 43  input  125     25      timed
+  i_train       44 46  input  125     50      timed
+  i_train       47 48  input  225     75      timed
+  i_train       49 50  input  150     50      timed
+  i_train       51 53  input  175     50      timed
+  i_train       54 55  input  125     25      timed
+  i_train       56 61  input  125     50      timed
+  i_train       62 62  input  125     25      timed
+  i_train       63 65  input  125     50      timed
+  i_train       66 74  input  default default untimed
+  i_train       75 75  input  125     25      timed
+  i_train       76 78  input  125     50      timed
+  i_train_valid -  -   input  125     25      timed
+  o_exit        0  0   output 525     -25     timed
+  o_exit        1  1   output 550     -25     timed
+  o_exit        2  2   output 425     -25     timed
+  o_exit        3  4   output 550     -25     timed
+  o_exit        5  5   output 350     -25     timed
+  o_exit        6  6   output 450     -25     timed
+  o_exit        7  7   output 400     -25     timed
+  o_exit        8  8   output 300     -25     timed
+  o_exit        9  10  output 425     -25     timed
+  o_exit        11 11  output 300     -25     timed
+  o_hit         0  0   output 200     0       timed
+  o_hit         1  2   output 225     25      timed
+  o_hit         3  3   output 175     25      timed
+  o_kind        0  1   output 500     -25     timed
+  o_kind        2  2   output 475     -25     timed
+  o_kind        3  5   output 425     -25     timed
+  o_kind        6  7   output 300     -25     timed
+  o_kind        8  8   output 275     -25     timed
+  o_kind        9  9   output 325     -25     timed
+  o_kind        10 11  output 300     -25     timed
+  o_target      0  123 output 75      0       timed
+  o_two_packets 0  0   output 325     50      timed
+  o_two_packets 1  1   output 275     50      timed
+  o_two_packets 2  2   output 225     25      timed
+  o_two_packets 3  3   output 250     25      timed
 }

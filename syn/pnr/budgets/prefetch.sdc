@@ -4,23 +4,207 @@
 # delays from the fast corner, rounded down. Ports that the full design does not time take the
 # defaults of gsi_unit.sdc.
 
-# port, direction, maximum, minimum, origin
+# port, first bit, last bit, direction, maximum, minimum, origin
 set port_budgets {
-  i_enable      input  125  25  timed
-  i_flush       input  1425 75  timed
-  i_key_loaded  input  250  50  timed
-  i_lookup      input  1600 100 timed
-  i_lookup_attr input  1625 75  timed
-  i_lookup_next input  1350 75  timed
-  i_lookup_pkt  input  750  100 timed
-  i_park        input  1450 100 timed
-  i_parked      input  150  50  timed
-  i_pf_done     input  1925 75  timed
-  i_region_cfg  input  225  25  timed
-  i_rst_n       input  1075 150 timed
-  i_run         input  200  50  timed
-  i_wake        input  750  50  timed
-  o_pf          output 1475 0   timed
-  o_pf_valid    output 425  25  timed
-  o_stop        output 1700 25  timed
+  i_enable      -   -   input  125     25      timed
+  i_flush       -   -   input  1425    75      timed
+  i_key_loaded  0   1   input  250     50      timed
+  i_lookup      0   0   input  1500    100     timed
+  i_lookup      1   1   input  1600    125     timed
+  i_lookup_attr 0   2   input  default default untimed
+  i_lookup_attr 3   4   input  1250    100     timed
+  i_lookup_attr 5   5   input  1250    75      timed
+  i_lookup_attr 6   9   input  default default untimed
+  i_lookup_attr 10  10  input  1500    100     timed
+  i_lookup_attr 11  11  input  1625    125     timed
+  i_lookup_attr 12  12  input  1500    100     timed
+  i_lookup_attr 13  13  input  default default untimed
+  i_lookup_next 0   0   input  default default untimed
+  i_lookup_next 1   1   input  650     100     timed
+  i_lookup_next 2   2   input  625     75      timed
+  i_lookup_next 3   5   input  600     75      timed
+  i_lookup_next 6   6   input  675     75      timed
+  i_lookup_next 7   7   input  825     100     timed
+  i_lookup_next 8   8   input  800     100     timed
+  i_lookup_next 9   10  input  875     100     timed
+  i_lookup_next 11  11  input  900     75      timed
+  i_lookup_next 12  12  input  975     100     timed
+  i_lookup_next 13  13  input  1050    100     timed
+  i_lookup_next 14  14  input  975     100     timed
+  i_lookup_next 15  15  input  1075    100     timed
+  i_lookup_next 16  16  input  1100    75      timed
+  i_lookup_next 17  18  input  1125    100     timed
+  i_lookup_next 19  19  input  1225    100     timed
+  i_lookup_next 20  20  input  1150    100     timed
+  i_lookup_next 21  21  input  1250    100     timed
+  i_lookup_next 22  23  input  1275    75      timed
+  i_lookup_next 24  24  input  1225    75      timed
+  i_lookup_next 25  25  input  1275    100     timed
+  i_lookup_next 26  26  input  1350    75      timed
+  i_lookup_next 27  27  input  1275    75      timed
+  i_lookup_pkt  0   0   input  default default untimed
+  i_lookup_pkt  1   1   input  475     125     timed
+  i_lookup_pkt  2   4   input  700     125     timed
+  i_lookup_pkt  5   6   input  675     125     timed
+  i_lookup_pkt  7   9   input  700     125     timed
+  i_lookup_pkt  10  17  input  700     100     timed
+  i_lookup_pkt  18  18  input  725     100     timed
+  i_lookup_pkt  19  19  input  750     100     timed
+  i_lookup_pkt  20  20  input  725     100     timed
+  i_lookup_pkt  21  21  input  750     100     timed
+  i_lookup_pkt  22  22  input  700     100     timed
+  i_lookup_pkt  23  23  input  750     100     timed
+  i_lookup_pkt  24  27  input  700     100     timed
+  i_park        -   -   input  1450    100     timed
+  i_parked      -   -   input  150     50      timed
+  i_pf_done     -   -   input  1925    75      timed
+  i_region_cfg  0   33  input  150     50      timed
+  i_region_cfg  34  34  input  default default untimed
+  i_region_cfg  35  35  input  175     50      timed
+  i_region_cfg  36  36  input  150     50      timed
+  i_region_cfg  37  37  input  200     75      timed
+  i_region_cfg  38  39  input  200     50      timed
+  i_region_cfg  40  40  input  200     75      timed
+  i_region_cfg  41  41  input  225     75      timed
+  i_region_cfg  42  43  input  200     75      timed
+  i_region_cfg  44  44  input  225     75      timed
+  i_region_cfg  45  45  input  200     75      timed
+  i_region_cfg  46  46  input  200     50      timed
+  i_region_cfg  47  47  input  225     75      timed
+  i_region_cfg  48  53  input  200     75      timed
+  i_region_cfg  54  54  input  200     50      timed
+  i_region_cfg  55  55  input  200     75      timed
+  i_region_cfg  56  56  input  175     50      timed
+  i_region_cfg  57  57  input  200     75      timed
+  i_region_cfg  58  58  input  200     50      timed
+  i_region_cfg  59  60  input  225     75      timed
+  i_region_cfg  61  61  input  200     75      timed
+  i_region_cfg  62  62  input  225     75      timed
+  i_region_cfg  63  63  input  200     50      timed
+  i_region_cfg  64  66  input  200     75      timed
+  i_region_cfg  67  69  input  200     50      timed
+  i_region_cfg  70  70  input  200     75      timed
+  i_region_cfg  71  71  input  200     50      timed
+  i_region_cfg  72  72  input  175     50      timed
+  i_region_cfg  73  73  input  200     75      timed
+  i_region_cfg  74  74  input  200     50      timed
+  i_region_cfg  75  75  input  175     50      timed
+  i_region_cfg  76  81  input  150     50      timed
+  i_region_cfg  82  83  input  125     50      timed
+  i_region_cfg  84  84  input  125     25      timed
+  i_region_cfg  85  85  input  125     50      timed
+  i_region_cfg  86  109 input  150     50      timed
+  i_region_cfg  110 110 input  default default untimed
+  i_region_cfg  111 111 input  175     50      timed
+  i_region_cfg  112 112 input  150     50      timed
+  i_region_cfg  113 113 input  200     75      timed
+  i_region_cfg  114 115 input  200     50      timed
+  i_region_cfg  116 117 input  225     75      timed
+  i_region_cfg  118 118 input  200     75      timed
+  i_region_cfg  119 120 input  225     75      timed
+  i_region_cfg  121 125 input  200     75      timed
+  i_region_cfg  126 126 input  200     50      timed
+  i_region_cfg  127 127 input  225     75      timed
+  i_region_cfg  128 130 input  200     75      timed
+  i_region_cfg  131 132 input  175     50      timed
+  i_region_cfg  133 133 input  200     50      timed
+  i_region_cfg  134 134 input  200     75      timed
+  i_region_cfg  135 135 input  200     50      timed
+  i_region_cfg  136 136 input  200     75      timed
+  i_region_cfg  137 137 input  200     50      timed
+  i_region_cfg  138 139 input  200     75      timed
+  i_region_cfg  140 140 input  200     50      timed
+  i_region_cfg  141 142 input  200     75      timed
+  i_region_cfg  143 145 input  200     50      timed
+  i_region_cfg  146 146 input  225     75      timed
+  i_region_cfg  147 148 input  200     50      timed
+  i_region_cfg  149 150 input  200     75      timed
+  i_region_cfg  151 161 input  175     50      timed
+  i_region_cfg  162 162 input  150     50      timed
+  i_region_cfg  163 183 input  175     50      timed
+  i_region_cfg  184 185 input  150     50      timed
+  i_region_cfg  186 186 input  default default untimed
+  i_region_cfg  187 188 input  150     50      timed
+  i_region_cfg  189 189 input  200     50      timed
+  i_region_cfg  190 191 input  175     50      timed
+  i_region_cfg  192 193 input  200     75      timed
+  i_region_cfg  194 194 input  200     50      timed
+  i_region_cfg  195 195 input  225     75      timed
+  i_region_cfg  196 198 input  200     75      timed
+  i_region_cfg  199 199 input  225     75      timed
+  i_region_cfg  200 200 input  200     75      timed
+  i_region_cfg  201 201 input  225     75      timed
+  i_region_cfg  202 202 input  200     75      timed
+  i_region_cfg  203 203 input  225     75      timed
+  i_region_cfg  204 204 input  200     75      timed
+  i_region_cfg  205 205 input  225     75      timed
+  i_region_cfg  206 207 input  200     75      timed
+  i_region_cfg  208 209 input  175     50      timed
+  i_region_cfg  210 210 input  200     75      timed
+  i_region_cfg  211 211 input  200     50      timed
+  i_region_cfg  212 212 input  200     75      timed
+  i_region_cfg  213 213 input  225     75      timed
+  i_region_cfg  214 217 input  200     75      timed
+  i_region_cfg  218 218 input  225     75      timed
+  i_region_cfg  219 221 input  200     50      timed
+  i_region_cfg  222 226 input  200     75      timed
+  i_region_cfg  227 227 input  200     50      timed
+  i_region_cfg  228 231 input  150     50      timed
+  i_region_cfg  232 233 input  125     50      timed
+  i_region_cfg  234 238 input  150     50      timed
+  i_region_cfg  239 239 input  125     50      timed
+  i_region_cfg  240 261 input  150     50      timed
+  i_region_cfg  262 262 input  default default untimed
+  i_region_cfg  263 263 input  175     50      timed
+  i_region_cfg  264 264 input  150     50      timed
+  i_region_cfg  265 265 input  200     75      timed
+  i_region_cfg  266 266 input  200     50      timed
+  i_region_cfg  267 267 input  200     75      timed
+  i_region_cfg  268 269 input  225     75      timed
+  i_region_cfg  270 270 input  200     75      timed
+  i_region_cfg  271 272 input  225     75      timed
+  i_region_cfg  273 274 input  200     75      timed
+  i_region_cfg  275 275 input  225     75      timed
+  i_region_cfg  276 278 input  200     75      timed
+  i_region_cfg  279 279 input  225     75      timed
+  i_region_cfg  280 283 input  200     75      timed
+  i_region_cfg  284 284 input  175     50      timed
+  i_region_cfg  285 288 input  200     75      timed
+  i_region_cfg  289 290 input  225     75      timed
+  i_region_cfg  291 297 input  200     75      timed
+  i_region_cfg  298 298 input  225     75      timed
+  i_region_cfg  299 300 input  200     75      timed
+  i_region_cfg  301 301 input  225     75      timed
+  i_region_cfg  302 302 input  200     75      timed
+  i_region_cfg  303 303 input  200     50      timed
+  i_rst_n       -   -   input  1075    150     timed
+  i_run         -   -   input  200     50      timed
+  i_wake        -   -   input  750     50      timed
+  o_pf          0   5   output 100     0       timed
+  o_pf          6   6   output 150     0       timed
+  o_pf          7   14  output 100     0       timed
+  o_pf          15  15  output 150     0       timed
+  o_pf          16  33  output 100     0       timed
+  o_pf          34  35  output default default untimed
+  o_pf          36  38  output 1475    0       timed
+  o_pf          39  39  output 1375    0       timed
+  o_pf          40  40  output 1450    0       timed
+  o_pf          41  41  output 1475    0       timed
+  o_pf          42  42  output 1025    50      timed
+  o_pf          43  44  output 875     0       timed
+  o_pf          45  45  output 850     0       timed
+  o_pf          46  46  output 925     0       timed
+  o_pf          47  47  output 900     0       timed
+  o_pf          48  48  output 850     0       timed
+  o_pf          49  50  output 900     0       timed
+  o_pf          51  51  output 925     0       timed
+  o_pf          52  53  output 900     0       timed
+  o_pf          54  54  output 925     0       timed
+  o_pf          55  56  output 900     0       timed
+  o_pf          57  58  output 875     0       timed
+  o_pf          59  59  output 950     0       timed
+  o_pf          60  62  output 900     0       timed
+  o_pf          63  64  output default default untimed
+  o_pf_valid    -   -   output 425     25      timed
+  o_stop        -   -   output 1700    25      timed
 }

@@ -4,15 +4,15 @@
 # delays from the fast corner, rounded down. Ports that the full design does not time take the
 # defaults of gsi_unit.sdc.
 
-# port, direction, maximum, minimum, origin
+# port, first bit, last bit, direction, maximum, minimum, origin
 set port_budgets {
-  i_demand_waiting input  475     50      timed
-  i_outstanding    input  950     50      timed
-  i_qreq_n         input  default default untimed
-  i_rst_n          input  900     75      timed
-  o_qaccept_n      output 750     50      timed
-  o_qactive        output 750     50      timed
-  o_qdeny          output default default untimed
-  o_run            output 1750    0       timed
-  o_stopped        output 1975    50      timed
+  i_demand_waiting - - input  475     50      timed
+  i_outstanding    - - input  950     50      timed
+  i_qreq_n         - - input  default default untimed
+  i_rst_n          - - input  900     75      timed
+  o_qaccept_n      - - output 750     50      timed
+  o_qactive        - - output 750     50      timed
+  o_qdeny          - - output default default untimed
+  o_run            - - output 1750    0       timed
+  o_stopped        - - output 1975    50      timed
 }

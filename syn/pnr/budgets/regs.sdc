@@ -4,42 +4,294 @@
 # delays from the fast corner, rounded down. Ports that the full design does not time take the
 # defaults of gsi_unit.sdc.
 
-# port, direction, maximum, minimum, origin
+# port, first bit, last bit, direction, maximum, minimum, origin
 set port_budgets {
-  i_cfg_write_ok    input  550     50      timed
-  i_dict_rdata      input  1750    100     timed
-  i_fault_code      input  1000    50      timed
-  i_fault_pc        input  675     75      timed
-  i_fault_valid     input  1075    75      timed
-  i_held            input  500     75      timed
-  i_inv_busy        input  1300    75      timed
-  i_key_loaded      input  250     50      timed
-  i_key_zeroized    input  150     50      timed
-  i_paddr           input  750     50      timed
-  i_parked          input  525     75      timed
-  i_penable         input  750     50      timed
-  i_pprot           input  default default untimed
-  i_psel            input  750     50      timed
-  i_pstrb           input  750     50      timed
-  i_pwdata          input  750     50      timed
-  i_pwrite          input  750     50      timed
-  i_qstopped        input  100     25      timed
-  i_rst_n           input  900     75      timed
-  o_cache_inv       output 50      -25     timed
-  o_cache_inv_valid output 75      0       timed
-  o_cache_lock      output 900     50      timed
-  o_cfg_write       output 1900    50      timed
-  o_dict_addr       output 1050    0       timed
-  o_dict_wdata      output 225     0       timed
-  o_dict_we         output 675     75      timed
-  o_key_write       output 425     0       timed
-  o_key_write_valid output 450     25      timed
-  o_lbuf_en         output 350     0       timed
-  o_prdata          output 750     50      timed
-  o_pready          output 750     50      timed
-  o_prefetch_en     output 525     50      timed
-  o_pslverr         output 750     50      timed
-  o_region_cfg      output 1600    0       timed
-  o_static_all      output 500     50      timed
-  o_zeroize         output 1050    0       timed
+  i_cfg_write_ok    -   -   input  550     50      timed
+  i_dict_rdata      0   0   input  1750    100     timed
+  i_dict_rdata      1   1   input  1700    100     timed
+  i_dict_rdata      2   2   input  1675    100     timed
+  i_dict_rdata      3   3   input  1725    100     timed
+  i_dict_rdata      4   4   input  1700    100     timed
+  i_dict_rdata      5   5   input  1650    100     timed
+  i_dict_rdata      6   6   input  1700    100     timed
+  i_dict_rdata      7   8   input  1625    100     timed
+  i_dict_rdata      9   9   input  1650    100     timed
+  i_dict_rdata      10  10  input  1750    100     timed
+  i_dict_rdata      11  11  input  1625    100     timed
+  i_dict_rdata      12  12  input  1675    100     timed
+  i_dict_rdata      13  13  input  1700    100     timed
+  i_dict_rdata      14  17  input  1675    100     timed
+  i_dict_rdata      18  18  input  1700    100     timed
+  i_dict_rdata      19  20  input  1675    100     timed
+  i_dict_rdata      21  21  input  1725    100     timed
+  i_dict_rdata      22  22  input  1650    100     timed
+  i_dict_rdata      23  23  input  1700    100     timed
+  i_dict_rdata      24  24  input  1725    100     timed
+  i_dict_rdata      25  25  input  1700    100     timed
+  i_dict_rdata      26  26  input  1675    100     timed
+  i_dict_rdata      27  27  input  1625    100     timed
+  i_dict_rdata      28  28  input  1675    100     timed
+  i_dict_rdata      29  29  input  1625    100     timed
+  i_dict_rdata      30  30  input  1700    100     timed
+  i_dict_rdata      31  31  input  1675    100     timed
+  i_fault_code      0   1   input  350     50      timed
+  i_fault_code      2   2   input  1000    50      timed
+  i_fault_pc        0   0   input  450     75      timed
+  i_fault_pc        1   1   input  400     75      timed
+  i_fault_pc        2   2   input  450     75      timed
+  i_fault_pc        3   3   input  450     100     timed
+  i_fault_pc        4   4   input  450     75      timed
+  i_fault_pc        5   5   input  425     75      timed
+  i_fault_pc        6   6   input  450     75      timed
+  i_fault_pc        7   7   input  475     100     timed
+  i_fault_pc        8   8   input  425     75      timed
+  i_fault_pc        9   9   input  475     100     timed
+  i_fault_pc        10  10  input  475     75      timed
+  i_fault_pc        11  11  input  450     100     timed
+  i_fault_pc        12  12  input  400     75      timed
+  i_fault_pc        13  13  input  650     100     timed
+  i_fault_pc        14  14  input  475     100     timed
+  i_fault_pc        15  15  input  450     75      timed
+  i_fault_pc        16  16  input  450     100     timed
+  i_fault_pc        17  17  input  500     100     timed
+  i_fault_pc        18  18  input  450     100     timed
+  i_fault_pc        19  19  input  425     75      timed
+  i_fault_pc        20  20  input  450     100     timed
+  i_fault_pc        21  21  input  450     75      timed
+  i_fault_pc        22  22  input  475     100     timed
+  i_fault_pc        23  24  input  450     100     timed
+  i_fault_pc        25  25  input  475     75      timed
+  i_fault_pc        26  26  input  450     100     timed
+  i_fault_pc        27  27  input  475     100     timed
+  i_fault_pc        28  28  input  475     75      timed
+  i_fault_pc        29  29  input  675     100     timed
+  i_fault_pc        30  30  input  450     75      timed
+  i_fault_valid     -   -   input  1075    75      timed
+  i_held            -   -   input  500     75      timed
+  i_inv_busy        -   -   input  1300    75      timed
+  i_key_loaded      0   1   input  250     50      timed
+  i_key_zeroized    0   0   input  125     50      timed
+  i_key_zeroized    1   1   input  150     50      timed
+  i_paddr           0   11  input  750     50      timed
+  i_parked          -   -   input  525     75      timed
+  i_penable         -   -   input  750     50      timed
+  i_pprot           0   2   input  default default untimed
+  i_psel            -   -   input  750     50      timed
+  i_pstrb           0   3   input  750     50      timed
+  i_pwdata          0   31  input  750     50      timed
+  i_pwrite          -   -   input  750     50      timed
+  i_qstopped        -   -   input  100     25      timed
+  i_rst_n           -   -   input  900     75      timed
+  o_cache_inv       0   0   output 25      -25     timed
+  o_cache_inv       1   5   output 50      -25     timed
+  o_cache_inv       6   6   output 25      -25     timed
+  o_cache_inv       7   28  output 50      -25     timed
+  o_cache_inv_valid -   -   output 75      0       timed
+  o_cache_lock      0   0   output 875     50      timed
+  o_cache_lock      1   1   output 900     50      timed
+  o_cfg_write       -   -   output 1900    50      timed
+  o_dict_addr       0   0   output 1050    100     timed
+  o_dict_addr       1   1   output 1025    100     timed
+  o_dict_addr       2   2   output 975     125     timed
+  o_dict_addr       3   5   output 1000    125     timed
+  o_dict_addr       6   6   output 1050    100     timed
+  o_dict_addr       7   7   output 825     0       timed
+  o_dict_wdata      0   1   output 225     50      timed
+  o_dict_wdata      2   2   output 225     0       timed
+  o_dict_wdata      3   3   output 225     50      timed
+  o_dict_wdata      4   6   output 225     0       timed
+  o_dict_wdata      7   31  output 225     50      timed
+  o_dict_we         -   -   output 675     75      timed
+  o_key_write       0   3   output 75      0       timed
+  o_key_write       4   4   output 150     0       timed
+  o_key_write       5   9   output 75      0       timed
+  o_key_write       10  11  output 150     0       timed
+  o_key_write       12  31  output 75      0       timed
+  o_key_write       32  32  output 375     0       timed
+  o_key_write       33  33  output 400     0       timed
+  o_key_write       34  34  output 425     25      timed
+  o_key_write_valid -   -   output 450     25      timed
+  o_lbuf_en         -   -   output 350     0       timed
+  o_prdata          0   31  output 750     50      timed
+  o_pready          -   -   output 750     50      timed
+  o_prefetch_en     -   -   output 525     50      timed
+  o_pslverr         -   -   output 750     50      timed
+  o_region_cfg      0   4   output 300     0       timed
+  o_region_cfg      5   5   output 250     0       timed
+  o_region_cfg      6   6   output 300     0       timed
+  o_region_cfg      7   7   output 250     0       timed
+  o_region_cfg      8   23  output 300     0       timed
+  o_region_cfg      24  24  output 250     0       timed
+  o_region_cfg      25  31  output 300     0       timed
+  o_region_cfg      32  32  output 850     0       timed
+  o_region_cfg      33  33  output 825     0       timed
+  o_region_cfg      34  34  output 525     50      timed
+  o_region_cfg      35  35  output 1025    50      timed
+  o_region_cfg      36  36  output 1500    175     timed
+  o_region_cfg      37  38  output 1575    200     timed
+  o_region_cfg      39  39  output 1550    200     timed
+  o_region_cfg      40  42  output 1500    175     timed
+  o_region_cfg      43  44  output 1450    150     timed
+  o_region_cfg      45  45  output 1400    150     timed
+  o_region_cfg      46  46  output 1400    125     timed
+  o_region_cfg      47  48  output 1350    125     timed
+  o_region_cfg      49  49  output 1300    125     timed
+  o_region_cfg      50  50  output 1300    100     timed
+  o_region_cfg      51  52  output 1250    100     timed
+  o_region_cfg      53  53  output 1200    100     timed
+  o_region_cfg      54  54  output 1200    75      timed
+  o_region_cfg      55  55  output 1125    75      timed
+  o_region_cfg      56  57  output 1575    225     timed
+  o_region_cfg      58  58  output 1600    225     timed
+  o_region_cfg      59  59  output 1600    200     timed
+  o_region_cfg      60  61  output 1550    200     timed
+  o_region_cfg      62  62  output 1500    200     timed
+  o_region_cfg      63  63  output 1500    175     timed
+  o_region_cfg      64  64  output 1450    175     timed
+  o_region_cfg      65  65  output 1425    175     timed
+  o_region_cfg      66  66  output 1375    175     timed
+  o_region_cfg      67  67  output 1375    150     timed
+  o_region_cfg      68  68  output 1325    150     timed
+  o_region_cfg      69  69  output 1325    125     timed
+  o_region_cfg      70  71  output 1275    125     timed
+  o_region_cfg      72  72  output 1225    125     timed
+  o_region_cfg      73  73  output 1225    100     timed
+  o_region_cfg      74  74  output 1175    100     timed
+  o_region_cfg      75  75  output 1175    75      timed
+  o_region_cfg      76  80  output 300     0       timed
+  o_region_cfg      81  81  output 250     0       timed
+  o_region_cfg      82  82  output 300     0       timed
+  o_region_cfg      83  83  output 250     0       timed
+  o_region_cfg      84  99  output 300     0       timed
+  o_region_cfg      100 100 output 250     0       timed
+  o_region_cfg      101 107 output 300     0       timed
+  o_region_cfg      108 108 output 850     0       timed
+  o_region_cfg      109 109 output 825     0       timed
+  o_region_cfg      110 110 output 500     50      timed
+  o_region_cfg      111 111 output 975     50      timed
+  o_region_cfg      112 112 output 1450    200     timed
+  o_region_cfg      113 115 output 1500    200     timed
+  o_region_cfg      116 116 output 1425    175     timed
+  o_region_cfg      117 117 output 1450    175     timed
+  o_region_cfg      118 118 output 1425    175     timed
+  o_region_cfg      119 119 output 1375    175     timed
+  o_region_cfg      120 120 output 1400    150     timed
+  o_region_cfg      121 121 output 1350    150     timed
+  o_region_cfg      122 122 output 1325    125     timed
+  o_region_cfg      123 123 output 1300    125     timed
+  o_region_cfg      124 124 output 1275    125     timed
+  o_region_cfg      125 125 output 1225    125     timed
+  o_region_cfg      126 126 output 1250    100     timed
+  o_region_cfg      127 128 output 1200    100     timed
+  o_region_cfg      129 129 output 1150    100     timed
+  o_region_cfg      130 130 output 1150    75      timed
+  o_region_cfg      131 131 output 1075    75      timed
+  o_region_cfg      132 132 output 1525    225     timed
+  o_region_cfg      133 133 output 1550    200     timed
+  o_region_cfg      134 134 output 1500    200     timed
+  o_region_cfg      135 135 output 1475    200     timed
+  o_region_cfg      136 136 output 1450    200     timed
+  o_region_cfg      137 137 output 1425    175     timed
+  o_region_cfg      138 138 output 1375    175     timed
+  o_region_cfg      139 139 output 1375    150     timed
+  o_region_cfg      140 141 output 1325    150     timed
+  o_region_cfg      142 142 output 1275    150     timed
+  o_region_cfg      143 143 output 1275    125     timed
+  o_region_cfg      144 145 output 1225    125     timed
+  o_region_cfg      146 146 output 1175    125     timed
+  o_region_cfg      147 147 output 1175    100     timed
+  o_region_cfg      148 148 output 1125    100     timed
+  o_region_cfg      149 149 output 1125    75      timed
+  o_region_cfg      150 150 output 1075    100     timed
+  o_region_cfg      151 151 output 1050    50      timed
+  o_region_cfg      152 156 output 275     25      timed
+  o_region_cfg      157 157 output 300     25      timed
+  o_region_cfg      158 158 output 275     25      timed
+  o_region_cfg      159 159 output 300     25      timed
+  o_region_cfg      160 175 output 275     25      timed
+  o_region_cfg      176 176 output 300     25      timed
+  o_region_cfg      177 183 output 275     25      timed
+  o_region_cfg      184 184 output 825     25      timed
+  o_region_cfg      185 185 output 800     25      timed
+  o_region_cfg      186 186 output 475     50      timed
+  o_region_cfg      187 187 output 925     50      timed
+  o_region_cfg      188 188 output 1450    200     timed
+  o_region_cfg      189 189 output 1525    200     timed
+  o_region_cfg      190 191 output 1500    200     timed
+  o_region_cfg      192 194 output 1450    175     timed
+  o_region_cfg      195 195 output 1400    175     timed
+  o_region_cfg      196 196 output 1400    150     timed
+  o_region_cfg      197 197 output 1325    150     timed
+  o_region_cfg      198 198 output 1350    150     timed
+  o_region_cfg      199 199 output 1300    150     timed
+  o_region_cfg      200 200 output 1275    125     timed
+  o_region_cfg      201 201 output 1225    125     timed
+  o_region_cfg      202 202 output 1250    100     timed
+  o_region_cfg      203 203 output 1175    100     timed
+  o_region_cfg      204 204 output 1200    100     timed
+  o_region_cfg      205 205 output 1150    100     timed
+  o_region_cfg      206 206 output 1125    75      timed
+  o_region_cfg      207 207 output 975     75      timed
+  o_region_cfg      208 209 output 1475    200     timed
+  o_region_cfg      210 210 output 1500    200     timed
+  o_region_cfg      211 211 output 1500    175     timed
+  o_region_cfg      212 213 output 1450    175     timed
+  o_region_cfg      214 215 output 1400    150     timed
+  o_region_cfg      216 216 output 1350    150     timed
+  o_region_cfg      217 217 output 1350    125     timed
+  o_region_cfg      218 219 output 1300    125     timed
+  o_region_cfg      220 220 output 1250    125     timed
+  o_region_cfg      221 221 output 1250    100     timed
+  o_region_cfg      222 223 output 1200    100     timed
+  o_region_cfg      224 224 output 1150    100     timed
+  o_region_cfg      225 225 output 1150    75      timed
+  o_region_cfg      226 226 output 1100    75      timed
+  o_region_cfg      227 227 output 1075    50      timed
+  o_region_cfg      228 232 output 275     25      timed
+  o_region_cfg      233 233 output 300     25      timed
+  o_region_cfg      234 234 output 275     25      timed
+  o_region_cfg      235 235 output 300     25      timed
+  o_region_cfg      236 251 output 275     25      timed
+  o_region_cfg      252 252 output 300     25      timed
+  o_region_cfg      253 259 output 275     25      timed
+  o_region_cfg      260 261 output 800     25      timed
+  o_region_cfg      262 262 output 475     50      timed
+  o_region_cfg      263 263 output 1000    50      timed
+  o_region_cfg      264 264 output 1450    200     timed
+  o_region_cfg      265 265 output 1525    200     timed
+  o_region_cfg      266 266 output 1525    225     timed
+  o_region_cfg      267 267 output 1500    200     timed
+  o_region_cfg      268 268 output 1475    200     timed
+  o_region_cfg      269 269 output 1425    200     timed
+  o_region_cfg      270 270 output 1425    175     timed
+  o_region_cfg      271 271 output 1375    175     timed
+  o_region_cfg      272 272 output 1400    175     timed
+  o_region_cfg      273 273 output 1325    175     timed
+  o_region_cfg      274 274 output 1325    150     timed
+  o_region_cfg      275 276 output 1275    150     timed
+  o_region_cfg      277 278 output 1225    125     timed
+  o_region_cfg      279 279 output 1175    125     timed
+  o_region_cfg      280 280 output 1150    100     timed
+  o_region_cfg      281 282 output 1100    100     timed
+  o_region_cfg      283 283 output 1075    75      timed
+  o_region_cfg      284 284 output 1475    200     timed
+  o_region_cfg      285 285 output 1500    200     timed
+  o_region_cfg      286 286 output 1475    200     timed
+  o_region_cfg      287 287 output 1475    175     timed
+  o_region_cfg      288 289 output 1425    175     timed
+  o_region_cfg      290 290 output 1375    175     timed
+  o_region_cfg      291 291 output 1375    150     timed
+  o_region_cfg      292 293 output 1325    150     timed
+  o_region_cfg      294 294 output 1275    150     timed
+  o_region_cfg      295 295 output 1275    125     timed
+  o_region_cfg      296 297 output 1225    125     timed
+  o_region_cfg      298 298 output 1175    125     timed
+  o_region_cfg      299 299 output 1175    100     timed
+  o_region_cfg      300 300 output 1125    100     timed
+  o_region_cfg      301 301 output 1150    75      timed
+  o_region_cfg      302 302 output 1100    75      timed
+  o_region_cfg      303 303 output 1075    50      timed
+  o_static_all      -   -   output 500     50      timed
+  o_zeroize         0   0   output 1025    0       timed
+  o_zeroize         1   1   output 1050    0       timed
 }

@@ -4,40 +4,163 @@
 # delays from the fast corner, rounded down. Ports that the full design does not time take the
 # defaults of gsi_unit.sdc.
 
-# port, direction, maximum, minimum, origin
+# port, first bit, last bit, direction, maximum, minimum, origin
 set port_budgets {
-  i_araddr     input  750     50      timed
-  i_arburst    input  750     50      timed
-  i_arid       input  750     50      timed
-  i_arlen      input  750     50      timed
-  i_arsize     input  750     50      timed
-  i_arvalid    input  750     50      timed
-  i_awaddr     input  750     50      timed
-  i_awburst    input  750     50      timed
-  i_awid       input  750     50      timed
-  i_awlen      input  750     50      timed
-  i_awsize     input  750     50      timed
-  i_awvalid    input  750     50      timed
-  i_bready     input  750     50      timed
-  i_fetch_en   input  1450    100     timed
-  i_fetch_pkt  input  625     75      timed
-  i_fetch_two  input  1300    100     timed
-  i_rready     input  750     50      timed
-  i_rst_n      input  900     75      timed
-  i_wdata      input  750     50      timed
-  i_wlast      input  default default untimed
-  i_wstrb      input  750     50      timed
-  i_wvalid     input  750     50      timed
-  o_arready    output 750     50      timed
-  o_awready    output 750     50      timed
-  o_bid        output 750     50      timed
-  o_bresp      output 750     50      timed
-  o_bvalid     output 750     50      timed
-  o_fetch_data output 1375    50      timed
-  o_rdata      output 750     50      timed
-  o_rid        output 750     50      timed
-  o_rlast      output 750     50      timed
-  o_rresp      output 750     50      timed
-  o_rvalid     output 750     50      timed
-  o_wready     output 750     50      timed
+  i_araddr     0   31  input  750     50      timed
+  i_arburst    0   1   input  750     50      timed
+  i_arid       0   3   input  750     50      timed
+  i_arlen      0   7   input  750     50      timed
+  i_arsize     0   2   input  750     50      timed
+  i_arvalid    -   -   input  750     50      timed
+  i_awaddr     0   31  input  750     50      timed
+  i_awburst    0   1   input  750     50      timed
+  i_awid       0   3   input  750     50      timed
+  i_awlen      0   7   input  750     50      timed
+  i_awsize     0   2   input  750     50      timed
+  i_awvalid    -   -   input  750     50      timed
+  i_bready     -   -   input  750     50      timed
+  i_fetch_en   -   -   input  1450    100     timed
+  i_fetch_pkt  0   0   input  475     100     timed
+  i_fetch_pkt  1   1   input  375     75      timed
+  i_fetch_pkt  2   3   input  625     100     timed
+  i_fetch_pkt  4   6   input  600     100     timed
+  i_fetch_pkt  7   9   input  625     100     timed
+  i_fetch_pkt  10  27  input  default default untimed
+  i_fetch_two  -   -   input  1300    100     timed
+  i_rready     -   -   input  750     50      timed
+  i_rst_n      -   -   input  900     75      timed
+  i_wdata      0   63  input  750     50      timed
+  i_wlast      -   -   input  default default untimed
+  i_wstrb      0   7   input  750     50      timed
+  i_wvalid     -   -   input  750     50      timed
+  o_arready    -   -   output 750     50      timed
+  o_awready    -   -   output 750     50      timed
+  o_bid        0   3   output 750     50      timed
+  o_bresp      0   0   output default default untimed
+  o_bresp      1   1   output 750     50      timed
+  o_bvalid     -   -   output 750     50      timed
+  o_fetch_data 0   1   output 1250    50      timed
+  o_fetch_data 2   3   output 1175    50      timed
+  o_fetch_data 4   4   output 1200    50      timed
+  o_fetch_data 5   5   output 1075    50      timed
+  o_fetch_data 6   6   output 400     50      timed
+  o_fetch_data 7   7   output 425     50      timed
+  o_fetch_data 8   15  output 400     50      timed
+  o_fetch_data 16  17  output 1200    50      timed
+  o_fetch_data 18  18  output 1150    50      timed
+  o_fetch_data 19  20  output 1175    50      timed
+  o_fetch_data 21  21  output 975     50      timed
+  o_fetch_data 22  22  output 450     50      timed
+  o_fetch_data 23  23  output 425     50      timed
+  o_fetch_data 24  24  output 400     50      timed
+  o_fetch_data 25  31  output 450     50      timed
+  o_fetch_data 32  35  output 1225    50      timed
+  o_fetch_data 36  36  output 1125    50      timed
+  o_fetch_data 37  37  output 975     50      timed
+  o_fetch_data 38  38  output 400     50      timed
+  o_fetch_data 39  39  output 475     50      timed
+  o_fetch_data 40  40  output 400     50      timed
+  o_fetch_data 41  41  output 425     50      timed
+  o_fetch_data 42  47  output 400     50      timed
+  o_fetch_data 48  48  output 1200    50      timed
+  o_fetch_data 49  49  output 1225    50      timed
+  o_fetch_data 50  50  output 1125    50      timed
+  o_fetch_data 51  52  output 1175    50      timed
+  o_fetch_data 53  53  output 1000    50      timed
+  o_fetch_data 54  54  output 425     50      timed
+  o_fetch_data 55  55  output 475     50      timed
+  o_fetch_data 56  61  output 425     50      timed
+  o_fetch_data 62  62  output 375     50      timed
+  o_fetch_data 63  63  output 425     50      timed
+  o_fetch_data 64  64  output 1375    50      timed
+  o_fetch_data 65  65  output 1325    50      timed
+  o_fetch_data 66  66  output 1350    50      timed
+  o_fetch_data 67  68  output 1300    50      timed
+  o_fetch_data 69  69  output 1150    50      timed
+  o_fetch_data 70  70  output 425     50      timed
+  o_fetch_data 71  71  output 400     50      timed
+  o_fetch_data 72  73  output 425     50      timed
+  o_fetch_data 74  74  output 400     50      timed
+  o_fetch_data 75  77  output 425     50      timed
+  o_fetch_data 78  78  output 400     50      timed
+  o_fetch_data 79  79  output 425     50      timed
+  o_fetch_data 80  81  output 1275    50      timed
+  o_fetch_data 82  82  output 1200    50      timed
+  o_fetch_data 83  84  output 1275    50      timed
+  o_fetch_data 85  85  output 1075    50      timed
+  o_fetch_data 86  86  output 425     50      timed
+  o_fetch_data 87  87  output 400     50      timed
+  o_fetch_data 88  95  output 425     50      timed
+  o_fetch_data 96  96  output 1300    50      timed
+  o_fetch_data 97  97  output 1325    50      timed
+  o_fetch_data 98  98  output 1350    50      timed
+  o_fetch_data 99  99  output 1325    50      timed
+  o_fetch_data 100 100 output 1250    50      timed
+  o_fetch_data 101 101 output 1125    50      timed
+  o_fetch_data 102 102 output 450     50      timed
+  o_fetch_data 103 106 output 425     50      timed
+  o_fetch_data 107 109 output 400     50      timed
+  o_fetch_data 110 111 output 425     50      timed
+  o_fetch_data 112 112 output 1225    50      timed
+  o_fetch_data 113 113 output 1250    50      timed
+  o_fetch_data 114 115 output 1225    50      timed
+  o_fetch_data 116 116 output 1125    50      timed
+  o_fetch_data 117 117 output 975     50      timed
+  o_fetch_data 118 127 output 450     50      timed
+  o_fetch_data 128 129 output 400     50      timed
+  o_fetch_data 130 130 output 425     50      timed
+  o_fetch_data 131 134 output 400     50      timed
+  o_fetch_data 135 135 output 425     50      timed
+  o_fetch_data 136 143 output 375     50      timed
+  o_fetch_data 144 149 output 400     50      timed
+  o_fetch_data 150 150 output 450     50      timed
+  o_fetch_data 151 151 output 425     50      timed
+  o_fetch_data 152 152 output 400     50      timed
+  o_fetch_data 153 159 output 450     50      timed
+  o_fetch_data 160 163 output 400     50      timed
+  o_fetch_data 164 164 output 375     50      timed
+  o_fetch_data 165 166 output 400     50      timed
+  o_fetch_data 167 167 output 450     50      timed
+  o_fetch_data 168 175 output 400     50      timed
+  o_fetch_data 176 177 output 425     50      timed
+  o_fetch_data 178 178 output 450     50      timed
+  o_fetch_data 179 179 output 375     50      timed
+  o_fetch_data 180 182 output 425     50      timed
+  o_fetch_data 183 183 output 450     50      timed
+  o_fetch_data 184 189 output 425     50      timed
+  o_fetch_data 190 190 output 375     50      timed
+  o_fetch_data 191 191 output 425     50      timed
+  o_fetch_data 192 196 output 275     50      timed
+  o_fetch_data 197 197 output 350     50      timed
+  o_fetch_data 198 203 output 275     50      timed
+  o_fetch_data 204 204 output 300     50      timed
+  o_fetch_data 205 205 output 275     50      timed
+  o_fetch_data 206 206 output 300     50      timed
+  o_fetch_data 207 207 output 350     50      timed
+  o_fetch_data 208 217 output 275     50      timed
+  o_fetch_data 218 218 output 350     50      timed
+  o_fetch_data 219 219 output 275     50      timed
+  o_fetch_data 220 220 output 375     50      timed
+  o_fetch_data 221 221 output 275     50      timed
+  o_fetch_data 222 222 output 300     50      timed
+  o_fetch_data 223 223 output 275     50      timed
+  o_fetch_data 224 236 output 325     50      timed
+  o_fetch_data 237 237 output 275     50      timed
+  o_fetch_data 238 239 output 325     50      timed
+  o_fetch_data 240 246 output 300     50      timed
+  o_fetch_data 247 247 output 275     50      timed
+  o_fetch_data 248 248 output 300     50      timed
+  o_fetch_data 249 250 output 325     50      timed
+  o_fetch_data 251 251 output 300     50      timed
+  o_fetch_data 252 252 output 275     50      timed
+  o_fetch_data 253 253 output 300     50      timed
+  o_fetch_data 254 254 output 275     50      timed
+  o_fetch_data 255 255 output 300     50      timed
+  o_rdata      0   63  output 750     50      timed
+  o_rid        0   3   output 750     50      timed
+  o_rlast      -   -   output 750     50      timed
+  o_rresp      0   0   output default default untimed
+  o_rresp      1   1   output 750     50      timed
+  o_rvalid     -   -   output 750     50      timed
+  o_wready     -   -   output 750     50      timed
 }
