@@ -6,7 +6,7 @@ import re
 import sys
 from pathlib import Path
 
-STEP = 25.0
+STEP = 5.0
 
 CORNER = re.compile(r"corner (\w+)$")
 UNIT = re.compile(r"unit (\w+) (\S+)$")

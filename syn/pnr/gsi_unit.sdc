@@ -8,9 +8,10 @@ create_clock -name core_clk -period $clock_period [get_ports i_clk]
 # input, and at an output the time its latest and earliest paths need beyond the pin to reach their
 # capture. Budgets are generated per unit into budgets/ by make pnr-budgets. A bit that the full
 # design does not time (a constant, an open output, the asynchronous Q-Channel request) gets the
-# budget of the subsystem's own ports: 30% of the period and a 50 ps minimum.
-set default_max [expr {0.3 * $clock_period}]
-set default_min 50
+# budget of a path that ends at the pin: no other unit reads such an output and no flop drives
+# such an input, so it takes 0 ps outside the unit for both delays.
+set default_max 0
+set default_min 0
 
 source [file join $::env(DESIGN_DIR) budgets $::env(DESIGN_NICKNAME).sdc]
 
