@@ -730,6 +730,9 @@ package gsi_model_pkg;
     protected exp_bundle_t d_bundle;
     protected int unsigned d_serial;
     protected bit d_logged;
+    protected bit shown_valid;
+    protected int unsigned shown_serial;
+    protected longint unsigned shown_cycle;
     protected int unsigned inflight[$];
 
     // The fall-through bundle of a replay is fetched before the replay starts. It reads
@@ -784,6 +787,7 @@ package gsi_model_pkg;
       park_start = 0;
       wake_latch = 0;
       next_serial = 0;
+      shown_valid = 0;
       park_serial = 0;
       latch_parks.delete();
       x_valid = 0;
@@ -1005,6 +1009,7 @@ package gsi_model_pkg;
       bit [31:0] next;
       int unsigned gap;
       bit fall_through;
+      bit replayed;
       if (ft_sample_pending) begin
         ft_lbuf_en = model.lbuf_en;
         ft_sample_pending = 0;
@@ -1019,6 +1024,7 @@ package gsi_model_pkg;
         $display("timing %0d: cut 0x%08h%s, stack depth %0d, capture %0d, replay %0d", cycle, fetch_pc,
                  fall_through ? " (fall-through of a replay)" : "", fstack.size(), capture_active(), replaying());
       end
+      replayed = model.loops_enabled && replaying();
       x_bundle = bundle;
       x_valid = 1;
       x_serial = next_serial;
@@ -1047,6 +1053,18 @@ package gsi_model_pkg;
         park_at_present = fall_through;
         park_serial = x_serial;
         earliest_cut = cycle + 3;
+        // A replayed wait bundle parks one cycle after the bundle before it is first presented.
+        // Under backpressure that can be before its cut here, and a wake latched since then has
+        // released it already.
+        if (replayed && shown_valid && (shown_serial + 1 == x_serial) && (shown_cycle + 1 < park_start)) begin
+          park_start = shown_cycle + 1;
+          if ((park_start <= cycle) && wake_latch) begin
+            latch_parks.push_back(x_serial);
+            wake_latch = 0;
+            parked = 0;
+            earliest_cut = (cycle + 1 > restart_floor) ? cycle + 1 : restart_floor;
+          end
+        end
       end else if (kind_is_direct(bundle.kind) && bundle.hint) begin
         fetch_pc = bundle.direct_target;
         earliest_cut = cycle + 3;
@@ -1136,6 +1154,9 @@ package gsi_model_pkg;
       if (presented && !d_logged) begin
         presented_log.push_back('{addr: d_bundle.addr, cycle: cycle});
         d_logged = 1;
+        shown_valid = 1;
+        shown_serial = d_serial;
+        shown_cycle = cycle;
         if (park_at_present && parked && (d_serial == park_serial)) begin
           park_start = cycle;
           park_at_present = 0;
