@@ -545,3 +545,72 @@ Review of loops, the cache and the external path
        without the random start (by hand, not in CI)
      - No failure from unknown values. On copies, a wrong next row index and
        a wrong level for the loop start flags still make the assertion fire.
+   * - R4-13
+     - Two replayed wait bundles in a row, the first released while it
+       waited for decode. The park of the second had begun, one cycle after
+       the first was presented, but the loop unit kept one release flag and
+       took no wake for the second, so a wake in that time went to the FTG's
+       latch. When the second was presented, the latch and a wake in the
+       same cycle were both used for its park, and a later wait bundle
+       waited for a wake that had been taken (``wake_stress_body`` seed 6402).
+       Without a wake in that cycle, the successor came one or two cycles
+       late.
+     - high
+     - The loop unit keeps a second release flag for the replayed wait bundle
+       after a released one. A wake while the first waits for decode
+       releases the second and records its park with the FTG. The flag moves
+       to the first place when the first is delivered. The specification
+       states the order of two open parks under Wait bundles in replay.
+     - ``wake_replay_pairs`` kind 0, ``wake_stress*``, assertions
+       ``a_second_release_behind_first`` and ``a_release_kept``,
+       ``formal loop_wake``
+     - ``wake_replay_pairs`` fails on the loop unit before the change in
+       each of its three kinds. ``wake_stress_body`` seeds 6301, 6402 and
+       6506 and ``wake_stress`` seed 6002 pass with the change and the
+       timing model fix of R4-16.
+   * - R4-14
+     - A replayed wait bundle delivered before its release, followed by a
+       second replayed wait bundle. The first wake released the first one,
+       but a wake while the replay passed its release gate went to the
+       FTG's latch, because the loop unit took wakes only with its gate
+       open. The second wait bundle then used the latch in its first
+       presented cycle, and its successor came up to two cycles late.
+     - medium
+     - The gate keeps the wait flag of the bundle it releases, and a wake
+       in the gate releases that bundle's park when it is a wait bundle.
+     - ``wake_replay_pairs`` kind 1, ``formal loop_wake``
+       (``a_wake_gate_unreleased``)
+     - Kind 1 fails on the loop unit before the change, with a bundle
+       presented later than the timing model gives, and passes with it.
+   * - R4-15
+     - A fetched wait bundle at a loop end in its first iteration, with a
+       replayed wait bundle as loop start. While the FTG was parked on the
+       loop end, the loop unit's wait window for the loop start took the
+       wake, so the FTG stayed parked. A release of the loop start taken
+       before the loop end was delivered was cleared at that delivery. After
+       the FTG left its park, a wake while the replay waited for the FTG
+       went to the latch (``wake_stress`` seeds 6001 and 6101 once R4-13 and
+       R4-16 were fixed).
+     - high
+     - The loop unit leaves the wake to the FTG while the FTG holds the park
+       of the fetched wait bundle in D, keeps a release of the loop start
+       over that delivery, and takes a wake for the loop start while the
+       replay follows the FTG out of its park.
+     - ``wake_replay_pairs`` kind 2, ``wake_stress*``
+     - Kind 2 fails on the loop unit before the change and passes with it.
+   * - R4-16
+     - Under backpressure, the timing model began the park of a replayed
+       wait bundle two cycles after its cut. The specification (Wait bundles
+       in replay) begins it one cycle after the bundle before it is first
+       presented, which is earlier when the bundle before it is a wait
+       bundle that waited for decode. A wake in between was latched by the
+       model and released the park up to two cycles late.
+     - medium
+     - The timing model begins the park at the first presentation of the
+       bundle before it plus one, and a wake latched since then releases the
+       park at its cut.
+     - ``wake_stress*``, ``wake_replay_pairs``
+     - Testbench only. With the loop unit fixed for R4-13 and the old
+       model, ``wake_stress_body`` seed 6301 fails at cycle 32545 with the
+       loop unit one cycle ahead of the model, and passes with the model
+       fixed.

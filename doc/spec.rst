@@ -642,6 +642,18 @@ a parked cycle, sets the latch again, and one whose park has not been released l
 the latch as it is. Once the
 wait bundle is accepted, the parked replay counts as held for configuration writes.
 
+Two parks can be open at once, because the park of a replayed wait bundle can begin
+before the wait bundle in front of it has been released or delivered. This happens with
+two replayed wait bundles in a row, and with a fetched wait bundle at a loop end whose
+loop start is a replayed wait bundle. A wake then releases the older park, and the next
+wake releases the younger one, also while the older wait bundle still waits for decode
+or before its successor is presented. For
+example, with a buffered body of two wait bundles A and B and a plain bundle C, A is
+presented in cycle 40 and decode takes it in cycle 46. Wakes in cycles 41 and 42
+release A and B, so B is presented in cycle 47 and C in cycle 48. With decode ready, A
+delivered unreleased in cycle 40 and wakes in cycles 43 and 44 give B in cycle 46 and C
+in cycle 47.
+
 A dictionary or region write while parked in replay drops the capture and parks the
 FTG on the successor instead, so a later wake still gives the successor in cycle w+3,
 and the loop continues from fetch until its next loop-back, which is a loop restart. A

@@ -897,3 +897,14 @@ Wake stress
        ``wake_stress_body`` puts no wait bundle at the end of a loop body, so
        none takes a loop restart.
      - written
+   * - Two wait bundles parked at once each take their own wake, the older
+       one first
+     - ``wake_replay_pairs``
+     - Static mode, buffered loops of three bundles, exactly two wakes for
+       every two parks, so a lost wake hangs the front end. Two replayed wait
+       bundles in a row with decode held on the first while both wakes come,
+       the same with decode ready and both wakes after the first is delivered
+       unreleased, and a wait bundle at a loop end whose loop start is a wait
+       bundle, with decode held on the loop end, in its fetched first
+       iteration and in replay. The timing model checks every bundle's cycle.
+     - written

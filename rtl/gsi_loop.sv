@@ -409,6 +409,13 @@ module gsi_loop
   logic                              shown_before_r;
   logic                              wait_window;
   logic       [                 1:0] pre_rel_r;
+  logic                              gate_wait_r;
+  logic                              gate_next_wait;
+  logic                              gate_ahead;
+  logic                              second_window;
+  logic       [                 1:0] next_rel_r;
+  logic                              rel_first;
+  logic                              rel_second;
   logic       [     LOOP_LEVELS-1:0] start_wait;
   logic                              next_wait;
   idx_t                              rep_next_idx;
@@ -431,10 +438,41 @@ module gsi_loop
   end
 
   assign ftg_fell = parked_prev_r && !i_parked;
+
+  // A fetched wait bundle in D that still holds the FTG parked is older than the replayed one
+  // after it, so the wake goes to the FTG first. Once the FTG has left that park, a park it takes
+  // again is the deferred one of the fall-through, which is younger than the replayed one.
+  logic ftg_first;
+  logic ftg_freed_r;
+
+  assign ftg_first = is_wait && !rep_r && i_parked && !ftg_freed_r;
   assign wait_window = (gate_r == GATE_NONE) && !stop_r &&
-      ((rep_r && is_wait) || (shown_before_r && next_buf && next_wait));
-  assign wake_mine = ((gate_r == GATE_WAKE) || (wait_window && (pre_rel_r == 2'd0))) && !cfg_drop;
+      ((rep_r && is_wait) || (shown_before_r && next_buf && next_wait && !ftg_first));
+
+  // Two replayed wait bundles in a row can both be parked, because the second one's park begins
+  // one cycle after the first is presented. Once the first is released, the next wake belongs to
+  // the second, while the first still waits for decode or passes through the release gate.
+  assign gate_next_wait = gate_buf_r && gate_wait_r &&
+      ((gate_r == GATE_REL1) || (gate_r == GATE_REL2) || (gate_r == GATE_FTG));
+  assign gate_ahead = gate_next_wait && !((gate_r == GATE_FTG) && i_parked);
+  assign second_window = (gate_r == GATE_NONE) && !stop_r && rep_r && is_wait &&
+      (pre_rel_r != 2'd0) && shown_before_r && next_buf && next_wait;
+
+  // The same windows as above, with the loop-end match of the successor joined last, because the
+  // wake goes on to the FTG's park and its offer of a block.
+  logic gate_open;
+  logic cur_open;
+  logic next_open;
+
+  assign gate_open = (gate_r == GATE_WAKE) || (gate_ahead && (pre_rel_r == 2'd0));
+  assign cur_open = rep_r && is_wait && (pre_rel_r == 2'd0);
+  assign next_open = shown_before_r &&
+      ((pre_rel_r == 2'd0) ? !ftg_first : (rep_r && is_wait && (next_rel_r == 2'd0)));
+  assign wake_mine = !cfg_drop && (gate_open ||
+      ((gate_r == GATE_NONE) && !stop_r && (cur_open || (next_open && next_buf && next_wait))));
   assign rel_now = wake_mine && (i_wake || i_wake_pending);
+  assign rel_second = rel_now && second_window;
+  assign rel_first = rel_now && !second_window;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_exe_redirect || deliver) begin
@@ -445,12 +483,39 @@ module gsi_loop
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_exe_redirect || !(rep_r || wait_window) || (deliver && is_wait)) begin
+    if (!i_rst_n || i_exe_redirect || deliver) begin
+      ftg_freed_r <= 1'b0;
+    end else if (cur_valid && !rep_r && !i_parked) begin
+      ftg_freed_r <= 1'b1;
+    end
+  end
+
+  // The release of the second wait bundle moves to the first place when the first is delivered.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_exe_redirect) begin
       pre_rel_r <= 2'd0;
-    end else if (rel_now) begin
+    end else if (deliver && is_wait && rep_r) begin
+      if (rel_second) begin
+        pre_rel_r <= 2'd1;
+      end else begin
+        pre_rel_r <= (next_rel_r != 2'd0) ? 2'd2 : 2'd0;
+      end
+    end else if (!(rep_r || wait_window || gate_next_wait)) begin
+      pre_rel_r <= 2'd0;
+    end else if (rel_first) begin
       pre_rel_r <= 2'd1;
     end else if (pre_rel_r != 2'd0) begin
       pre_rel_r <= 2'd2;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_exe_redirect || deliver || !second_window) begin
+      next_rel_r <= 2'd0;
+    end else if (rel_second) begin
+      next_rel_r <= 2'd1;
+    end else if (next_rel_r != 2'd0) begin
+      next_rel_r <= 2'd2;
     end
   end
 
@@ -460,7 +525,8 @@ module gsi_loop
   // redirect cycle a wake is still ours, which is the wake taken first, and the FTG gives it back.
   logic early_rel;
 
-  assign early_rel = rel_now && (gate_r == GATE_NONE) && !(deliver && is_wait);
+  assign early_rel = rel_now && (gate_r != GATE_WAKE) &&
+      !(deliver && is_wait && rep_r && !rel_second);
   assign o_loop_park = early_rel || (deliver_ok && rep_r && is_wait && (pre_rel_r == 2'd0));
   assign o_loop_release = rel_now;
 
@@ -695,6 +761,7 @@ module gsi_loop
       gate_hold_r <= 1'b0;
       gate_buf_r  <= 1'b0;
       gate_idx_r  <= '0;
+      gate_wait_r <= 1'b0;
       gate_pc_r   <= '0;
     end else if (i_exe_redirect || cfg_drop) begin
       rep_r       <= 1'b0;
@@ -711,9 +778,10 @@ module gsi_loop
               gate_hold_r <= rep_r;
               gate_buf_r  <= next_buf;
               gate_idx_r  <= next_idx;
+              gate_wait_r <= next_wait;
               gate_pc_r   <= next_pc;
               // The FTG parks on a fetched wait bundle and takes the wake itself.
-              if (rep_r && rel_now) begin
+              if (rep_r && rel_first) begin
                 gate_r <= GATE_REL1;
               end else if (rep_r) begin
                 gate_r <= (pre_rel_r == 2'd1) ? GATE_REL2 : GATE_WAKE;
@@ -853,6 +921,17 @@ module gsi_loop
 
   a_ftg_gate_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((gate_r == GATE_FTG) && ftg_fell) |-> ##[1:2] (gate_r == GATE_NONE));
+
+  // two parks at once: the older one is released first, and no release is lost before delivery
+  a_second_release_behind_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (next_rel_r != 2'd0) |-> (pre_rel_r != 2'd0));
+
+  a_wake_gate_unreleased : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (gate_r == GATE_WAKE) |-> ((pre_rel_r == 2'd0) && (next_rel_r == 2'd0)));
+
+  a_release_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((pre_rel_r != 2'd0) && !i_exe_redirect && !cfg_drop && !(deliver && is_wait && rep_r) &&
+     !restart_loop && !stop_r) |=> (pre_rel_r != 2'd0));
   // verilog_format: on
 `endif
 

@@ -1,4 +1,5 @@
-// Loop control: the wake gate of a parked replay is left within three cycles of its wake
+// Loop control: the wake gate of a parked replay is left within three cycles of its wake, and
+// the releases of two wait bundles parked at once are kept in order
 module loop_wake
   import gsi_pkg::*;
 (
@@ -139,6 +140,11 @@ module loop_wake
       if (released_r && (age_r >= limit_r)) begin
         assert (gate == GATE_NONE);
       end
+
+      // Of two replayed wait bundles parked at once, the second is released only behind the
+      // first, and a replay waits in its wake gate only while it holds no release for later.
+      if (u_dut.next_rel_r != 2'd0) assert (u_dut.pre_rel_r != 2'd0);
+      if (gate == GATE_WAKE) assert ((u_dut.pre_rel_r == 2'd0) && (u_dut.next_rel_r == 2'd0));
     end
   end
 

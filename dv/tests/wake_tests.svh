@@ -124,11 +124,100 @@ task automatic test_wake_stress(input bit end_waits);
   wake_stress_phase("dynamic_from_fetch_tokens", end_waits, 1'b0, 1'b1, 1'b0, 2000);
 endtask
 
+// Two parked wait bundles in a row in a buffered loop, in static mode so that the timing model
+// checks every cycle. Every pair of parks gets exactly two wakes, so a lost wake hangs the front
+// end until the watchdog fires. Kind 0: body [wait, wait, plain] with decode held on the first
+// wait bundle while both wakes come. Kind 1: the same body with decode ready, and both wakes after
+// the first wait bundle is delivered, so the second comes while the replay leaves its park. Kind 2:
+// body [wait, plain, wait] where the loop end parks the front end in the first iteration and the
+// replayed loop start parks right after it, with decode held on the loop end.
+task automatic test_wake_replay_pairs();
+  gen_cfg     cfg;
+  bundle_desc b;
+  bundle_desc setup;
+  bundle_desc first_wait;
+  bundle_desc second_wait;
+  bundle_desc held;
+  int         first;
+  int         from;
+  int         next;
+  int         served;
+  cfg = default_cfg();
+  served = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    prog = new();
+    for (int i = 0; i < 3; i++) void'(prog.plain_bundle(cfg));
+    setup = prog.loop_setup(cfg, rng_range(3, 5), 1'b1);
+    first = prog.bundles.size();
+    first_wait = prog.plain_bundle(cfg);
+    first_wait.wait_kind = WAIT_FRAME;
+    if (kind == 2) begin
+      void'(prog.plain_bundle(cfg));
+      second_wait = prog.plain_bundle(cfg);
+      second_wait.wait_kind = WAIT_SLEEP;
+    end else begin
+      second_wait = prog.plain_bundle(cfg);
+      second_wait.wait_kind = WAIT_SLEEP;
+      void'(prog.plain_bundle(cfg));
+    end
+    setup.loop_body = prog.bundles.size() - first;
+    repeat (2) void'(prog.plain_bundle(cfg));
+    b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+    b.target_index = 0;
+    prog.main_count = prog.bundles.size();
+    prog.place(TCM_BASE + 32'h3800 + 2 * rng_range(0, 7));
+    held = (kind == 2) ? second_wait : first_wait;
+
+    use_core_defaults();
+    u_core.auto_wake = 1'b0;
+    u_core.watchdog_limit = 1000;
+    u_core.hold_addr <= held.addr;
+    u_core.hold_en <= (kind != 1);
+    loop_bring_up(1'b1);
+    // the loop start of the first run of kind 2 has no wait bundle before it
+    if (kind == 2) u_core.pulse_wake();
+    from = 0;
+    for (int n = 0; n < 40; n++) begin
+      next = present_index(held.addr, from);
+      while (next < 0) begin
+        @(posedge clk);
+        next = present_index(held.addr, from);
+      end
+      from = next + 1;
+      if (kind == 1) begin
+        wait_delivered(held.addr);
+        repeat (rng_range(0, 2)) @(posedge clk);
+        u_core.pulse_wake();
+        repeat (rng_range(0, 2)) @(posedge clk);
+        u_core.pulse_wake();
+      end else begin
+        repeat (rng_range(1, 2)) @(posedge clk);
+        u_core.pulse_wake();
+        repeat (rng_range(0, 2)) @(posedge clk);
+        u_core.pulse_wake();
+        repeat (rng_range(0, 3)) @(posedge clk);
+        u_core.hold_en <= 1'b0;
+        wait_delivered(held.addr);
+        u_core.hold_en <= 1'b1;
+      end
+      served++;
+    end
+    u_core.hold_en <= 1'b0;
+    u_core.auto_wake = 1'b1;
+    run_until_checked(u_core.checked + 20);
+    check_loop_predictions($sformatf("wake_replay_pairs_%0d", kind));
+    stop_core();
+    repeat (4) @(posedge clk);
+  end
+  tb_measure("wake_replay_pairs_runs", $sformatf("%0d", served));
+endtask
+
 task automatic run_wake_test(input string test, output bit found);
   found = 1'b1;
   case (test)
     "wake_stress":      fork test_wake_stress(1'b1); join
     "wake_stress_body": fork test_wake_stress(1'b0); join
+    "wake_replay_pairs": fork test_wake_replay_pairs(); join
     default: found = 1'b0;
   endcase
 endtask
