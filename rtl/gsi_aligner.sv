@@ -121,6 +121,8 @@ module gsi_aligner
   fault_e                                cut_fault_code;
   bundle_len_t                           cut_len;
   logic        [               4:0]      stop_pos;
+  pkt_addr_t   [               2:0]      head_pkt_step;
+  pkt_addr_t                             seq_pkt;
   logic                                  straddle;
   logic                                  cut_fault;
   logic                                  data_ready;
@@ -129,6 +131,8 @@ module gsi_aligner
   logic        [               1:0]      consumed;
   logic        [               1:0]      dropped;
   logic        [               1:0]      removed;
+  slot_idx_t   [               3:0]      head_step;
+  logic        [               3:0][2:0] occ_step;
 
   // exit of the window's blocks
   logic                                  known0;
@@ -142,6 +146,7 @@ module gsi_aligner
   raw_bundle_t                           raw_r;
   logic                                  x_first_r;
   logic        [               3:0]      x_last_r;
+  pc_t                                   x_seq_next_r;
   logic                                  x_contig_r;
   logic                                  x_head_fault_r;
   ptr_t                                  x_last_ptr_r;
@@ -221,11 +226,15 @@ module gsi_aligner
 
   // The header always lies in the first packet, so its length is decoded at all eight parcels in
   // parallel and then picked by the start parcel, which keeps the parcel mux out of the head
-  // update.
+  // update. The stop parcel is read from a table of every length, so no carry chain follows the
+  // length decode.
   always_comb begin
     for (int parcel = 0; parcel < PACKET_PARCELS; parcel++) begin
       head_len[parcel]  = bundle_len(header_t'(window_data[0][PARCEL_BITS*parcel+:PARCEL_BITS]));
-      head_stop[parcel] = 5'(parcel) + {1'b0, head_len[parcel]};
+      head_stop[parcel] = '0;
+      for (int len = 0; len < 16; len++) begin
+        if (head_len[parcel] == bundle_len_t'(len)) head_stop[parcel] = 5'(parcel + len);
+      end
       head_last[parcel]  = head_stop[parcel] - 5'd1;
       head_beats[parcel] = (4'b1111 << (parcel / 4)) & (4'b1111 >> (2'd3 - head_last[parcel][3:2]));
     end
@@ -235,6 +244,19 @@ module gsi_aligner
   assign stop_pos   = head_stop[start];
   assign straddle   = stop_pos > 5'd8;
   assign cut_beats  = head_beats[start];
+
+  // The address after the bundle is registered beside it, so predecode's loop-end compare starts
+  // from a register. The bundle ends at most two packets on, and stop_pos picks the packet.
+  always_comb begin
+    for (int step = 0; step < 3; step++) begin
+      head_pkt_step[step] = window_meta[0].pkt + PKT_W'(step);
+    end
+    case (stop_pos[4:3])
+      2'd0:    seq_pkt = head_pkt_step[0];
+      2'd1:    seq_pkt = head_pkt_step[1];
+      default: seq_pkt = head_pkt_step[2];
+    endcase
+  end
 
   // The header's beat alone decides a faulted header, because its length is garbage then.
   assign head_valid = beat_valid[{1'b0, start[2]}];
@@ -276,9 +298,24 @@ module gsi_aligner
   // buffer pointers
   assign restart = i_flush || o_fix_valid;
 
+  // The head and occupancy are stepped from registered state for every count, and the count,
+  // which waits for the cut, only picks among them.
   always_comb begin
-    head_nxt     = head_r + slot_idx_t'(removed);
-    occ_nxt      = held - {1'b0, removed};
+    for (int count = 0; count < 4; count++) begin
+      head_step[count] = head_r + slot_idx_t'(count);
+      occ_step[count]  = held - 3'(count);
+    end
+  end
+
+  always_comb begin
+    head_nxt = '0;
+    occ_nxt  = '0;
+    for (int count = 0; count < 4; count++) begin
+      if (removed == 2'(count)) begin
+        head_nxt = head_nxt | head_step[count];
+        occ_nxt  = occ_nxt | occ_step[count];
+      end
+    end
     offset_nxt   = offset_r;
     at_entry_nxt = at_entry_r;
     if (cut) begin
@@ -429,6 +466,7 @@ module gsi_aligner
       raw_r.ckpt <= i_read_ckpt;
 
       x_last_r <= stop_pos[3:0] - 1'b1;
+      x_seq_next_r <= {seq_pkt, stop_pos[2:0]};
       x_contig_r <= window_meta[1].pkt == window_meta[0].pkt + 1'b1;
       x_head_fault_r <= head_fault;
       x_last_ptr_r <= straddle ? window_meta[1].ptr : window_meta[0].ptr;
@@ -450,6 +488,7 @@ module gsi_aligner
       .i_first          (raw_valid_r && x_first_r),
       .i_pc             (raw_r.pc),
       .i_len            (raw_r.len),
+      .i_seq_next       (x_seq_next_r),
       .i_parcels        (raw_r.parcels),
       .i_fetch_fault    (raw_r.fault),
       .i_static_mode    (raw_r.static_mode),
@@ -535,6 +574,9 @@ module gsi_aligner
     (cut && !i_read_pred_valid[0]) |-> late0);
   a_stopped_after_fault :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r |-> !cut);
+  a_seq_next_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    raw_valid_r |-> (x_seq_next_r == raw_r.pc + pc_t'(raw_r.len)));
 
   // hand-on order
   // Each bundle handed on starts where the one before it ended. A correction or a taken exit

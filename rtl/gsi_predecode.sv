@@ -14,6 +14,7 @@ module gsi_predecode
     input  logic                          i_first,
     input  pc_t                           i_pc,
     input  bundle_len_t                   i_len,
+    input  pc_t                           i_seq_next,
     input  parcel_t     [MAX_PARCELS-1:0] i_parcels,
     input  fault_e                        i_fetch_fault,
     input  logic                          i_static_mode,
@@ -50,31 +51,33 @@ module gsi_predecode
     output logic                          o_wait_parked
 );
 
-  // Address plus a signed offset and a bias of 0, 8 or 16 parcels, as a carry-select adder of
-  // three sections, so the carry chain is a third of the address long. Synthesis otherwise
-  // builds these sums as ripple adders behind the last-slot select. The low section can carry
-  // two, because of the bias.
-  localparam int unsigned ADD_LOW = 11;
-  localparam int unsigned ADD_MID = 22;
-
-  typedef logic [ADD_MID-ADD_LOW:0] add_mid_t;
-  typedef logic [PC_W-ADD_MID-1:0] add_high_t;
-
-  function automatic pc_t add_offset(pc_t base, pc_t offset, logic [4:0] bias);
-    logic      [ADD_LOW+1:0] low;
-    add_mid_t  [        2:0] mid_sum;
-    add_mid_t                mid;
-    add_high_t [        1:0] high_sum;
-    low = {2'b00, base[ADD_LOW-1:0]} + {2'b00, offset[ADD_LOW-1:0]} + (ADD_LOW + 2)'(bias);
-    for (int carry = 0; carry < 3; carry++) begin
-      mid_sum[carry] = {1'b0, base[ADD_MID-1:ADD_LOW]} + {1'b0, offset[ADD_MID-1:ADD_LOW]} +
-          add_mid_t'(carry);
+  // Every packet sum in X is a parallel-prefix adder, so its carry takes five gate levels instead
+  // of running through the address. The bundle address, its length and the exit target are all
+  // registered, so each sum and each packet increment is ready early in the cycle.
+  function automatic pkt_addr_t packet_add(pkt_addr_t a, pkt_addr_t b, logic carry_in);
+    pkt_addr_t generate_bits;
+    pkt_addr_t propagate_bits;
+    pkt_addr_t carry_generate;
+    pkt_addr_t carry_propagate;
+    pkt_addr_t next_generate;
+    pkt_addr_t next_propagate;
+    generate_bits     = a & b;
+    propagate_bits    = a ^ b;
+    carry_generate    = generate_bits;
+    carry_propagate   = propagate_bits;
+    carry_generate[0] = generate_bits[0] || (propagate_bits[0] && carry_in);
+    for (int span = 1; span < int'(PKT_W); span = span * 2) begin
+      next_generate  = carry_generate;
+      next_propagate = carry_propagate;
+      for (int bit_index = span; bit_index < int'(PKT_W); bit_index++) begin
+        next_generate[bit_index] = carry_generate[bit_index] ||
+            (carry_propagate[bit_index] && carry_generate[bit_index-span]);
+        next_propagate[bit_index] = carry_propagate[bit_index] && carry_propagate[bit_index-span];
+      end
+      carry_generate  = next_generate;
+      carry_propagate = next_propagate;
     end
-    for (int carry = 0; carry < 2; carry++) begin
-      high_sum[carry] = base[PC_W-1:ADD_MID] + offset[PC_W-1:ADD_MID] + add_high_t'(carry);
-    end
-    mid = low[ADD_LOW+1] ? mid_sum[2] : low[ADD_LOW] ? mid_sum[1] : mid_sum[0];
-    return {high_sum[mid[ADD_MID-ADD_LOW]], mid[ADD_MID-ADD_LOW-1:0], low[ADD_LOW-1:0]};
+    return propagate_bits ^ {carry_generate[PKT_W-2:0], carry_in};
   endfunction
 
   header_t           header;
@@ -85,6 +88,19 @@ module gsi_predecode
   pc_t               exit_pc;
   pc_t               direct_offset;
   pc_t               direct_target;
+
+  // packets after the bundle's own and after the address following it, and the sums of a direct
+  // target
+  pkt_addr_t   [2:1] pc_packet;
+  pkt_addr_t   [2:1] seq_packet;
+  logic        [3:0] direct_low;
+  pkt_addr_t         direct_base;
+  pkt_addr_t         direct_step;
+  pkt_addr_t         direct_save_sum;
+  pkt_addr_t         direct_save_carry;
+  pkt_addr_t   [3:0] direct_packet;
+  pkt_addr_t         exit_second_pkt;
+  pkt_addr_t         exit_third_pkt;
   logic              hinted;
   logic              is_wait;
 
@@ -101,6 +117,8 @@ module gsi_predecode
   loop_step_t        loop_step;
   logic              loop_target_match;
   loop_level_t       setup_level;
+  loop_slot_t        setup_slot;
+  logic        [3:0] setup_end_low;
   logic              loop_back;
   logic              loop_match;
   logic              loop_wrong;
@@ -120,13 +138,42 @@ module gsi_predecode
   assign o_fault = refetch ? FAULT_NONE : (i_fetch_fault != FAULT_NONE) ? i_fetch_fault :
                    illegal ? FAULT_ILLEGAL : FAULT_NONE;
 
-  // addresses
-  assign seq_next = add_offset(i_pc, pc_t'(i_len), 5'd0);
+  // packet increments
+  always_comb begin
+    for (int step = 1; step < 3; step++) begin
+      pc_packet[step]  = packet_add(i_pc[PC_W-1:3], PKT_W'(step), 1'b0);
+      seq_packet[step] = packet_add(i_seq_next[PC_W-1:3], PKT_W'(step), 1'b0);
+    end
+  end
+
+  // The address after the bundle is registered beside it in the aligner.
+  assign seq_next = i_seq_next;
   assign exit_pc = seq_next - 1'b1;
   assign direct_offset = pc_t'({
     {(PC_W - XFER_OFFSET_W) {last_slot[XFER_OFFSET_W-1]}}, last_slot[XFER_OFFSET_W-1:0]
   });
-  assign direct_target = add_offset(i_pc, direct_offset, 5'd0);
+
+  // direct target and the two packets after it
+  // The packet sums with 2 and 3 added come from a carry-save step, so all four are formed side by
+  // side and the carry out of the parcel index only picks among them.
+  assign direct_low = {1'b0, i_pc[2:0]} + {1'b0, direct_offset[2:0]};
+  assign direct_base = i_pc[PC_W-1:3];
+  assign direct_step = direct_offset[PC_W-1:3];
+  assign direct_save_sum = direct_base ^ direct_step ^ PKT_W'(2);
+  assign direct_save_carry = {
+    (direct_base[PKT_W-2:0] & direct_step[PKT_W-2:0]) |
+        ((direct_base[PKT_W-2:0] ^ direct_step[PKT_W-2:0]) & (PKT_W - 1)'(2)),
+    1'b0
+  };
+  assign direct_packet[0] = packet_add(direct_base, direct_step, 1'b0);
+  assign direct_packet[1] = packet_add(direct_base, direct_step, 1'b1);
+  assign direct_packet[2] = packet_add(direct_save_sum, direct_save_carry, 1'b0);
+  assign direct_packet[3] = packet_add(direct_save_sum, direct_save_carry, 1'b1);
+  assign direct_target = {direct_packet[direct_low[3]], direct_low[2:0]};
+
+  // packets after the predicted exit's target
+  assign exit_second_pkt = packet_add(i_exit_target[PC_W-1:3], PKT_W'(1), 1'b0);
+  assign exit_third_pkt = packet_add(i_exit_target[PC_W-1:3], PKT_W'(2), 1'b0);
 
   // taken transfers found by predecode
   assign hinted = i_static_mode ? (header.hint && is_direct(
@@ -148,7 +195,19 @@ module gsi_predecode
   // restarts it at the loop start. A BTB exit cannot tell the FTG how many levels a transfer
   // leaves, so one that leaves any is corrected as well.
   assign loop_step = loop_end_step(i_lpred, seq_next);
-  assign setup_level = loop_setup_level(last_slot, i_pc, i_len, i_lbuf_en);
+  assign setup_slot = last_slot;
+  assign setup_end_low = {1'b0, seq_next[2:0]} + {1'b0, setup_slot.length[2:0]};
+
+  // The start and end of a setup come from the fast sums. The end is the address after the
+  // bundle plus the body length, which is the bundle address plus body length and bundle length.
+  always_comb begin
+    setup_level = loop_setup_level(last_slot, i_pc, i_len, i_lbuf_en);
+    setup_level.start = seq_next;
+    setup_level.loop_end = {
+      packet_add(seq_next[PC_W-1:3], PKT_W'(setup_slot.length[LOOP_LEN_W-1:3]), setup_end_low[3]),
+      setup_end_low[2:0]
+    };
+  end
   assign loop_back = loop_step.back && (header.ctrl == CTRL_NONE);
   // The predicted target is compared with every level's start before the level is known.
   always_comb begin
@@ -173,24 +232,15 @@ module gsi_predecode
   // the wrong bytes too and are ignored.
   assign refetch = !i_head_fault && false_hit && i_last[3] && !i_contig;
 
-  // The two packets after each possible target are added beside the target itself, so the FTG
+  // The two packets after each possible target are formed beside the target itself, so the FTG
   // takes a correction without an adder behind the select.
-  pc_t       seq_plus_one;
-  pc_t       seq_plus_two;
-  pc_t       direct_plus_one;
-  pc_t       direct_plus_two;
   pkt_addr_t next_second;
   pkt_addr_t next_third;
 
-  assign seq_plus_one    = add_offset(i_pc, pc_t'(i_len), 5'(PACKET_PARCELS));
-  assign seq_plus_two    = add_offset(i_pc, pc_t'(i_len), 5'(2 * PACKET_PARCELS));
-  assign direct_plus_one = add_offset(i_pc, direct_offset, 5'(PACKET_PARCELS));
-  assign direct_plus_two = add_offset(i_pc, direct_offset, 5'(2 * PACKET_PARCELS));
-
   always_comb begin
     o_next      = seq_next;
-    next_second = seq_plus_one[PC_W-1:3];
-    next_third  = seq_plus_two[PC_W-1:3];
+    next_second = seq_packet[1];
+    next_third  = seq_packet[2];
     o_taken     = 1'b0;
     o_btb_hit   = 1'b0;
     if (loop_back) begin
@@ -200,14 +250,14 @@ module gsi_predecode
       o_taken     = 1'b1;
     end else if (exit_match && !i_exit_loop) begin
       o_next      = i_exit_target;
-      next_second = i_exit_target[PC_W-1:3] + 1'b1;
-      next_third  = i_exit_target[PC_W-1:3] + PKT_W'(2);
+      next_second = exit_second_pkt;
+      next_third  = exit_third_pkt;
       o_taken     = 1'b1;
       o_btb_hit   = 1'b1;
     end else if (hinted) begin
       o_next      = direct_target;
-      next_second = direct_plus_one[PC_W-1:3];
-      next_third  = direct_plus_two[PC_W-1:3];
+      next_second = direct_packet[2'(direct_low[3])+2'd1];
+      next_third  = direct_packet[2'(direct_low[3])+2'd2];
       o_taken     = 1'b1;
     end
   end
@@ -232,8 +282,8 @@ module gsi_predecode
   always_comb begin
     o_fix = '0;
     o_fix.target = refetch ? i_pc : o_next;
-    o_fix.target_second = refetch ? i_pc[PC_W-1:3] + 1'b1 : next_second;
-    o_fix.target_third = refetch ? i_pc[PC_W-1:3] + PKT_W'(2) : next_third;
+    o_fix.target_second = refetch ? pc_packet[1] : next_second;
+    o_fix.target_third = refetch ? pc_packet[2] : next_third;
     o_fix.park = is_wait && !refetch;
     o_fix.keep_live = 1'b0;
     o_fix.ckpt = i_ckpt;
@@ -249,12 +299,6 @@ module gsi_predecode
   end
 
   logic unused_setup;
-  assign unused_setup = ^{
-      setup_level,
-      seq_plus_one[2:0],
-      seq_plus_two[2:0],
-      direct_plus_one[2:0],
-      direct_plus_two[2:0]
-  };
+  assign unused_setup = ^{setup_level, setup_slot};
 
 endmodule

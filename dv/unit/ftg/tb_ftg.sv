@@ -1961,6 +1961,7 @@ module tb_ftg;
       .i_first          (pd_first),
       .i_pc             (pd_pc),
       .i_len            (pd_len),
+      .i_seq_next       (pd_pc + pc_t'(pd_len)),
       .i_parcels        (pd_parcels),
       .i_fetch_fault    (FAULT_NONE),
       .i_static_mode    (pd_static),
