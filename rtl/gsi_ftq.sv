@@ -92,13 +92,13 @@ module gsi_ftq
   logic                        first_second;
   logic                        next_second;
   logic                        next_waiting;
-  logic                        t_issued;
 
   // One-hot copy of the fetch index. The candidate reads select with it directly, so no index
   // decode sits between the fetch pointer and the cache tag compare.
   logic        [FTQ_DEPTH-1:0] first_sel_r;
   logic        [FTQ_DEPTH-1:0] next_sel;
-  ftq_idx_t                    fetch_load;
+  logic        [FTQ_DEPTH-1:0] first_sel_nxt;
+  ftq_idx_t                    restart_load;
 
   // entries at the fetch position and the one after it
   block_t                      first_block;
@@ -116,6 +116,21 @@ module gsi_ftq
   logic                        after0_part;
   ptr_t                        after1_ptr;
   logic                        after1_part;
+
+  // next fetch position for every issue count, with the T block allocated or not
+  logic        [          2:0] read_from_t;
+  ptr_t        [          2:0] moved_ptr;
+  logic        [          2:0] moved_part;
+  ptr_t        [          1:0] tail_step;
+  logic                        second_skip;
+  ptr_t                        step_ptr          [2][3];
+  logic                        step_part         [2][3];
+  logic                        step_waiting      [2][3];
+  logic                        step_next_waiting [2][3];
+  logic        [FTQ_DEPTH-1:0] step_sel          [2][3];
+  logic        [          2:0] issued_pick;
+  logic                        fetch_waiting_nxt;
+  logic                        next_waiting_nxt;
 
   function automatic logic needs_second(logic valid, logic exit_valid, logic exit_second);
     return !(valid && exit_valid && !exit_second);
@@ -186,10 +201,6 @@ module gsi_ftq
     o_cand_part   = '0;
     o_cand_ptr    = '0;
     o_cand_consecutive = 1'b0;
-    after0_ptr    = fetch_r;
-    after0_part   = fetch_part_r;
-    after1_ptr    = fetch_r;
-    after1_part   = fetch_part_r;
 
     if (waiting) begin
       // first packet from the queue
@@ -199,8 +210,6 @@ module gsi_ftq
       o_cand_entry[0] = fetch_part_r ? '0 : first_block.entry;
       o_cand_part[0]  = fetch_part_r;
       o_cand_ptr[0]   = fetch_r;
-      after0_ptr      = first_second ? fetch_r : fetch_next_ptr;
-      after0_part     = first_second;
 
       // second packet: same block, next queued block, or the T block
       if (first_second) begin
@@ -210,8 +219,6 @@ module gsi_ftq
         o_cand_consecutive = 1'b1;
         o_cand_part[1]     = 1'b1;
         o_cand_ptr[1]      = fetch_r;
-        after1_ptr         = fetch_next_ptr;
-        after1_part        = 1'b0;
       end else if (next_waiting) begin
         o_cand_valid[1] = 1'b1;
         o_cand_pkt[1] = next_block.pkt;
@@ -219,8 +226,6 @@ module gsi_ftq
         o_cand_entry[1] = next_block.entry;
         o_cand_ptr[1] = fetch_next_ptr;
         o_cand_consecutive = fetch_part_r ? next_follows : (next_block.pkt == first_second_pkt);
-        after1_ptr = next_second ? fetch_next_ptr : fetch_after_ptr;
-        after1_part = next_second;
       end else if (t_offer_early) begin
         o_cand_valid[1]    = 1'b1;
         o_cand_from_t[1]   = 1'b1;
@@ -229,8 +234,6 @@ module gsi_ftq
         o_cand_entry[1]    = i_t_block.entry;
         o_cand_ptr[1]      = tail_r;
         o_cand_consecutive = fetch_part_r ? t_follows_second : t_follows_first;
-        after1_ptr         = tail_r;
-        after1_part        = 1'b1;
       end
     end else begin
       // The packet address does not wait for t_offer, which a wake makes late.
@@ -250,10 +253,32 @@ module gsi_ftq
       o_cand_ptr[0]      = tail_r;
       o_cand_ptr[1]      = tail_r;
       o_cand_consecutive = 1'b1;
-      after0_ptr         = tail_r;
-      after0_part        = 1'b1;
-      after1_ptr         = tail_r + 1'b1;
-      after1_part        = 1'b0;
+    end
+  end
+
+  // Positions after the first and the second candidate. They count only when a packet is read,
+  // and with nothing queued a packet is read only when T offers its block, so they are worked out
+  // for an offered T block and do not wait for i_t_valid.
+  always_comb begin
+    after0_ptr  = tail_r;
+    after0_part = 1'b1;
+    after1_ptr  = tail_r + 1'b1;
+    after1_part = 1'b0;
+    if (waiting) begin
+      after0_ptr  = first_second ? fetch_r : fetch_next_ptr;
+      after0_part = first_second;
+      after1_ptr  = fetch_r;
+      after1_part = fetch_part_r;
+      if (first_second) begin
+        after1_ptr  = fetch_next_ptr;
+        after1_part = 1'b0;
+      end else if (next_waiting) begin
+        after1_ptr  = next_second ? fetch_next_ptr : fetch_after_ptr;
+        after1_part = next_second;
+      end else if (t_offer_early) begin
+        after1_ptr  = tail_r;
+        after1_part = 1'b1;
+      end
     end
   end
 
@@ -264,31 +289,72 @@ module gsi_ftq
                          fetch_part_r ? first_after_pkt : first_second_pkt;
 
   // fetch pointer
-  assign t_issued = ((i_issue_count != 2'd0) && o_cand_from_t[0]) ||
-                    ((i_issue_count == 2'd2) && o_cand_from_t[1]);
+  // The issue count and the allocation both arrive behind i_t_valid, which a wake makes late. The
+  // next pointer, its one-hot copy and the waiting flags are therefore formed for each count and
+  // for the T block allocated or not, and the late signals only pick among them.
+
+  // T packets among the first one and two candidates, for an offered T block
+  assign read_from_t[0] = 1'b0;
+  assign read_from_t[1] = !waiting;
+  assign read_from_t[2] = !waiting || (!first_second && !next_waiting && t_offer_early);
+
+  assign moved_ptr[0] = fetch_r;
+  assign moved_part[0] = fetch_part_r;
+  assign moved_ptr[1] = after0_ptr;
+  assign moved_part[1] = after0_part;
+  assign moved_ptr[2] = after1_ptr;
+  assign moved_part[2] = after1_part;
+
+  assign tail_step[0] = tail_r;
+  assign tail_step[1] = tail_r + 1'b1;
+  assign second_skip = fill && i_pred.exit_valid && !i_pred.exit_second;
 
   always_comb begin
-    fetch_nxt      = fetch_r;
-    fetch_part_nxt = fetch_part_r;
-    if (i_issue_count == 2'd1) begin
-      fetch_nxt      = after0_ptr;
-      fetch_part_nxt = after0_part;
-    end else if (i_issue_count == 2'd2) begin
-      fetch_nxt      = after1_ptr;
-      fetch_part_nxt = after1_part;
-    end
+    for (int allocated = 0; allocated < 2; allocated++) begin
+      for (int issued = 0; issued < 3; issued++) begin
+        step_ptr[allocated][issued]  = moved_ptr[issued];
+        step_part[allocated][issued] = moved_part[issued];
 
-    // A killed T block was read but never allocated, so the pointer stops at the tail.
-    if (t_issued && !alloc) begin
-      fetch_nxt      = tail_r;
-      fetch_part_nxt = 1'b0;
-    end
+        // A killed T block was read but never allocated, so the pointer stops at the tail.
+        if (read_from_t[issued] && (allocated == 0)) begin
+          step_ptr[allocated][issued]  = tail_r;
+          step_part[allocated][issued] = 1'b0;
+        end
 
-    // The prediction can show that the second packet is not needed after all.
-    if (fill && i_pred.exit_valid && !i_pred.exit_second &&
-        (fetch_nxt == fresh_ptr_r) && fetch_part_nxt) begin
-      fetch_nxt      = fresh_ptr_r + 1'b1;
-      fetch_part_nxt = 1'b0;
+        // The prediction can show that the second packet is not needed after all.
+        if (second_skip && (step_ptr[allocated][issued] == fresh_ptr_r) &&
+            step_part[allocated][issued]) begin
+          step_ptr[allocated][issued]  = fresh_ptr_r + 1'b1;
+          step_part[allocated][issued] = 1'b0;
+        end
+
+        step_waiting[allocated][issued] = step_ptr[allocated][issued] != tail_step[allocated];
+        step_next_waiting[allocated][issued] =
+            (step_ptr[allocated][issued] + 1'b1) != tail_step[allocated];
+        step_sel[allocated][issued] = FTQ_DEPTH'(1) << step_ptr[allocated][issued][FTQ_IDX_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    case (i_issue_count)
+      2'd1:    issued_pick = 3'b010;
+      2'd2:    issued_pick = 3'b100;
+      default: issued_pick = 3'b001;
+    endcase
+    fetch_nxt         = '0;
+    fetch_part_nxt    = 1'b0;
+    fetch_waiting_nxt = 1'b0;
+    next_waiting_nxt  = 1'b0;
+    first_sel_nxt     = '0;
+    for (int issued = 0; issued < 3; issued++) begin
+      if (issued_pick[issued]) begin
+        fetch_nxt         = fetch_nxt | step_ptr[alloc][issued];
+        fetch_part_nxt    = fetch_part_nxt | step_part[alloc][issued];
+        fetch_waiting_nxt = fetch_waiting_nxt | step_waiting[alloc][issued];
+        next_waiting_nxt  = next_waiting_nxt | step_next_waiting[alloc][issued];
+        first_sel_nxt     = first_sel_nxt | step_sel[alloc][issued];
+      end
     end
   end
 
@@ -303,7 +369,7 @@ module gsi_ftq
     end
   end
 
-  assign tail_nxt = tail_r + ptr_t'(alloc);
+  assign tail_nxt = tail_step[alloc];
 
   always_comb begin
     pred_valid_nxt = pred_valid_r;
@@ -318,11 +384,9 @@ module gsi_ftq
   assign fresh_valid_nxt = alloc && !i_flush && !i_fix_valid;
 
   always_comb begin
-    fetch_load = fetch_nxt[FTQ_IDX_W-1:0];
-    if (i_flush) begin
-      fetch_load = tail_r[FTQ_IDX_W-1:0];
-    end else if (i_fix_valid) begin
-      fetch_load = i_fix_ptr[FTQ_IDX_W-1:0] + 1'b1;
+    restart_load = tail_r[FTQ_IDX_W-1:0];
+    if (!i_flush) begin
+      restart_load = i_fix_ptr[FTQ_IDX_W-1:0] + 1'b1;
     end
   end
 
@@ -336,16 +400,18 @@ module gsi_ftq
       waiting_r      <= 1'b0;
       next_waiting_r <= 1'b1;
     end else begin
-      waiting_r      <= fetch_nxt != tail_nxt;
-      next_waiting_r <= (fetch_nxt + 1'b1) != tail_nxt;
+      waiting_r      <= fetch_waiting_nxt;
+      next_waiting_r <= next_waiting_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_sel_r <= FTQ_DEPTH'(1);
+    end else if (i_flush || i_fix_valid) begin
+      first_sel_r <= FTQ_DEPTH'(1) << restart_load;
     end else begin
-      first_sel_r <= FTQ_DEPTH'(1) << fetch_load;
+      first_sel_r <= first_sel_nxt;
     end
   end
 
@@ -458,7 +524,7 @@ module gsi_ftq
   logic [7:0] start_seq_r;
   logic [7:0] entry_seq_r [FTQ_DEPTH];
   logic [1:0] seq_start;
-  logic [7:0] seq_lane    [2];
+  logic [7:0] seq_lane    [        2];
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
