@@ -373,6 +373,26 @@ Design review
        and the recapture.
      - written
 
+Unit testbenches
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 66 12
+
+   * - Test
+     - Cover points
+     - Status
+   * - ``unit/predecode/target_sums``
+     - Restart target and the two packets after it for direct transfers, loop
+       setups and wait bundles, and the new loop level of a setup. Every start
+       parcel, parcel address bits 21:11 all ones and one bit short of it,
+       offsets of both signs with long runs of ones, targets near packet,
+       32-byte, 2 KiB, page, TCM and top-of-memory boundaries, then 40,000
+       random bundles over runs of ones. Expected sums are plain 32-bit
+       testbench arithmetic.
+     - written
+
 Gate-level simulation
 =====================
 
