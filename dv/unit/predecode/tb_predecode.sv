@@ -335,8 +335,10 @@ module tb_predecode;
     end
 
     // loop setups and wait bundles at the same addresses
-    for (int body = 1; body <= 18; body++) bodies.push_back(body);
-    foreach (bodies[index]) bodies.push_back(1024 - bodies[index]);
+    for (int body = 1; body <= 18; body++) begin
+      bodies.push_back(body);
+      bodies.push_back(1024 - body);
+    end
     bodies.push_back(511);
     bodies.push_back(512);
     bodies.push_back(255);
