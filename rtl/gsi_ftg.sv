@@ -509,8 +509,8 @@ module gsi_ftg
   end
 
   // The second and third packets are registered beside the first to keep the increments off the
-  // lookup. Every source is incremented before the select, so the adders stay off the restart and
-  // accept paths, and a front-end correction brings its own.
+  // lookup. Every restart brings its own, summed by its source before any select, so the adders
+  // stay off the restart and accept paths.
   pkt_addr_t exe_second;
   pkt_addr_t fix_second;
   pkt_addr_t restart_second;
@@ -520,11 +520,11 @@ module gsi_ftg
   pkt_addr_t restart_third;
   pkt_addr_t look_target_third;
 
-  assign exe_second         = i_exe_restart.target[PC_W-1:3] + 1'b1;
+  assign exe_second         = i_exe_restart.target_second;
   assign fix_second         = i_fix_restart.target_second;
   assign restart_second     = i_exe_restart_valid ? exe_second : fix_second;
   assign look_target_second = look_target[PC_W-1:3] + 1'b1;
-  assign exe_third          = i_exe_restart.target[PC_W-1:3] + PKT_W'(2);
+  assign exe_third          = i_exe_restart.target_third;
   assign fix_third          = i_fix_restart.target_third;
   assign restart_third      = i_exe_restart_valid ? exe_third : fix_third;
   assign look_target_third  = look_target[PC_W-1:3] + PKT_W'(2);
@@ -604,6 +604,9 @@ module gsi_ftg
   logic [WAIT_QUEUE-1:0] loop_slot_nxt;
   logic                  loop_restart;
   logic                  park_taken;
+  logic [WAIT_QUEUE-1:0] loop_valid;
+  logic [WAIT_QUEUE-1:0] loop_used;
+  logic [WAIT_QUEUE-1:0] loop_youngest;
 
   // first free slot of a record queue filled from bit 0
   function automatic logic [WAIT_QUEUE-1:0] free_slot(logic [WAIT_QUEUE-1:0] valid);
@@ -664,6 +667,22 @@ module gsi_ftg
     // is released in the cycle of a redirect, before its delivery, is dropped without an entry.
     wait_youngest = wait_valid_nxt & ~(wait_valid_nxt >> 1);
     wait_drop = loop_restart && i_wait_dropped && !defer_r;
+
+    // The records after a loop restart are worked out as if the restart were certain, because
+    // the redirect and restart valids arrive late, and they only gate the result below.
+    loop_valid = wait_valid_nxt;
+    loop_used  = wait_used_nxt;
+    if (i_wait_dropped && !defer_r) begin
+      loop_valid = loop_valid & ~wait_youngest;
+      loop_used  = loop_used & ~wait_youngest;
+    end else if (i_loop_park) begin
+      if (i_loop_release) begin
+        loop_used = loop_used | free_slot(loop_valid);
+      end
+      loop_valid = {loop_valid[WAIT_QUEUE-2:0], 1'b1};
+    end
+    loop_youngest = loop_valid & ~(loop_valid >> 1);
+
     wake_return = (restore_commit && ((wait_used_nxt != '0) || (i_loop_park && i_loop_release))) ||
         (wait_drop && ((wait_used_nxt & wait_youngest) != '0));
     if (restore_commit) begin
@@ -696,10 +715,9 @@ module gsi_ftg
     end
 
     // park of a loop restart
-    park_taken = 1'b0;
+    park_taken = loop_restart && i_exe_restart.park && ((loop_used & loop_youngest) != '0);
     if (loop_restart && i_exe_restart.park) begin
-      park_slot_nxt = wait_valid_nxt & ~(wait_valid_nxt >> 1);
-      park_taken    = (wait_used_nxt & park_slot_nxt) != '0;
+      park_slot_nxt = loop_youngest;
     end
   end
 

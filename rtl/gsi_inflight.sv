@@ -81,6 +81,8 @@ module gsi_inflight
   always_comb begin
     o_restart           = '0;
     o_restart.target    = i_exe_target[XLEN-1:1];
+    o_restart.target_second = i_exe_target[XLEN-1:4] + 1'b1;
+    o_restart.target_third  = i_exe_target[XLEN-1:4] + PKT_W'(2);
     o_restart.park      = 1'b0;
     o_restart.keep_live = !i_exe_valid && empty;
     o_restart.ckpt      = head.ckpt;

@@ -353,12 +353,16 @@ module gsi_loop
   restart_t loop_restart;
 
   always_comb begin
-    loop_restart        = '0;
-    loop_restart.target = back_target;
-    loop_restart.park   = is_wait;
+    loop_restart               = '0;
+    loop_restart.target        = back_target;
+    loop_restart.target_second = back_target[PC_W-1:3] + 1'b1;
+    loop_restart.target_third  = back_target[PC_W-1:3] + PKT_W'(2);
+    loop_restart.park          = is_wait;
     if (cfg_drop) begin
-      loop_restart.target = gate_pc_r;
-      loop_restart.park   = 1'b1;
+      loop_restart.target        = gate_pc_r;
+      loop_restart.target_second = gate_pc_r[PC_W-1:3] + 1'b1;
+      loop_restart.target_third  = gate_pc_r[PC_W-1:3] + PKT_W'(2);
+      loop_restart.park          = 1'b1;
     end
     loop_restart.keep_live  = 1'b0;
     loop_restart.ckpt       = cur.ckpt;

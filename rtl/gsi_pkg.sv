@@ -223,7 +223,7 @@ package gsi_pkg;
   // restart of the FTG after a redirect or front-end correction
   typedef struct packed {
     pc_t        target;
-    pkt_addr_t  target_second;  // the two packets after the target's, from a front-end correction
+    pkt_addr_t  target_second;  // the two packets after the target's, summed by the source
     pkt_addr_t  target_third;
     logic       park;       // hold the new block in T until a wake
     logic       keep_live;  // nothing to restore: keep the live predictor state

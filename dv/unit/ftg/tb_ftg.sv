@@ -42,6 +42,7 @@ module tb_ftg;
   logic                      static_all;
   logic                      exe_valid;
   restart_t                  exe;
+  restart_t                  exe_in;
   logic                      exe_redirect;
   logic                      resolve_valid;
   restart_t                  resolve;
@@ -74,6 +75,12 @@ module tb_ftg;
   logic                      pred_valid;
   block_pred_t               pred;
 
+  // The in-flight queue and the loop unit sum the packets after a restart's target.
+  always_comb begin
+    exe_in               = exe;
+    exe_in.target_second = exe.target[PC_W-1:3] + 1'b1;
+    exe_in.target_third  = exe.target[PC_W-1:3] + PKT_W'(2);
+  end
   gsi_ftg #(
       .XIP_EN        (1'b1),
       .TCM_BANK_BYTES(TCM_BANK_BYTES),
@@ -84,7 +91,7 @@ module tb_ftg;
       .i_region_cfg       (region_cfg),
       .i_static_all       (static_all),
       .i_exe_restart_valid(exe_valid),
-      .i_exe_restart      (exe),
+      .i_exe_restart      (exe_in),
       .i_exe_redirect     (exe_redirect),
       .i_resolve_valid    (resolve_valid),
       .i_resolve          (resolve),
@@ -1868,6 +1875,8 @@ module tb_ftg;
       restart_t exp;
       exp = '0;
       exp.target = if_target[31:1];
+      exp.target_second = if_target[31:4] + 1;
+      exp.target_third = if_target[31:4] + 2;
       exp.keep_live = !if_exe_valid && empty;
       if (!empty) begin
         delivered_t head;
