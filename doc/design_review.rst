@@ -614,3 +614,20 @@ Review of loops, the cache and the external path
        model, ``wake_stress_body`` seed 6301 fails at cycle 32545 with the
        loop unit one cycle ahead of the model, and passes with the model
        fixed.
+   * - R4-17
+     - A direct transfer or loop setup whose target packet number has a
+       long run of ones (address bits 21:11 nearly all ones) and an offset
+       with many ones. The carry-select adders of predecode dropped a carry
+       out of their middle section, so the correction named a wrong second
+       or third packet (``target_second``, ``target_third``) and fetch read
+       the wrong packets after the target. Found by a miter of the predecode
+       unit against its rewritten form, not by a test.
+     - high
+     - The target sums are exact parallel-prefix sums, picked by the carry.
+       The packets after an execute or loop restart's target are summed by
+       the in-flight queue and the loop unit.
+     - ``unit/predecode/target_sums``
+     - 7,317 of 235,100 checked bundles are wrong on the old predecode, every
+       one in ``target_second`` or ``target_third``, and none on the current
+       one. The aligner unit tests pass on the old predecode, because their
+       8 KiB memory never reaches those addresses.
