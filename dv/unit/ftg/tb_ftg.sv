@@ -1546,6 +1546,19 @@ module tb_ftg;
   // fetched and parks the FTG from X, or replayed and released by the loop unit (early, before its
   // delivery, or in the cycle of its delivery). With drop_x a second fetched wait bundle, parked in
   // X after a second wake, is dropped by the restart and its wake goes back to the latch.
+  // an execute redirect for one cycle, then one idle cycle
+  task automatic redirect_to(pc_t target);
+    next_edge();
+    idle_inputs();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(target);
+    step(0);
+    next_edge();
+    idle_inputs();
+    step(0);
+  endtask
+
   task automatic restart_park_case(bit replayed, int wake_at, int restart_at, bit drop_x);
     pc_t base_pc;
     pc_t start_pc;
@@ -1639,15 +1652,7 @@ module tb_ftg;
     idle_inputs();
     wake_clear = 1;
     step(0);
-    next_edge();
-    idle_inputs();
-    exe_valid = 1;
-    exe_redirect = 1;
-    exe = jump_to(base_pc + 100);
-    step(0);
-    next_edge();
-    idle_inputs();
-    step(0);
+    redirect_to(base_pc + 100);
     expect_true(wake_pending, $sformatf("%s wait bundle, wake %0d, restart %0d, drop %0d: redirect over the released bundle gave no wake back",
                                         replayed ? "replayed" : "fetched", wake_at, restart_at, drop_x));
   endtask
@@ -1678,14 +1683,7 @@ module tb_ftg;
     bit  expect_latch;
     base_pc = {WINDOW_PKT + 28'd48, 3'd0};
     do_reset(2);
-    next_edge();
-    exe_valid = 1;
-    exe_redirect = 1;
-    exe = jump_to(base_pc);
-    step(0);
-    next_edge();
-    idle_inputs();
-    step(0);
+    redirect_to(base_pc);
 
     // the FTG parks on a fetched wait bundle
     next_edge();
@@ -1733,15 +1731,7 @@ module tb_ftg;
       expect_latch = 1;
     end
     expect_true(!wake_pending, "no wake pending before the redirect");
-    next_edge();
-    idle_inputs();
-    exe_valid = 1;
-    exe_redirect = 1;
-    exe = jump_to(base_pc + 100);
-    step(0);
-    next_edge();
-    idle_inputs();
-    step(0);
+    redirect_to(base_pc + 100);
     expect_true(wake_pending == expect_latch, $sformatf(
                 "same-cycle release (mode %0d, older replayed %0d, released %0d, resolved first %0d): latch %0d after the redirect, expected %0d",
                 mode, older_replayed, replayed_released, resolve_first, wake_pending,
