@@ -193,7 +193,9 @@ that figure and the performance notes.
 `.ci/run` passed on a clean clone with an empty HOME, on the commit that holds the final RTL and
 testbench, in 38 minutes on a machine that was also running layouts: lint, test (379 passed, 1 known
 failure, `model/strict_walsh`), elab, mutants, formal and coverage. The commits after it change only
-the port budgets, the design review and this README.
+the port budgets, the design review, this README, and the FTG unit testbench, whose three one-cycle
+redirects of the wake cases now go through one task; its 8 tests pass in the simulator and the
+testbench passes Verilator's lint, but its Verilator build was not run again.
 
 Layout and netlist checks:
 
