@@ -979,18 +979,35 @@ module tb_ftg;
     if ($urandom_range(299) == 0) random_regions();
   endtask
 
-  // one cycle: inputs after the falling edge, check and model before the rising edge
+  // One cycle: inputs after the falling edge, check and model before the rising edge. The cycle's
+  // work runs in the process below, and step only hands it over and waits for it, so that Verilator,
+  // which copies a task's body into every call, builds the model once rather than at each of the
+  // many calls of the directed tests.
+  bit step_random;
+  int step_asked = 0;
+  int step_done = 0;
+
   task automatic step(bit randomize_inputs);
-    @(negedge clk);
-    if (randomize_inputs) random_inputs();
-    #1;
-    if (rst_n) begin
-      check_outputs();
-      model_step();
-    end else begin
-      model_reset();
-    end
+    step_random = randomize_inputs;
+    step_asked++;
+    wait (step_done == step_asked);
   endtask
+
+  initial begin
+    forever begin
+      wait (step_done != step_asked);
+      @(negedge clk);
+      if (step_random) random_inputs();
+      #1;
+      if (rst_n) begin
+        check_outputs();
+        model_step();
+      end else begin
+        model_reset();
+      end
+      step_done = step_asked;
+    end
+  end
 
   task automatic do_reset(int cycles);
     rst_n = 0;
@@ -1538,14 +1555,6 @@ module tb_ftg;
     end
   endtask
 
-  // A wait bundle at a loop end whose delivery takes a loop restart parks the FTG on the loop start.
-  // A wake that released the bundle's park before or in the cycle of the restart has been taken,
-  // so the loop start is offered from the cycle after the restart without another wake, and a
-  // redirect that later drops the bundle gives that wake back. wake_at counts from the cycle of the
-  // park correction (0 is latched before the park), -1 is no wake before the restart. The bundle is
-  // fetched and parks the FTG from X, or replayed and released by the loop unit (early, before its
-  // delivery, or in the cycle of its delivery). With drop_x a second fetched wait bundle, parked in
-  // X after a second wake, is dropped by the restart and its wake goes back to the latch.
   // an execute redirect for one cycle, then one idle cycle
   task automatic redirect_to(pc_t target);
     next_edge();
@@ -1559,6 +1568,14 @@ module tb_ftg;
     step(0);
   endtask
 
+  // A wait bundle at a loop end whose delivery takes a loop restart parks the FTG on the loop start.
+  // A wake that released the bundle's park before or in the cycle of the restart has been taken,
+  // so the loop start is offered from the cycle after the restart without another wake, and a
+  // redirect that later drops the bundle gives that wake back. wake_at counts from the cycle of the
+  // park correction (0 is latched before the park), -1 is no wake before the restart. The bundle is
+  // fetched and parks the FTG from X, or replayed and released by the loop unit (early, before its
+  // delivery, or in the cycle of its delivery). With drop_x a second fetched wait bundle, parked in
+  // X after a second wake, is dropped by the restart and its wake goes back to the latch.
   task automatic restart_park_case(bit replayed, int wake_at, int restart_at, bit drop_x);
     pc_t base_pc;
     pc_t start_pc;
