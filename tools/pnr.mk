@@ -5,8 +5,10 @@ PNR_WORK = $(abspath $(OUT)/pnr)
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
 LAYPNR_EXE ?= $(shell command -v laypnr)
 
-# The stock flow's Makefile, with the steps below added and laypnr in place of openroad
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(abspath tools/pnr_steps.mk) \
+# The stock flow's Makefile, with the steps below added and laypnr in place of openroad. It runs its
+# steps one at a time (-j1), because under a parallel make it stops with no rule for the floorplan
+# SDC, so make -j lays out several units side by side but each one's steps in order.
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile -f $(abspath tools/pnr_steps.mk) \
 	DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_THREADS) \
 	OPENROAD_EXE=$(LAYPNR_EXE)
 
