@@ -1,10 +1,14 @@
-// Unit testbench of predecode: restart targets of direct transfers, loop setups and wait bundles
+// Unit testbench of predecode: restart targets and the packets after them
 
 module tb_predecode;
   import gsi_pkg::*;
 
   localparam int RANDOM_BUNDLES = 40000;
+  localparam int RANDOM_PATH_BUNDLES = 20000;
   localparam int MAX_REPORTS = 20;
+
+  // every restart path below must be taken at least this often in its test
+  localparam int REACH_MIN = 1000;
 
   localparam int unsigned PACKET_BYTES = 16;
   localparam int unsigned TCM_BYTES = 32'h0002_0000;
@@ -29,6 +33,9 @@ module tb_predecode;
   int                            seen_negative;
   int                            seen_positive;
 
+  // restart paths taken, by name
+  int                            reached           [string];
+
   // DUT ports
   logic                          first;
   pc_t                           pc;
@@ -36,7 +43,19 @@ module tb_predecode;
   pc_t                           seq_next;
   parcel_t     [MAX_PARCELS-1:0] parcels;
   logic                          static_mode;
+  pred_ckpt_t                    ckpt;
   logic        [            3:0] last;
+  logic                          contig;
+  logic                          known;
+  logic        [            3:0] known_pos;
+  logic                          exit_valid;
+  logic                          exit_second;
+  parcel_idx_t                   exit_parcel;
+  ctrl_kind_e                    exit_kind;
+  logic                          exit_loop;
+  pc_t                           exit_target;
+  pkt_addr_t                     exit_pkt;
+  loop_stack_t                   lpred;
   logic                          lbuf_en;
   fault_e                        fault;
   pc_t                           next;
@@ -63,22 +82,22 @@ module tb_predecode;
       .i_parcels        (parcels),
       .i_fetch_fault    (FAULT_NONE),
       .i_static_mode    (static_mode),
-      .i_ckpt           ('0),
+      .i_ckpt           (ckpt),
       .i_last           (last),
-      .i_contig         (1'b1),
+      .i_contig         (contig),
       .i_head_fault     (1'b0),
-      .i_known          (1'b0),
-      .i_known_pos      (4'd0),
+      .i_known          (known),
+      .i_known_pos      (known_pos),
       .i_late           (1'b0),
       .i_late_high      (1'b0),
-      .i_exit_valid     (1'b0),
-      .i_exit_second    (1'b0),
-      .i_exit_parcel    ('0),
-      .i_exit_kind      (CTRL_NONE),
-      .i_exit_loop      (1'b0),
-      .i_exit_target    ('0),
-      .i_exit_pkt       ('0),
-      .i_lpred          ('0),
+      .i_exit_valid     (exit_valid),
+      .i_exit_second    (exit_second),
+      .i_exit_parcel    (exit_parcel),
+      .i_exit_kind      (exit_kind),
+      .i_exit_loop      (exit_loop),
+      .i_exit_target    (exit_target),
+      .i_exit_pkt       (exit_pkt),
+      .i_lpred          (lpred),
       .i_lbuf_en        (lbuf_en),
       .o_fault          (fault),
       .o_next           (next),
@@ -120,6 +139,24 @@ module tb_predecode;
     end
   endfunction
 
+  // no prediction, no loop levels, contiguous parcels
+  task automatic quiet_inputs();
+    ckpt        = '0;
+    contig      = 1'b1;
+    known       = 1'b0;
+    known_pos   = 4'd0;
+    exit_valid  = 1'b0;
+    exit_second = 1'b0;
+    exit_parcel = '0;
+    exit_kind   = CTRL_NONE;
+    exit_loop   = 1'b0;
+    exit_target = '0;
+    exit_pkt    = '0;
+    lpred       = '0;
+    lbuf_en     = 1'b0;
+    static_mode = 1'b0;
+  endtask
+
   // One bundle in its first X cycle. A direct transfer or a loop setup sits in a full last slot,
   // and the slots before it are full or compressed at random.
   task automatic check_bundle(int unsigned pc_byte, int ctrl, int wait_kind, logic [31:0] slot);
@@ -132,6 +169,8 @@ module tb_predecode;
     int unsigned target_byte;
     int unsigned end_byte;
     int offset;
+
+    quiet_inputs();
 
     // header
     slots = $urandom_range(1, 4);
@@ -409,6 +448,415 @@ module tb_predecode;
     end
   endtask
 
+  // The four restart paths below are not in target_sums. Predecode's block inputs are driven as
+  // the aligner would for a prediction found at the cut: i_known with the exit's parcel position in
+  // the bundle, and i_exit_* describing that exit.
+
+  // header of a legal bundle with a full last slot, and its length in parcels
+  function automatic logic [15:0] plan_header(int ctrl, bit full_only, logic [1:0] loop_pop);
+    logic [15:0] header;
+    int slots;
+    logic [3:0] cmask;
+    slots = full_only ? 4 : $urandom_range(1, 4);
+    cmask = full_only ? 4'd0 : 4'($urandom()) & (4'b1111 >> (4 - slots));
+    cmask[slots-1] = 1'b0;
+    header = 16'($urandom());
+    header[1:0] = 2'(slots - 1);
+    header[5:2] = cmask;
+    header[8:6] = 3'(ctrl);
+    header[9] = (ctrl >= 1 && ctrl <= 3) ? 1'($urandom()) : 1'b0;
+    header[11:10] = 2'd0;
+    header[13:12] = loop_pop;
+    return header;
+  endfunction
+
+  function automatic int header_parcels(logic [15:0] header);
+    int count;
+    count = 1;
+    for (int index = 0; index <= int'(header[1:0]); index++) count += header[2+index] ? 1 : 2;
+    return count;
+  endfunction
+
+  task automatic load_bundle(int unsigned pc_byte, logic [15:0] header, logic [31:0] slot);
+    int parcel_count;
+    parcel_count = header_parcels(header);
+    for (int index = 0; index < MAX_PARCELS; index++) parcels[index] = parcel_t'($urandom());
+    parcels[0] = header;
+    parcels[parcel_count-2] = slot[15:0];
+    parcels[parcel_count-1] = slot[31:16];
+    first = 1'b1;
+    pc = parcel_of(pc_byte);
+    len = bundle_len_t'(parcel_count);
+    seq_next = parcel_of(pc_byte + 2 * parcel_count);
+    last = 4'(parcel_count - 1);
+  endtask
+
+  // a taken exit predicted for the block, ending at parcel exit_parcel_address
+  task automatic predict_exit(pc_t exit_parcel_address, ctrl_kind_e kind, logic from_loop,
+                              pc_t target);
+    known       = 1'b1;
+    known_pos   = 4'(exit_parcel_address - pc);
+    exit_valid  = 1'b1;
+    exit_parcel = exit_parcel_address[2:0];
+    exit_second = (exit_parcel_address[PC_W-1:3] != pc[PC_W-1:3]);
+    exit_kind   = kind;
+    exit_loop   = from_loop;
+    exit_target = target;
+    exit_pkt    = pkt_addr_t'(exit_parcel_address >> 3);
+  endtask
+
+  function automatic void count_reached(string path);
+    if (reached.exists(path)) reached[path]++;
+    else reached[path] = 1;
+  endfunction
+
+  function automatic void check_sums(string path, pc_t expected);
+    int unsigned target_byte;
+    target_byte = {expected, 1'b0};
+    if (fix.target !== expected) begin
+      report({path, " target"}, fix.target, expected, {pc, 1'b0}, header_kind(), 0);
+    end
+    if (fix.target_second !== packet_after(target_byte, 1)) begin
+      report({path, " target_second"}, fix.target_second, packet_after(target_byte, 1), {pc, 1'b0},
+             header_kind(), 0);
+    end
+    if (fix.target_third !== packet_after(target_byte, 2)) begin
+      report({path, " target_third"}, fix.target_third, packet_after(target_byte, 2), {pc, 1'b0},
+             header_kind(), 0);
+    end
+  endfunction
+
+  function automatic int header_kind();
+    return int'(parcels[0][8:6]);
+  endfunction
+
+  function automatic void check_bit(string what, logic got, logic expected);
+    if (got !== expected) report(what, got, expected, {pc, 1'b0}, header_kind(), 0);
+  endfunction
+
+  function automatic void check_levels(string what, loop_stack_t got, loop_stack_t expected);
+    for (int level = 0; level < LOOP_LEVELS; level++) begin
+      if (got[level].valid !== expected[level].valid || (expected[level].valid && (
+          got[level].buffered !== expected[level].buffered ||
+          got[level].start !== expected[level].start ||
+          got[level].loop_end !== expected[level].loop_end ||
+          got[level].count !== expected[level].count))) begin
+        report($sformatf("%s level %0d", what, level), got[level], expected[level], {pc, 1'b0},
+               header_kind(), 0);
+      end
+    end
+  endfunction
+
+  // loop levels whose ends avoid the given parcel, so no level ends at the bundle
+  function automatic loop_stack_t idle_levels(int depth, pc_t avoid);
+    loop_stack_t stack;
+    stack = '0;
+    for (int level = 0; level < depth; level++) begin
+      stack[level].valid = 1'b1;
+      stack[level].buffered = 1'b0;
+      stack[level].start = pc_t'(runs(31));
+      stack[level].loop_end = pc_t'(runs(31));
+      if (stack[level].loop_end == avoid) stack[level].loop_end ^= pc_t'(2);
+      stack[level].count = 16'($urandom_range(1, 65535));
+    end
+    return stack;
+  endfunction
+
+  // Loop-end rule: from the innermost level, levels ending here on their last run pop (a buffered
+  // level counts as on its last run), and the first one ending here with runs left loops back.
+  typedef struct packed {
+    logic        back;
+    pc_t         start;
+    loop_stack_t after;
+  } loop_outcome_t;
+
+  function automatic loop_stack_t levels_popped(loop_stack_t stack, int count);
+    loop_stack_t result;
+    result = '0;
+    for (int level = 0; level + count < LOOP_LEVELS; level++) result[level] = stack[level+count];
+    return result;
+  endfunction
+
+  function automatic loop_stack_t level_pushed(loop_stack_t stack, loop_level_t level);
+    loop_stack_t result;
+    result[0] = level;
+    for (int index = 1; index < LOOP_LEVELS; index++) result[index] = stack[index-1];
+    return result;
+  endfunction
+
+  function automatic loop_outcome_t loop_end_reference(loop_stack_t stack, pc_t end_parcel);
+    loop_outcome_t outcome;
+    int pops;
+    int back_level;
+    outcome = '0;
+    pops = 0;
+    back_level = -1;
+    for (int level = 0; level < LOOP_LEVELS; level++) begin
+      if (back_level < 0 && pops == level && stack[level].valid &&
+          stack[level].loop_end == end_parcel) begin
+        if (stack[level].buffered || stack[level].count == 16'd1) pops++;
+        else back_level = level;
+      end
+    end
+    outcome.after = levels_popped(stack, pops);
+    if (back_level >= 0) begin
+      outcome.back = 1'b1;
+      outcome.start = stack[back_level].start;
+      outcome.after[back_level-pops].count = stack[back_level].count - 16'd1;
+    end
+    return outcome;
+  endfunction
+
+  // Refetch. A false BTB exit inside a bundle whose parcels are not contiguous: the parcels past
+  // the exit came from the predicted target, so fetch restarts at the bundle itself with the state
+  // before it. Predecode takes this path for nine-parcel bundles only, and a shorter bundle with
+  // the same inputs gets a correction to its successor, so we drive nine parcels.
+  task automatic check_refetch(int unsigned pc_byte, int position);
+    int ctrl;
+    logic [15:0] header;
+    quiet_inputs();
+    ctrl   = $urandom_range(0, 5);
+    header = plan_header(ctrl, 1'b1, 2'd0);
+    load_bundle(pc_byte & ~32'd1, header, $urandom());
+    contig = 1'b0;
+    predict_exit(pc + pc_t'(position), ctrl_kind_e'($urandom_range(1, 3)), 1'b0, pc_t'($urandom()));
+    #1;
+
+    checks++;
+    seen_alignment[pc[2:0]]++;
+    if (fix_valid && !fix.apply) count_reached("refetch");
+    check_bit("refetch fix_valid", fix_valid, 1'b1);
+    check_bit("refetch apply", fix.apply, 1'b0);
+    check_sums("refetch", pc);
+  endtask
+
+  // A transfer the BTB predicted taken at its own last parcel. With no loop level to leave, fetch
+  // moves on to the target without a correction. Leaving loop levels raises a correction to the
+  // same target with those levels popped.
+  task automatic check_btb_exit(int unsigned pc_byte, int ctrl, logic [23:0] offset,
+                                int unsigned other_target_byte);
+    logic [15:0] header;
+    logic [31:0] slot;
+    int depth;
+    logic [1:0] pops;
+    pc_t target;
+    quiet_inputs();
+    depth  = $urandom_range(0, 3);
+    pops   = 2'($urandom_range(0, depth));
+    header = plan_header(ctrl, 1'b0, pops);
+    slot   = {8'($urandom()), offset};
+    load_bundle(pc_byte & ~32'd1, header, slot);
+    target = (ctrl <= CTRL_CALL) ? pc + pc_t'({{7{offset[23]}}, offset}) :
+        parcel_of(other_target_byte);
+    lpred = idle_levels(depth, seq_next);
+    ckpt.lpred = lpred;
+    predict_exit(seq_next - 1'b1, ctrl_kind_e'(ctrl), 1'b0, target);
+    #1;
+
+    checks++;
+    seen_kind[ctrl]++;
+    seen_alignment[pc[2:0]]++;
+    if (relocate && !fix_valid) count_reached("BTB exit, no correction");
+    if (fix_valid && fix.taken) count_reached("BTB exit leaving loop levels");
+    if (fault !== FAULT_NONE) report("BTB exit fault", fault, FAULT_NONE, {pc, 1'b0}, ctrl, slot);
+    if (next !== target) report("BTB exit next", next, target, {pc, 1'b0}, ctrl, slot);
+    check_bit("BTB exit taken", taken, 1'b1);
+    check_bit("BTB exit fix_valid", fix_valid, pops != 0);
+    check_bit("BTB exit relocate or fix", relocate || fix_valid, 1'b1);
+    check_sums("BTB exit", target);
+    if (pops != 0)
+      check_levels("BTB exit levels after", fix.ckpt.lpred, levels_popped(lpred, pops));
+  endtask
+
+  // A plain bundle at the end of loaded loop levels, unpredicted (a correction to the loop start)
+  // or predicted by the FTG loop predictor (no correction). Outer levels can share the end.
+  task automatic check_loop_back(int unsigned start_byte, bit predicted);
+    logic [15:0] header;
+    int parcel_count;
+    pc_t start;
+    pc_t end_parcel;
+    loop_stack_t stack;
+    loop_outcome_t outcome;
+    bit shared;
+    int count_choice;
+    quiet_inputs();
+    header = plan_header(CTRL_NONE, 1'b0, 2'd0);
+    parcel_count = header_parcels(header);
+    start = parcel_of(start_byte);
+    end_parcel = start + pc_t'($urandom_range(parcel_count, 1023));
+
+    stack = idle_levels($urandom_range(1, 3), end_parcel);
+    shared = 1'b1;
+    for (int level = 0; level < LOOP_LEVELS; level++) begin
+      if (stack[level].valid && shared) begin
+        stack[level].loop_end = end_parcel;
+        stack[level].start = (level == 0) ? start : start - pc_t'($urandom_range(0, 40));
+        stack[level].buffered = ($urandom_range(0, 3) == 0);
+        count_choice = $urandom_range(0, 3);
+        case (count_choice)
+          0: stack[level].count = 16'd1;
+          1: stack[level].count = 16'd2;
+          default: stack[level].count = 16'($urandom_range(3, 65535));
+        endcase
+        shared = ($urandom_range(0, 2) != 0);
+      end
+    end
+    load_bundle({end_parcel - pc_t'(parcel_count), 1'b0}, header, $urandom());
+    lpred = stack;
+    ckpt.lpred = stack;
+    outcome = loop_end_reference(stack, end_parcel);
+    if (predicted && outcome.back) predict_exit(end_parcel - 1'b1, CTRL_NONE, 1'b1, outcome.start);
+    #1;
+
+    checks++;
+    seen_alignment[pc[2:0]]++;
+    if (!outcome.back) begin
+      if (!fix_valid && !relocate && next === end_parcel) count_reached("loop end, fall-through");
+      check_bit("loop fall-through fix_valid", fix_valid, 1'b0);
+      if (next !== end_parcel) report("loop fall-through next", next, end_parcel, {pc, 1'b0}, 0, 0);
+    end else begin
+      if (predicted && relocate && !fix_valid) count_reached("loop-back, predicted");
+      if (!predicted && fix_valid && fix.taken) count_reached("loop-back, corrected");
+      if (fault !== FAULT_NONE) report("loop-back fault", fault, FAULT_NONE, {pc, 1'b0}, 0, 0);
+      if (next !== outcome.start) report("loop-back next", next, outcome.start, {pc, 1'b0}, 0, 0);
+      check_bit("loop-back taken", taken, 1'b1);
+      check_bit("loop-back fix_valid", fix_valid, !predicted);
+      check_bit("loop-back relocate or fix", relocate || fix_valid, 1'b1);
+      check_sums("loop-back", outcome.start);
+      if (!predicted) check_levels("loop-back levels after", fix.ckpt.lpred, outcome.after);
+    end
+  endtask
+
+  // A buffered setup cut while LBUF_EN is set goes to the loop buffer and needs no correction. A
+  // stale BTB hit at its last parcel still raises one, to the loop start, which carries the new
+  // buffered level.
+  task automatic check_lbuf_setup(int unsigned pc_byte, int body, bit stale_hit);
+    logic [15:0] header;
+    logic [31:0] slot;
+    logic [15:0] count;
+    loop_stack_t stack;
+    loop_level_t level;
+    quiet_inputs();
+    count  = ($urandom_range(0, 7) == 0) ? 16'd1 : 16'($urandom_range(2, 65535));
+    slot   = {5'd0, 1'b1, 10'(body), count};
+    header = plan_header(CTRL_LOOP, 1'b0, 2'd0);
+    load_bundle(pc_byte & ~32'd1, header, slot);
+    lbuf_en = 1'b1;
+    stack = idle_levels($urandom_range(0, 2), seq_next);
+    lpred = stack;
+    ckpt.lpred = stack;
+    if (stale_hit) begin
+      predict_exit(seq_next - 1'b1, ctrl_kind_e'($urandom_range(1, 3)), 1'b0, pc_t'(runs(31)));
+    end
+    #1;
+
+    level.valid = 1'b1;
+    level.buffered = 1'b1;
+    level.start = seq_next;
+    level.loop_end = seq_next + pc_t'(body);
+    level.count = count;
+    checks++;
+    seen_kind[CTRL_LOOP]++;
+    seen_alignment[pc[2:0]]++;
+    if (!stale_hit && !fix_valid && next === seq_next)
+      count_reached("buffered setup, no correction");
+    if (stale_hit && fix_valid && !fix.taken) count_reached("buffered setup, stale BTB hit");
+    if (fault !== FAULT_NONE)
+      report("buffered setup fault", fault, FAULT_NONE, {pc, 1'b0}, 6, slot);
+    if (next !== seq_next) report("buffered setup next", next, seq_next, {pc, 1'b0}, 6, slot);
+    check_bit("buffered setup taken", taken, 1'b0);
+    check_bit("buffered setup fix_valid", fix_valid, stale_hit);
+    if (stale_hit) begin
+      check_sums("buffered setup", seq_next);
+      check_levels("buffered setup levels after", fix.ckpt.lpred, level_pushed(stack, level));
+    end
+  endtask
+
+  task automatic run_refetch();
+    int unsigned addresses[$];
+    corner_addresses(addresses);
+    foreach (addresses[index]) begin
+      for (int parcel = 0; parcel < 8; parcel++) begin
+        for (int position = 0; position < 8; position++) begin
+          check_refetch((addresses[index] & ~32'hF) | (parcel * 2), position);
+        end
+      end
+    end
+    for (int count = 0; count < RANDOM_PATH_BUNDLES; count++) begin
+      check_refetch(runs(32), $urandom_range(0, 7));
+    end
+  endtask
+
+  task automatic run_btb_exit();
+    int unsigned addresses[$];
+    logic [23:0] offsets[$];
+    corner_addresses(addresses);
+    corner_offsets(offsets);
+
+    // direct transfers onto corner targets, returns and indirect transfers to them
+    foreach (addresses[index]) begin
+      for (int parcel = 0; parcel < 8; parcel++) begin
+        int unsigned target_byte;
+        target_byte = (addresses[index] & ~32'hF) | (parcel * 2);
+        foreach (offsets[choice]) begin
+          int offset;
+          int ctrl;
+          offset = int'({{8{offsets[choice][23]}}, offsets[choice]});
+          ctrl   = (choice % 3 == 0) ? $urandom_range(4, 5) : direct_kind();
+          check_btb_exit(target_byte - 32'(2 * offset), ctrl, offsets[choice], target_byte);
+        end
+      end
+    end
+    for (int count = 0; count < RANDOM_PATH_BUNDLES; count++) begin
+      check_btb_exit(runs(32), $urandom_range(1, 5), 24'(runs(24)), runs(32));
+    end
+  endtask
+
+  task automatic run_loop_back();
+    int unsigned addresses[$];
+    corner_addresses(addresses);
+    foreach (addresses[index]) begin
+      for (int parcel = 0; parcel < 8; parcel++) begin
+        for (int repeat_index = 0; repeat_index < 16; repeat_index++) begin
+          check_loop_back((addresses[index] & ~32'hF) | (parcel * 2), repeat_index[0]);
+        end
+      end
+    end
+    for (int count = 0; count < RANDOM_PATH_BUNDLES; count++) begin
+      check_loop_back(runs(32), 1'($urandom()));
+    end
+  endtask
+
+  task automatic run_lbuf_setup();
+    int unsigned addresses[$];
+    int bodies[$];
+    corner_addresses(addresses);
+    for (int body = 1; body <= 18; body++) begin
+      bodies.push_back(body);
+      bodies.push_back(1024 - body);
+    end
+    foreach (addresses[index]) begin
+      for (int parcel = 0; parcel < 8; parcel++) begin
+        foreach (bodies[choice]) begin
+          check_lbuf_setup((addresses[index] & ~32'hF) | (parcel * 2), bodies[choice], choice[0]);
+        end
+      end
+    end
+    for (int count = 0; count < RANDOM_PATH_BUNDLES; count++) begin
+      check_lbuf_setup(runs(32), $urandom_range(1, 1023), 1'($urandom()));
+    end
+  endtask
+
+  task automatic require_reached(string path);
+    int count;
+    count = reached.exists(path) ? reached[path] : 0;
+    $display("path %s: %0d bundles (at least %0d required)", path, count, REACH_MIN);
+    if (count < REACH_MIN) begin
+      errors++;
+      $error("path %s taken %0d times, fewer than %0d", path, count, REACH_MIN);
+    end
+  endtask
+
   task automatic require_seen(string what, int count);
     $display("bundles %s: %0d", what, count);
     if (count == 0) begin
@@ -423,27 +871,55 @@ module tb_predecode;
     if (!$value$plusargs("test=%s", test_name)) test_name = "target_sums";
     case (test_name)
       "target_sums": run_target_sums();
+      "refetch": run_refetch();
+      "btb_exit": run_btb_exit();
+      "loop_back": run_loop_back();
+      "lbuf_setup": run_lbuf_setup();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
-    require_seen("of a branch", seen_kind[CTRL_BRANCH]);
-    require_seen("of a jump", seen_kind[CTRL_JUMP]);
-    require_seen("of a call", seen_kind[CTRL_CALL]);
-    require_seen("of a loop setup", seen_kind[CTRL_LOOP]);
-    require_seen("of a wait kind", seen_kind[CTRL_NONE]);
+    case (test_name)
+      "target_sums": begin
+        require_seen("of a branch", seen_kind[CTRL_BRANCH]);
+        require_seen("of a jump", seen_kind[CTRL_JUMP]);
+        require_seen("of a call", seen_kind[CTRL_CALL]);
+        require_seen("of a loop setup", seen_kind[CTRL_LOOP]);
+        require_seen("of a wait kind", seen_kind[CTRL_NONE]);
+        require_seen("with address and offset bits 21:11 set", seen_wide_ones);
+        require_seen("with a negative offset", seen_negative);
+        require_seen("with a positive offset", seen_positive);
+        require_seen("jumping to another packet", seen_cross_packet);
+        require_seen("jumping to another 32-byte block", seen_cross_block);
+        require_seen("restarting within two packets of 2 KiB", seen_cross_2k);
+        require_seen("restarting within two packets of a page", seen_cross_page);
+        require_seen("restarting within two packets of the TCM size", seen_cross_tcm);
+        require_seen("restarting within two packets of address bit 22", seen_cross_bit22);
+        require_seen("restarting within two packets of the top of memory", seen_wrap);
+      end
+      "refetch": require_reached("refetch");
+      "btb_exit": begin
+        require_reached("BTB exit, no correction");
+        require_reached("BTB exit leaving loop levels");
+        require_seen("of a branch", seen_kind[CTRL_BRANCH]);
+        require_seen("of a jump", seen_kind[CTRL_JUMP]);
+        require_seen("of a call", seen_kind[CTRL_CALL]);
+        require_seen("of a return", seen_kind[CTRL_RETURN]);
+        require_seen("of an indirect transfer", seen_kind[CTRL_INDIRECT]);
+      end
+      "loop_back": begin
+        require_reached("loop-back, corrected");
+        require_reached("loop-back, predicted");
+        require_reached("loop end, fall-through");
+      end
+      "lbuf_setup": begin
+        require_reached("buffered setup, no correction");
+        require_reached("buffered setup, stale BTB hit");
+      end
+      default:   ;
+    endcase
     for (int parcel = 0; parcel < 8; parcel++) begin
       require_seen($sformatf("at start parcel %0d", parcel), seen_alignment[parcel]);
     end
-    require_seen("with address and offset bits 21:11 set", seen_wide_ones);
-    require_seen("with a negative offset", seen_negative);
-    require_seen("with a positive offset", seen_positive);
-    require_seen("jumping to another packet", seen_cross_packet);
-    require_seen("jumping to another 32-byte block", seen_cross_block);
-    require_seen("restarting within two packets of 2 KiB", seen_cross_2k);
-    require_seen("restarting within two packets of a page", seen_cross_page);
-    require_seen("restarting within two packets of the TCM size", seen_cross_tcm);
-    require_seen("restarting within two packets of address bit 22", seen_cross_bit22);
-    require_seen("restarting within two packets of the top of memory", seen_wrap);
     foreach (errors_by_field[what]) $display("errors in %s: %0d", what, errors_by_field[what]);
     $display("%0d bundles checked, %0d errors", checks, errors);
 
