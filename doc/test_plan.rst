@@ -392,6 +392,36 @@ Unit testbenches
        random bundles over runs of ones. Expected sums are plain 32-bit
        testbench arithmetic.
      - written
+   * - ``unit/predecode/refetch``
+     - A false BTB exit inside a nine-parcel bundle whose parcels are not
+       contiguous. The correction must restart at the bundle's own address
+       with the state before it, and the two packets after it must be exact.
+       Every start parcel and exit position at the corner addresses of
+       ``target_sums``, then 20,000 random bundles.
+     - written
+   * - ``unit/predecode/btb_exit``
+     - Branches, jumps, calls, returns and indirect transfers that the BTB
+       predicted taken at their last parcel, with zero to three loop levels
+       loaded and ``loop_pop`` up to the depth. Without ``loop_pop`` fetch
+       moves on to the target with no correction, and with it a correction to
+       the target carries the popped levels. Both cases check the target and
+       the two packets after it, for targets at every corner address and
+       parcel.
+     - written
+   * - ``unit/predecode/loop_back``
+     - A plain bundle at the end of one to three loaded levels that can share
+       the end, with counts of one, two and more and some levels buffered.
+       The expected outcome follows the loop-end rule of the specification.
+       An unpredicted loop-back raises a correction to the loop start with the
+       counted-down levels, a loop-back that the FTG predicted raises none,
+       and a fall-through raises none. Loop starts at every corner address.
+     - written
+   * - ``unit/predecode/lbuf_setup``
+     - A buffered loop setup cut while ``LBUF_EN`` is set raises no
+       correction. With a stale BTB hit at its last parcel it raises one to
+       the loop start, which carries the new buffered level. Bodies of 1 to
+       18 and 1,006 to 1,023 parcels at every corner address and parcel.
+     - written
 
 Gate-level simulation
 =====================
