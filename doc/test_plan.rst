@@ -928,3 +928,16 @@ Wake stress
        bundle, with decode held on the loop end, in its fetched first
        iteration and in replay. The timing model checks every bundle's cycle.
      - written
+   * - A wait bundle at a loop end that takes a loop restart, with a wait
+       bundle as its fall-through
+     - ``wake_restart_fall_through``
+     - Static mode, a buffered loop of two runs whose capture a jump in the
+       body drops. Decode holds the loop-end wait bundle until the wake that
+       releases it has let the fall-through wait bundle park behind it. The
+       fall-through then gets no wake, a wake latched before its park, one
+       while it is parked, one in the cycle of the restart or one after it,
+       and in a sixth case a redirect drops both wait bundles. The loop start
+       must come four cycles after the delivery, and the exit run's wait
+       bundle must release at once exactly when the specification leaves a
+       wake in the latch. The timing model checks every bundle's cycle.
+     - written

@@ -218,6 +218,216 @@ task automatic run_wake_test(input string test, output bit found);
     "wake_stress":      fork test_wake_stress(1'b1); join
     "wake_stress_body": fork test_wake_stress(1'b0); join
     "wake_replay_pairs": fork test_wake_replay_pairs(); join
+    "wake_restart_fall_through": fork test_wake_restart_fall_through(); join
     default: found = 1'b0;
   endcase
+endtask
+
+// Stimulus steps for the next test. Each is called at a falling edge and returns the cycle it
+// planned: a wake or a redirect set up at the falling edge of cycle c is sampled in cycle c+2,
+// and ready raised there is sampled in cycle c+1.
+
+task automatic restart_wait_until(input longint unsigned at);
+  while (u_core.cycle < at) @(negedge clk);
+endtask
+
+task automatic restart_wake_in(input longint unsigned at, output longint unsigned planned);
+  if (at < u_core.cycle + 2) tb_fail($sformatf("wake for cycle %0d planned in cycle %0d", at, u_core.cycle));
+  restart_wait_until(at - 2);
+  u_core.wake_request = 1'b1;
+  planned = at;
+endtask
+
+task automatic restart_wait_presented(input int unsigned addr, input int from, output int index);
+  index = present_index(addr, from);
+  while (index < 0) begin
+    @(negedge clk);
+    index = present_index(addr, from);
+  end
+endtask
+
+// A wait bundle W at the end of a buffered loop whose capture was dropped by a jump in the body,
+// so its delivery in cycle d takes a loop restart. The fall-through F is a wait bundle too. Decode
+// holds W, so a wake releases W's park, F is cut and parks the front end again behind W, and the
+// restart then drops F. The loop start must come in cycle d+4. A wake that released F's park,
+// latched before the park began, in a parked cycle or in cycle d, is set in the latch again, and
+// a wake after d is latched, so in every such case the W of the next run parks and releases at
+// once. Without it, or after a redirect that dropped W and F with only W released, that park needs
+// a wake of its own. The timing model checks the cycle of every bundle as well.
+task automatic test_wake_restart_fall_through();
+  gen_cfg          cfg;
+  bundle_desc      b;
+  bundle_desc      setup;
+  bundle_desc      start;
+  bundle_desc      loop_end;
+  bundle_desc      fall;
+  bundle_desc      tail;
+  int              first;
+  int              index;
+  int              from;
+  int              kind;
+  int              served[6];
+  bit              early;
+  bit              fall_early;
+  bit              latched;
+  longint unsigned presented;
+  longint unsigned released;
+  longint unsigned fall_parked;
+  longint unsigned delivered;
+  longint unsigned second;
+  longint unsigned redirected;
+  longint unsigned early_wake;
+  longint unsigned fall_wake;
+  longint unsigned at;
+
+  // setup, [jump to lead, lead, W], F, tail, jump back
+  cfg = default_cfg();
+  prog = new();
+  for (int i = 0; i < 3; i++) void'(prog.plain_bundle(cfg));
+  setup = prog.loop_setup(cfg, 2, 1'b1);
+  first = prog.bundles.size();
+  start = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+  start.target_index = first + 1;
+  void'(prog.plain_bundle(cfg));
+  loop_end = prog.plain_bundle(cfg);
+  loop_end.wait_kind = WAIT_FRAME;
+  setup.loop_body = prog.bundles.size() - first;
+  fall = prog.plain_bundle(cfg);
+  fall.wait_kind = WAIT_SLEEP;
+  tail = prog.plain_bundle(cfg);
+  b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+  b.target_index = 0;
+  prog.main_count = prog.bundles.size();
+  prog.place(TCM_BASE + 32'h3C00 + 2 * rng_range(0, 7));
+
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.resolve_max = 2;
+  u_core.watchdog_limit = 1000;
+  u_core.hold_addr = loop_end.addr;
+  u_core.hold_en = 1'b1;
+  loop_bring_up(1'b1);
+  foreach (served[i]) served[i] = 0;
+  from = 0;
+
+  // Kind 0 gives F no wake, 1 latches one before F parks, 2 gives it while F is parked, 3 in
+  // cycle d and 4 after d. Kind 5 redirects to W while W waits for decode and F is parked.
+  for (int n = 0; n < 24; n++) begin
+    kind = n % 6;
+    early = (n / 6) % 2;
+    fall_early = (n / 12) % 2;
+    @(negedge clk);
+
+    // restart run: W released while decode holds it, by a wake latched before its park or later
+    if (early) restart_wake_in(u_core.cycle + 2, early_wake);
+    restart_wait_presented(loop_end.addr, from, index);
+    presented = u_core.present_log[index].cycle;
+    if (early) begin
+      if (early_wake >= presented) tb_fail($sformatf("run %0d: early wake in cycle %0d, W presented in %0d", n, early_wake, presented));
+      released = presented;
+    end else begin
+      restart_wake_in(presented + rng_range(2, 3), released);
+    end
+    fall_parked = released + 3;
+    delivered = fall_parked + rng_range(1, 3);
+
+    if (kind == 5) begin
+      // W was released, F not, so the redirect sets the latch and W takes it when it comes back
+      restart_wait_until(fall_parked + rng_range(0, 2) - 2);
+      if (u_core.pending.size() != 0 || model.pc() != loop_end.addr) begin
+        tb_fail($sformatf("run %0d: redirect to W planned with %0d bundles unresolved", n, u_core.pending.size()));
+      end
+      u_core.redirect_request_target = loop_end.addr;
+      u_core.redirect_request = 1'b1;
+      redirected = u_core.cycle + 2;
+      restart_wait_presented(loop_end.addr, index + 1, index);
+      presented = u_core.present_log[index].cycle;
+      if (presented != redirected + 4) begin
+        tb_fail($sformatf("run %0d: W presented in cycle %0d after the redirect in %0d, expected %0d", n, presented,
+                          redirected, redirected + 4));
+      end
+      released = presented;
+      fall_parked = released + 3;
+      delivered = fall_parked + rng_range(1, 3);
+    end
+
+    // wakes for F before or in cycle d
+    case (kind)
+      1: begin
+        at = released + rng_range(1, 2);
+        if (at < u_core.cycle + 2) at = u_core.cycle + 2;
+        restart_wake_in(at, second);
+      end
+      2: restart_wake_in(longint'(rng_range(int'(fall_parked), int'(delivered - 1))), second);
+      3: restart_wake_in(delivered, second);
+      default: ;
+    endcase
+
+    // deliver W in cycle d
+    restart_wait_until(delivered - 1);
+    u_core.hold_en = 1'b0;
+    if (kind == 4) restart_wake_in(delivered + rng_range(1, 3), second);
+    restart_wait_until(delivered + 5);
+    index = u_core.deliver_log.size() - 1;
+    while (index >= 0 && u_core.deliver_log[index].addr != loop_end.addr) index--;
+    if (index < 0 || u_core.deliver_log[index].cycle != delivered) begin
+      tb_fail($sformatf("run %0d: W not delivered in cycle %0d", n, delivered));
+    end
+    index = present_after(delivered);
+    if (index < 0 || u_core.present_log[index].addr != start.addr || u_core.present_log[index].cycle != delivered + 4) begin
+      tb_fail($sformatf("run %0d kind %0d: W delivered in cycle %0d, loop start 0x%08h expected in cycle %0d", n, kind,
+                        delivered, start.addr, delivered + 4));
+    end
+
+    // second run, the loop exit: W parks and is released by the latch or by a wake of its own
+    latched = kind >= 1 && kind <= 4;
+    restart_wait_presented(loop_end.addr, index + 1, index);
+    presented = u_core.present_log[index].cycle;
+    if (latched) begin
+      released = presented;
+    end else begin
+      restart_wait_until(presented + 3 + rng_range(0, 2));
+      if (present_after(presented) >= 0) begin
+        tb_fail($sformatf("run %0d kind %0d: bundle presented after W in cycle %0d without a wake", n, kind, presented));
+      end
+      restart_wake_in(u_core.cycle + 2, released);
+    end
+
+    // F comes three cycles after the release and needs a wake of its own
+    if (fall_early) begin
+      at = released + rng_range(1, 3);
+      if (at < u_core.cycle + 2) at = u_core.cycle + 2;
+      restart_wake_in(at, fall_wake);
+    end
+    restart_wait_presented(fall.addr, index + 1, index);
+    if (u_core.present_log[index].cycle != released + 3) begin
+      tb_fail($sformatf("run %0d kind %0d: F presented in cycle %0d, W released in %0d", n, kind,
+                        u_core.present_log[index].cycle, released));
+    end
+    if (fall_early) begin
+      if (fall_wake < released + 3) fall_wake = released + 3;
+    end else begin
+      restart_wait_until(released + 3 + rng_range(0, 2));
+      if (present_after(released + 3) >= 0) tb_fail($sformatf("run %0d: bundle presented after F without a wake", n));
+      restart_wake_in(u_core.cycle + 2, fall_wake);
+    end
+    restart_wait_presented(tail.addr, index + 1, index);
+    if (u_core.present_log[index].cycle != fall_wake + 3) begin
+      tb_fail($sformatf("run %0d: bundle after F presented in cycle %0d, expected %0d", n,
+                        u_core.present_log[index].cycle, fall_wake + 3));
+    end
+    from = index + 1;
+    u_core.hold_en = 1'b1;
+    served[kind]++;
+  end
+
+  u_core.hold_en = 1'b0;
+  u_core.auto_wake = 1'b1;
+  run_until_checked(u_core.checked + 20);
+  check_loop_predictions("wake_restart_fall_through");
+  stop_core();
+  repeat (4) @(posedge clk);
+  foreach (served[i]) tb_measure($sformatf("wake_restart_fall_through_kind%0d_runs", i), $sformatf("%0d", served[i]));
+  tb_measure("wake_restart_fall_through_loop_restarts", $sformatf("%0d", timing.loop_restarts));
+  if (timing.loop_restarts < 24) tb_fail($sformatf("%0d loop restarts in 24 runs", timing.loop_restarts));
 endtask
