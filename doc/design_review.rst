@@ -596,8 +596,12 @@ Review of loops, the cache and the external path
        of the fetched wait bundle in D, keeps a release of the loop start
        over that delivery, and takes a wake for the loop start while the
        replay follows the FTG out of its park.
-     - ``wake_replay_pairs`` kind 2, ``wake_stress*``
+     - ``wake_replay_pairs`` kind 2, ``wake_stress*``,
+       ``wake_restart_fall_through``
      - Kind 2 fails on the loop unit before the change and passes with it.
+       ``wake_restart_fall_through`` covers the loop restart whose
+       fall-through is a wait bundle parked behind the held loop end. It was
+       written after the change and has only been run on the changed RTL.
    * - R4-16
      - Under backpressure, the timing model began the park of a replayed
        wait bundle two cycles after its cut. The specification (Wait bundles
