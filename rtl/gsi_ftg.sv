@@ -437,7 +437,6 @@ module gsi_ftg
   ras_ptr_t   restore_ptr;
   pc_t        restore_top;
   logic       restore_live;
-  pred_ckpt_t restart_state;
   pc_t        restart_below_top;
   pred_ckpt_t exe_state;
   pred_ckpt_t fix_state;
@@ -505,7 +504,6 @@ module gsi_ftg
       live_state,
       restart_below_top
     );
-    restart_state = i_exe_restart_valid ? exe_state : fix_state;
   end
 
   // The second and third packets are registered beside the first to keep the increments off the
@@ -513,23 +511,27 @@ module gsi_ftg
   // stay off the restart and accept paths.
   pkt_addr_t exe_second;
   pkt_addr_t fix_second;
-  pkt_addr_t restart_second;
   pkt_addr_t look_target_second;
   pkt_addr_t exe_third;
   pkt_addr_t fix_third;
-  pkt_addr_t restart_third;
   pkt_addr_t look_target_third;
 
   assign exe_second         = i_exe_restart.target_second;
   assign fix_second         = i_fix_restart.target_second;
-  assign restart_second     = i_exe_restart_valid ? exe_second : fix_second;
   assign look_target_second = look_target[PC_W-1:3] + 1'b1;
   assign exe_third          = i_exe_restart.target_third;
   assign fix_third          = i_fix_restart.target_third;
-  assign restart_third      = i_exe_restart_valid ? exe_third : fix_third;
   assign look_target_third  = look_target[PC_W-1:3] + PKT_W'(2);
 
-  // next block
+  // Next block. The execute restart valid comes late, through the loop unit's restart, so the
+  // block is first formed as if no execute restart came, and the execute restart then picks its
+  // own state in the last mux level.
+  logic fix_taken;
+  logic fix_accept;
+
+  assign fix_taken  = i_fix_restart_valid && started_r;
+  assign fix_accept = o_t_valid && i_t_ready && !o_t_kill && !fix_taken;
+
   always_comb begin
     t_valid_nxt  = t_valid_r || o_t_kill;
     t_pkt_nxt    = o_t_kill ? look_target[PC_W-1:3] : t_pkt_r;
@@ -537,14 +539,14 @@ module gsi_ftg
     t_third_nxt  = o_t_kill ? look_target_third : t_third_r;
     t_entry_nxt  = o_t_kill ? look_target[2:0] : t_entry_r;
     t_ckpt_nxt   = o_t_kill ? look_state : t_ckpt_r;
-    if (restart_valid) begin
+    if (fix_taken) begin
       t_valid_nxt  = 1'b1;
-      t_pkt_nxt    = restart.target[PC_W-1:3];
-      t_second_nxt = restart_second;
-      t_third_nxt  = restart_third;
-      t_entry_nxt  = restart.target[2:0];
-      t_ckpt_nxt   = restart_state;
-    end else if (accept) begin
+      t_pkt_nxt    = i_fix_restart.target[PC_W-1:3];
+      t_second_nxt = fix_second;
+      t_third_nxt  = fix_third;
+      t_entry_nxt  = i_fix_restart.target[2:0];
+      t_ckpt_nxt   = fix_state;
+    end else if (fix_accept) begin
       // A sequential block keeps the history and return stack of the block before it, and loses
       // the loop levels that ended there.
       t_pkt_nxt        = t_pkt_r + PKT_W'(BLOCK_PACKETS);
@@ -552,6 +554,14 @@ module gsi_ftg
       t_third_nxt      = t_third_r + PKT_W'(BLOCK_PACKETS);
       t_entry_nxt      = '0;
       t_ckpt_nxt.lpred = loop_seq_after;
+    end
+    if (i_exe_restart_valid) begin
+      t_valid_nxt  = 1'b1;
+      t_pkt_nxt    = i_exe_restart.target[PC_W-1:3];
+      t_second_nxt = exe_second;
+      t_third_nxt  = exe_third;
+      t_entry_nxt  = i_exe_restart.target[2:0];
+      t_ckpt_nxt   = exe_state;
     end
   end
 
@@ -671,7 +681,7 @@ module gsi_ftg
     // The records after a loop restart are worked out as if the restart were certain, because
     // the redirect and restart valids arrive late, and they only gate the result below.
     loop_valid = wait_valid_nxt;
-    loop_used  = wait_used_nxt;
+    loop_used = wait_used_nxt;
     if (i_wait_dropped && !defer_r) begin
       loop_valid = loop_valid & ~wait_youngest;
       loop_used  = loop_used & ~wait_youngest;
@@ -798,8 +808,8 @@ module gsi_ftg
 
   logic unused_inputs;
   assign unused_inputs = ^{
-      XIP_EN, restart.pc, restart.lstack, restart.exit_pc, restart.target_second,
-      restart.target_third, restart.ckpt.ghr, restart.taken, before_attr
+      XIP_EN, restart.pc, restart.lstack, restart.exit_pc, restart.target,
+      restart.target_second, restart.target_third, restart.ckpt.ghr, restart.taken, before_attr
   };
 
 `ifndef SYNTHESIS
