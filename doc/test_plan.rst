@@ -928,3 +928,23 @@ Wake stress
        bundle, with decode held on the loop end, in its fetched first
        iteration and in replay. The timing model checks every bundle's cycle.
      - written
+
+Release bound
+-------------
+
+In the ``wake_stress`` and ``wake_stress_body`` phases that give a wake only while none is
+outstanding, the decode model checks when the successor of a released wait bundle is presented.
+For a release in cycle w it must come in cycle w+3, or in the cycle after the wait bundle is
+accepted if that is later, as Sleep and wake and Wait bundles in replay in the specification give
+it. After a wake in a parked cycle this is checked to the cycle. A park that took a latched wake was
+released in X or in its first parked cycle, which the ports do not show, so there the first
+presentation of the wait bundle stands in for w and only the latest cycle is checked.
+
+A wait bundle that loops back on a level the loop buffer can take keeps a looser bound of four
+cycles after it is accepted. Its successor follows the rule above at the end of a capture and in
+replay, but comes in cycle w+3 or d+4 after a loop restart, and the core cannot see which applies.
+A wait bundle predicted to loop back on a wrong path or with a wrong prediction gets the same bound,
+because the core does not know the front end's loop levels there. Each phase reports how many
+releases met each bound (``release_bounds_tight``, ``release_bounds_tight_exact`` for those checked
+to the cycle, ``release_bounds_loose``) and how many were skipped because 16 bundles were
+unresolved, and it fails when no release was checked to the cycle.

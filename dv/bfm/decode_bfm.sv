@@ -164,14 +164,24 @@ module decode_bfm
   logic [31:0]     next_exe_serial;
   logic [31:0]     exe_serial;
 
-  // A released park must give the next bundle within the bound: three cycles after the release, or
-  // four after the wait bundle is accepted if that is later (a loop restart from the wait bundle).
+  // A released park must give the next bundle three cycles after the release, or in the cycle
+  // after the wait bundle is accepted if that is later (tight). A wait bundle that loops back on a
+  // level the loop buffer can take may take a loop restart instead, which the ports do not show,
+  // so it gets four cycles after the acceptance (loose). A park on a latched wake is released in X
+  // or in the first parked cycle, so the first presentation stands in for the release, and only
+  // the latest cycle is checked. After a wake in a parked cycle the tight cycle is exact.
   bit              bound_armed;
   int unsigned     bound_serial;
   longint unsigned bound_release;
+  bit              bound_at_wake;
   longint unsigned bound_accept;
   bit              bound_accepted;
+  bit              bound_tight;
+  bit              d_tight;
   int unsigned     bounds_met;
+  int unsigned     bounds_tight;
+  int unsigned     bounds_loose;
+  int unsigned     bounds_exact;
   int unsigned     bounds_skipped;
   int unsigned     tokens_given_back;
   int unsigned     tokens_taken_from_latch;
@@ -281,9 +291,11 @@ module decode_bfm
     entry.serial = d_serial;
     d_accepted = 1'b1;
     d_accept = cycle;
+    d_tight = i_bundle_fault == FAULT_CODE_NONE && i_bundle_pred_next == i_bundle_addr + 2 * i_bundle_len;
     if (bound_armed && bound_serial == d_serial) begin
       bound_accepted = 1'b1;
       bound_accept = cycle;
+      bound_tight = d_tight;
     end
     entry.calls_before = calls;
     entry.loops_before = model.get_loop_stack();
@@ -375,6 +387,9 @@ module decode_bfm
     else model.clear_return_stack();
     entry.next = model.pc();
 
+    if (i_bundle_pred_next === entry.next && successor_fixed(exp, entry)) d_tight = 1'b1;
+    if (bound_armed && bound_serial == d_serial) bound_tight = d_tight;
+
     if (i_bundle_pred_next !== entry.next) begin
       entry.mispredicted = 1'b1;
       wrong_path = 1'b1;
@@ -401,6 +416,20 @@ module decode_bfm
 
     entry.resolve_at = resolve_time();
     pending.push_back(entry);
+  endfunction
+
+  // Only a loop-back on a level that the loop buffer can take leaves the successor of a wait bundle
+  // open, between a loop restart, a replay and the end of a capture. A bundle predicted to run on
+  // sequentially loops back on no level of the front end, so that one is fixed on any path.
+  function automatic bit successor_fixed(exp_bundle_t exp, core_entry entry);
+    if (entry.next == exp.seq_next) return 1'b1;
+    foreach (entry.loops_before[i]) begin
+      if (entry.loops_before[i].start == entry.next && entry.loops_before[i].buffered
+          && (!entry.loops_before[i].from_fetch || model.lbuf_en)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function automatic longint unsigned resolve_time();
@@ -630,7 +659,8 @@ module decode_bfm
       last_parked = is_wait;
       if (bound_armed && d_serial > bound_serial) begin
         bound_armed = 1'b0;
-        bounds_met++;
+        if (!bound_accepted) fail("bundle presented after a released wait bundle that was not accepted");
+        else check_bound();
       end
       if (is_wait && wake_tokens && token && !token_held) begin
         // parks with the latched wake
@@ -638,7 +668,7 @@ module decode_bfm
         token_serial = d_serial;
         last_parked = 1'b0;
         tokens_taken_from_latch++;
-        arm_bound(cycle);
+        arm_bound(cycle, 1'b0);
       end
     end
 
@@ -649,7 +679,7 @@ module decode_bfm
         token_held = last_parked;
         if (last_parked) begin
           token_serial = d_serial;
-          arm_bound(cycle);
+          arm_bound(cycle, 1'b1);
           // a wait bundle resolved while parked spends the wake at once
           if (resolved_serial >= d_serial) token = 1'b0;
         end
@@ -678,18 +708,45 @@ module decode_bfm
       bound_armed = 1'b0;
       bounds_skipped++;
     end
-    if (bound_armed && bound_accepted && cycle > bound_release + 3 && cycle > bound_accept + 4) begin
-      fail($sformatf("wait bundle released in cycle %0d%s, and nothing presented after it", bound_release,
-                     bound_accepted ? $sformatf(" and accepted in cycle %0d", bound_accept) : ""));
+    if (bound_armed && bound_accepted && cycle > bound_latest()) begin
+      fail($sformatf("wait bundle released in cycle %0d and accepted in cycle %0d, nothing presented by %0d (%s)",
+                     bound_release, bound_accept, bound_latest(), bound_tight ? "tight" : "loose"));
     end
   endfunction
 
-  function automatic void arm_bound(longint unsigned release_cycle);
+  function automatic void arm_bound(longint unsigned release_cycle, bit at_wake);
     bound_armed = 1'b1;
     bound_serial = d_serial;
     bound_release = release_cycle;
+    bound_at_wake = at_wake;
     bound_accepted = d_accepted;
     bound_accept = d_accept;
+    bound_tight = d_accepted && d_tight;
+  endfunction
+
+  function automatic longint unsigned bound_latest();
+    longint unsigned after_accept;
+    after_accept = bound_accept + (bound_tight ? 1 : 4);
+    return (bound_release + 3 > after_accept) ? bound_release + 3 : after_accept;
+  endfunction
+
+  // the successor is presented in this cycle
+  function automatic void check_bound();
+    longint unsigned earliest;
+    earliest = bound_release + 3;
+    if (bound_tight && bound_accept + 1 > earliest) earliest = bound_accept + 1;
+    if (bound_at_wake && cycle < earliest) begin
+      fail($sformatf("successor of the wait bundle released by the wake in cycle %0d presented before %0d",
+                     bound_release, earliest));
+    end
+    if (cycle > bound_latest()) begin
+      fail($sformatf("successor of the wait bundle released in cycle %0d presented after %0d (%s)",
+                     bound_release, bound_latest(), bound_tight ? "tight" : "loose"));
+    end
+    bounds_met++;
+    if (bound_tight) bounds_tight++;
+    else bounds_loose++;
+    if (bound_tight && bound_at_wake) bounds_exact++;
   endfunction
 
   function automatic void check_timing();
@@ -856,6 +913,9 @@ module decode_bfm
     loop_mispredicts = 0;
     loop_returns = 0;
     bounds_met = 0;
+    bounds_tight = 0;
+    bounds_loose = 0;
+    bounds_exact = 0;
     bounds_skipped = 0;
     tokens_given_back = 0;
     tokens_taken_from_latch = 0;

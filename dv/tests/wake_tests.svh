@@ -102,8 +102,12 @@ task automatic wake_stress_phase(input string label, input bit end_waits, input 
     tb_measure($sformatf("wake_stress_%s_wakes_given_back", label), $sformatf("%0d", u_core.tokens_given_back));
     tb_measure($sformatf("wake_stress_%s_parks_on_latched_wake", label), $sformatf("%0d", u_core.tokens_taken_from_latch));
     tb_measure($sformatf("wake_stress_%s_release_bounds_met", label), $sformatf("%0d", u_core.bounds_met));
+    tb_measure($sformatf("wake_stress_%s_release_bounds_tight", label), $sformatf("%0d", u_core.bounds_tight));
+    tb_measure($sformatf("wake_stress_%s_release_bounds_tight_exact", label), $sformatf("%0d", u_core.bounds_exact));
+    tb_measure($sformatf("wake_stress_%s_release_bounds_loose", label), $sformatf("%0d", u_core.bounds_loose));
     tb_measure($sformatf("wake_stress_%s_release_bounds_skipped", label), $sformatf("%0d", u_core.bounds_skipped));
     if (u_core.bounds_met == 0) tb_fail($sformatf("wake_stress %s: no release bound was checked", label));
+    if (u_core.bounds_exact == 0) tb_fail($sformatf("wake_stress %s: no release was checked to the cycle", label));
   end
   check_loop_predictions({"wake_stress_", label});
   if (u_core.wakes == 0) tb_fail($sformatf("wake_stress %s: no wake given", label));
