@@ -107,7 +107,10 @@ Invariants
      - Call-heavy code, decode stalled so the front end runs ahead over
        predicted calls, interrupts that resume at once, through a handler with
        its own call, and twice before any delivery. Every trained return within
-       the stack depth must be predicted to its return address.
+       the stack depth must be predicted to its return address. A return may
+       run on sequentially only when a replay of the trained transfers through
+       the BTB's replacement rule lost its entry between the last redirect and
+       its delivery.
      - written
    * - Every beat is decrypted with the keystream of its own address and key
        slot

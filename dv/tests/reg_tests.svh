@@ -402,12 +402,145 @@ endtask
 
 // returns after interrupts taken with nothing unresolved
 
+// BTB replay
+
+// Every trained resolve goes through the BTB's replacement rule, so we know which entries a
+// return can find. Its lookup falls between the last redirect and its delivery, and is not seen at
+// the ports, so an entry counts as gone when the replay lacked it at any point in that window.
+// The program runs in dynamic mode from the TCM, far below the partial tag's reach, so no entry
+// aliases and no front-end correction removes one.
+localparam int REG_BTB_SETS = 64;
+
+typedef struct {
+  bit          valid;
+  int unsigned exit_addr;
+} reg_btb_way_t;
+
+typedef struct {
+  int unsigned exit_addr;
+  logic [2:0]  ctrl;
+  bit          predicted_taken;
+} reg_btb_bundle_t;
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     exit_addr;
+  bit              remove;
+} reg_btb_training_t;
+
+bit                reg_btb_replay_en;
+longint unsigned   reg_btb_cycle;
+reg_btb_way_t      reg_btb_ways[2][REG_BTB_SETS][2];
+bit                reg_btb_victim[2][REG_BTB_SETS];
+reg_btb_bundle_t   reg_btb_unresolved[$];
+reg_btb_training_t reg_btb_trainings[$];
+bit                reg_btb_gone[int unsigned];
+
+function automatic bit reg_btb_same_entry(input int unsigned a, input int unsigned b);
+  return a[22:1] == b[22:1];
+endfunction
+
+function automatic int reg_btb_find(input int unsigned exit_addr);
+  for (int way = 0; way < 2; way++) begin
+    if (reg_btb_ways[exit_addr[4]][exit_addr[10:5]][way].valid
+        && reg_btb_same_entry(reg_btb_ways[exit_addr[4]][exit_addr[10:5]][way].exit_addr, exit_addr)) begin
+      return way;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic void reg_btb_apply(input reg_btb_training_t training);
+  int unsigned bank;
+  int unsigned set;
+  int          way;
+  bank = training.exit_addr[4];
+  set = training.exit_addr[10:5];
+  way = reg_btb_find(training.exit_addr);
+
+  if (training.remove) begin
+    if (way >= 0) begin
+      reg_btb_ways[bank][set][way].valid = 1'b0;
+      reg_btb_gone[training.exit_addr] = 1'b1;
+    end
+    return;
+  end
+
+  // update, else the lowest invalid way, else the victim
+  if (way < 0) begin
+    if (!reg_btb_ways[bank][set][0].valid) way = 0;
+    else if (!reg_btb_ways[bank][set][1].valid) way = 1;
+    else way = reg_btb_victim[bank][set];
+    if (reg_btb_ways[bank][set][way].valid) reg_btb_gone[reg_btb_ways[bank][set][way].exit_addr] = 1'b1;
+  end
+  reg_btb_ways[bank][set][way].valid = 1'b1;
+  reg_btb_ways[bank][set][way].exit_addr = training.exit_addr;
+  reg_btb_victim[bank][set] = (way == 0);
+  if (!reg_btb_gone.exists(training.exit_addr)) reg_btb_gone[training.exit_addr] = 1'b0;
+endfunction
+
+function automatic bit reg_btb_entry_gone(input int unsigned exit_addr);
+  if (reg_btb_gone.exists(exit_addr)) return reg_btb_gone[exit_addr];
+  return reg_btb_find(exit_addr) < 0;
+endfunction
+
+// Sampled at the edge like the core model: the resolve first, then a redirect's drop, then a
+// delivery, which a redirect in the same cycle cancels.
+always @(posedge clk) begin
+  reg_btb_bundle_t   head;
+  reg_btb_training_t training;
+  header_t           header;
+  if (reg_btb_replay_en) begin
+    reg_btb_cycle++;
+    if (!rst_n) begin
+      foreach (reg_btb_ways[bank, set, way]) reg_btb_ways[bank][set][way].valid = 1'b0;
+      reg_btb_unresolved.delete();
+      reg_btb_trainings.delete();
+      reg_btb_gone.delete();
+    end else begin
+      if (exe_valid === 1'b1 && reg_btb_unresolved.size() != 0) begin
+        head = reg_btb_unresolved.pop_front();
+        training.cycle = reg_btb_cycle;
+        training.exit_addr = head.exit_addr;
+        training.remove = exe_taken !== 1'b1;
+        if (exe_train === 1'b1 && head.ctrl inside {[CTRL_BRANCH : CTRL_INDIRECT]}
+            && (!training.remove || (head.ctrl != CTRL_BRANCH && head.predicted_taken))) begin
+          reg_btb_trainings.push_back(training);
+        end
+      end
+      if (exe_redirect === 1'b1) begin
+        reg_btb_unresolved.delete();
+      end else if (bundle_valid === 1'b1 && bundle_ready === 1'b1) begin
+        header = bundle_header;
+        head.exit_addr = bundle_addr + 2 * bundle_len - 2;
+        head.ctrl = (bundle_fault == 3'd0) ? header.ctrl : CTRL_NONE;
+        head.predicted_taken = bundle_pred_next !== bundle_addr + 2 * bundle_len;
+        reg_btb_unresolved.push_back(head);
+      end
+
+      // a lookup sees a training from the third cycle after its resolve
+      while (reg_btb_trainings.size() != 0 && reg_btb_trainings[0].cycle + 2 <= reg_btb_cycle) begin
+        reg_btb_apply(reg_btb_trainings.pop_front());
+      end
+
+      // the window of the next lookup starts after a redirect
+      if (exe_redirect === 1'b1) begin
+        foreach (reg_btb_gone[exit_addr]) reg_btb_gone[exit_addr] = reg_btb_find(exit_addr) < 0;
+      end
+    end
+  end
+end
+
+// return monitor
+
 bit          reg_return_monitor_en;
 int unsigned reg_return_checked;
 int unsigned reg_return_missed;
 int unsigned reg_return_unpredicted;
+int unsigned reg_return_not_excused;
 int unsigned reg_return_seen[int unsigned];
 string       reg_return_first_miss;
+string       reg_return_first_not_excused;
 
 // Sampled at the falling edge before the edge that delivers, while the core model still holds the
 // call stack from before the bundle.
@@ -424,8 +557,15 @@ always @(negedge clk) begin
       if (reg_return_seen.exists(bundle_addr)) begin
         reg_return_checked++;
         if (bundle_pred_next === bundle_addr + 2 * bundle_len) begin
-          // not predicted at all: its BTB entry was evicted, which says nothing of the stack
-          reg_return_unpredicted++;
+          // not predicted at all, which the replay must explain by a lost BTB entry
+          if (reg_btb_entry_gone(bundle_addr + 2 * bundle_len - 2)) begin
+            reg_return_unpredicted++;
+          end else begin
+            reg_return_not_excused++;
+            if (reg_return_first_not_excused == "") begin
+              reg_return_first_not_excused = $sformatf("return 0x%08h in cycle %0d", bundle_addr, u_core.cycle + 1);
+            end
+          end
         end else if (bundle_pred_next !== expected) begin
           reg_return_missed++;
           if (reg_return_first_miss == "") begin
@@ -496,6 +636,7 @@ task automatic test_interrupt_returns();
 
   use_core_defaults();
   u_core.resolve_max = 3;
+  reg_btb_replay_en = 1'b1;
   bring_up(prog);
 
   // every call and return trained first
@@ -504,7 +645,9 @@ task automatic test_interrupt_returns();
   reg_return_checked = 0;
   reg_return_missed = 0;
   reg_return_unpredicted = 0;
+  reg_return_not_excused = 0;
   reg_return_first_miss = "";
+  reg_return_first_not_excused = "";
 
   // Decode stalls, so the front end fills up with predicted blocks, and the core resolves every
   // bundle it has. The interrupt then resumes at the next architectural bundle, or runs the
@@ -542,19 +685,20 @@ task automatic test_interrupt_returns();
   run_until_checked(u_core.checked + 300);
   stop_core();
   reg_return_monitor_en = 1'b0;
+  reg_btb_replay_en = 1'b0;
 
   tb_measure("interrupt_returns_interrupts", $sformatf("%0d", interrupts));
   tb_measure("interrupt_returns_through_handler", $sformatf("%0d", handled));
   tb_measure("interrupt_returns_back_to_back", $sformatf("%0d", back_to_back));
   tb_measure("interrupt_returns_returns_checked", $sformatf("%0d", reg_return_checked));
   tb_measure("interrupt_returns_returns_mispredicted", $sformatf("%0d", reg_return_missed));
-  tb_measure("interrupt_returns_returns_not_in_btb", $sformatf("%0d", reg_return_unpredicted));
+  tb_measure("interrupt_returns_returns_evicted_from_btb", $sformatf("%0d", reg_return_unpredicted));
+  tb_measure("interrupt_returns_returns_not_predicted_with_btb_entry", $sformatf("%0d", reg_return_not_excused));
   tb_measure("interrupt_returns_interrupts_followed_by_a_miss", $sformatf("%0d", missed_after_interrupt));
   if (reg_return_checked < 200) tb_fail($sformatf("only %0d returns checked", reg_return_checked));
-  // A return that the BTB has lost runs on sequentially. The program's calls and returns share
-  // few sets, so more than one in a hundred points at the BTB rather than at eviction.
-  if (reg_return_unpredicted * 100 > reg_return_checked) begin
-    tb_fail($sformatf("%0d of %0d returns not predicted", reg_return_unpredicted, reg_return_checked));
+  if (reg_return_not_excused != 0) begin
+    tb_fail($sformatf("%0d returns not predicted while the BTB replay holds their entry, first: %s",
+                      reg_return_not_excused, reg_return_first_not_excused));
   end
   if (reg_return_missed != 0) begin
     tb_fail($sformatf("%0d returns mispredicted, first: %s", reg_return_missed, reg_return_first_miss));
