@@ -195,6 +195,9 @@ Features
      - ``STATIC_ALL`` and a static region, decode always ready and with random
        backpressure, wait bundles, indirects, random interrupts, loops of every
        kind. The presentation cycle of every bundle is compared with the model.
+       The page-boundary runs follow a dynamic warm-up that can leave a bundle
+       presented, so their comparison starts in the cycle after the boot
+       redirect.
      - written
    * - Loader writes to the bank not fetched from
      - ``loader_other_bank``

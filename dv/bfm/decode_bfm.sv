@@ -75,6 +75,7 @@ module decode_bfm
   int unsigned     train_percent = 100;
   bit              fault_resume_next;
   bit              timing_check;
+  bit              timing_from_redirect;
   int unsigned     watchdog_limit = 400;
   bit              watchdog_en;
   int unsigned     fault_target;
@@ -750,8 +751,18 @@ module decode_bfm
   endfunction
 
   function automatic void check_timing();
-    timing_inputs_t inputs;
-    exp_bundle_t    exp;
+    exp_bundle_t exp;
+
+    // A model started while the front end still holds bundles knows none of them. It waits for
+    // the next redirect and takes its cycle without comparing the port, because the redirect
+    // empties every stage and the cycles are fixed from there on.
+    if (timing_from_redirect && !o_exe_redirect) return;
+    if (timing_from_redirect) begin
+      timing_from_redirect = 1'b0;
+      timing.step(timing_port_inputs());
+      return;
+    end
+
     if (i_bundle_valid !== timing.expect_valid()) begin
       fail($sformatf("timing: o_bundle_valid %b, timing model expects %b%s", i_bundle_valid,
                      timing.expect_valid(),
@@ -770,6 +781,11 @@ module decode_bfm
       $display("core %0d: timing model %s", cycle, timing.expect_parked() ? "parks" : "leaves the park");
     end
     timing_parked = timing.expect_parked();
+    timing.step(timing_port_inputs());
+  endfunction
+
+  function automatic timing_inputs_t timing_port_inputs();
+    timing_inputs_t inputs;
     inputs.rst_n = i_rst_n;
     inputs.bundle_ready = o_bundle_ready;
     inputs.exe_valid = o_exe_valid;
@@ -777,7 +793,7 @@ module decode_bfm
     inputs.exe_target = o_exe_target;
     inputs.wake = o_wake;
     inputs.exe_again = o_exe_again;
-    timing.step(inputs);
+    return inputs;
   endfunction
 
   always @(posedge i_clk) begin

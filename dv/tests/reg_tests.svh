@@ -1263,7 +1263,11 @@ task automatic reg_static_boundary_phase(input string label, input int ready_per
   u_core.clear_logs();
   u_core.clear_counts();
   u_core.calls.delete();
+
+  // The drain's last redirect can leave a bundle presented and never delivered while the sleep
+  // bundle behind it parks, so the timed run starts with the boot redirect.
   @(negedge clk);
+  u_core.timing_from_redirect = 1'b1;
   u_core.timing_check = 1'b1;
   boot_at(prog.entry);
   run_until_checked(bundles);
