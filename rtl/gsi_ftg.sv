@@ -44,6 +44,7 @@ module gsi_ftg
     input  logic                      i_loop_park,
     input  logic                      i_loop_release,
     input  logic                      i_park_defer,
+    input  logic                      i_limit_hold,
     output logic                      o_held,
     output logic                      o_parked,
     output logic                      o_park_deferred,
@@ -144,7 +145,8 @@ module gsi_ftg
   // A wait bundle that is the fall-through of a replay parks the FTG from X, before the replay,
   // but its park only begins once the replay is over and the bundle is presented. Until then a
   // wake goes to the latch, and the park joins the record of parks when it begins, behind the
-  // replayed wait bundles that are delivered before it.
+  // replayed wait bundles that are delivered before it. The in-flight limit keeps the bundle from
+  // being presented, so it delays the start of the park as well.
   logic        defer_r;
   logic        defer_seen_r;
   logic        deferring;
@@ -162,8 +164,8 @@ module gsi_ftg
   logic                  wait_drop;
 
   assign wake_now        = i_wake || wake_pending_r;
-  assign deferring       = defer_r && !(defer_seen_r && !i_hold);
-  assign defer_begin     = defer_r && defer_seen_r && !i_hold;
+  assign deferring       = defer_r && !(defer_seen_r && !i_hold && !i_limit_hold);
+  assign defer_begin     = defer_r && defer_seen_r && !i_hold && !i_limit_hold;
   assign release_park    = parked_r && wake_now && !deferring;
 
   // The loop buffer replays with the fetch side stopped, so no block is looked up or offered.

@@ -318,6 +318,7 @@ module gsi_ifu
     .i_loop_park        (loop_park),
     .i_loop_release     (loop_release),
     .i_park_defer       (loop_park_defer),
+    .i_limit_hold       (inflight_full),
     .o_held             (held),
     .o_parked           (parked),
     .o_park_deferred    (park_deferred),

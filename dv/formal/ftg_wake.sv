@@ -31,6 +31,7 @@ module ftg_wake
     input logic                      i_loop_park,
     input logic                      i_loop_release,
     input logic                      i_park_defer,
+    input logic                      i_limit_hold,
     input logic                      i_t_ready
 );
 
@@ -77,6 +78,7 @@ module ftg_wake
       .i_loop_park        (i_loop_park),
       .i_loop_release     (i_loop_release),
       .i_park_defer       (i_park_defer),
+      .i_limit_hold       (i_limit_hold),
       .o_held             (held),
       .o_parked           (parked),
       .o_park_deferred    (park_deferred),

@@ -223,6 +223,7 @@ task automatic run_wake_test(input string test, output bit found);
     "wake_stress_body": fork test_wake_stress(1'b0); join
     "wake_replay_pairs": fork test_wake_replay_pairs(); join
     "wake_restart_fall_through": fork test_wake_restart_fall_through(); join
+    "wake_limit_fall_through": fork test_wake_limit_fall_through(); join
     default: found = 1'b0;
   endcase
 endtask
@@ -434,4 +435,78 @@ task automatic test_wake_restart_fall_through();
   foreach (served[i]) tb_measure($sformatf("wake_restart_fall_through_kind%0d_runs", i), $sformatf("%0d", served[i]));
   tb_measure("wake_restart_fall_through_loop_restarts", $sformatf("%0d", timing.loop_restarts));
   if (timing.loop_restarts < 24) tb_fail($sformatf("%0d loop restarts in 24 runs", timing.loop_restarts));
+endtask
+
+// A wait bundle W that is the fall-through of a buffered loop, followed by a plain bundle S, with
+// slow resolves so that the in-flight limit often keeps W from being presented after the replay.
+// One wake per lap comes during the loop and is latched, so W's park begins at its first
+// presentation and takes the latched wake there, and S must come three cycles after W is first
+// presented. The timing model checks every other cycle.
+task automatic test_wake_limit_fall_through();
+  gen_cfg          cfg;
+  bundle_desc      b;
+  bundle_desc      setup;
+  bundle_desc      fall;
+  bundle_desc      after;
+  int              first;
+  int              from;
+  int              index;
+  int              runs;
+  int              limited;
+  int              lead;
+  int              body;
+  int              tail;
+  longint unsigned shown;
+
+  cfg = default_cfg();
+  runs = 60;
+  limited = 0;
+  lead = rng_range(1, 4);
+  body = rng_range(3, 6);
+  tail = rng_range(0, 3);
+  prog = new();
+  for (int i = 0; i < lead; i++) void'(prog.plain_bundle(cfg));
+  setup = prog.loop_setup(cfg, rng_range(2, 5), 1'b1);
+  first = prog.bundles.size();
+  for (int i = 0; i < body; i++) void'(prog.plain_bundle(cfg));
+  setup.loop_body = prog.bundles.size() - first;
+  fall = prog.plain_bundle(cfg);
+  fall.wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
+  after = prog.plain_bundle(cfg);
+  for (int i = 0; i < tail; i++) void'(prog.plain_bundle(cfg));
+  b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+  b.target_index = 0;
+  prog.main_count = prog.bundles.size();
+  prog.place(TCM_BASE + 32'h3400 + 2 * rng_range(0, 7));
+
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.watchdog_limit = 1000;
+  loop_bring_up(1'b1);
+  from = 0;
+  for (int n = 0; n < runs; n++) begin
+    u_core.resolve_min = rng_range(17, 30);
+    u_core.resolve_max = u_core.resolve_min;
+    restart_wait_presented(setup.addr, from, index);
+    repeat (rng_range(0, 1)) @(posedge clk);
+    u_core.pulse_wake();
+    restart_wait_presented(fall.addr, index + 1, index);
+    shown = u_core.present_log[index].cycle;
+    if (u_core.present_log[index - 1].cycle + 1 < shown) limited++;
+    restart_wait_presented(after.addr, index + 1, index);
+    if (u_core.present_log[index].cycle != shown + 3) begin
+      tb_fail($sformatf("run %0d: W presented in cycle %0d, the bundle after it in %0d, expected %0d", n, shown,
+                        u_core.present_log[index].cycle, shown + 3));
+    end
+    from = index + 1;
+  end
+
+  u_core.auto_wake = 1'b1;
+  run_until_checked(u_core.checked + 20);
+  check_loop_predictions("wake_limit_fall_through");
+  stop_core();
+  repeat (4) @(posedge clk);
+  tb_measure("wake_limit_fall_through_runs", $sformatf("%0d", runs));
+  tb_measure("wake_limit_fall_through_held_by_limit", $sformatf("%0d", limited));
+  if (limited == 0) tb_fail("the in-flight limit never held W after the replay");
 endtask

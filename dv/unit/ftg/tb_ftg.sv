@@ -59,6 +59,7 @@ module tb_ftg;
   logic                      oldest_valid;
   pred_ckpt_t                oldest_ckpt;
   logic                      hold;
+  logic                      limit_hold;
   logic                      lbuf_en;
   logic                      park_defer;
   logic                      park_deferred;
@@ -116,6 +117,7 @@ module tb_ftg;
       .i_loop_park        (loop_park),
       .i_loop_release   (loop_release),
       .i_park_defer       (park_defer),
+      .i_limit_hold       (limit_hold),
       .o_held             (held),
       .o_parked           (parked),
       .o_park_deferred    (park_deferred),
@@ -505,7 +507,7 @@ module tb_ftg;
   task automatic check_outputs();
     m_t_attr[0] = model_attr(m_t_pkt);
     m_t_attr[1] = model_attr(m_t_pkt + 1);
-    e_deferring = m_defer && !(m_defer_seen && !hold);
+    e_deferring = m_defer && !(m_defer_seen && !hold && !limit_hold);
     e_t_valid = m_t_valid && (!m_parked || ((wake || m_pending) && !e_deferring)) && !hold;
     e_kill = m_pred_valid && m_pred.exit_valid;
     if (park_deferred !== e_deferring || wake_pending !== m_pending || x_lpred !== m_x_lpred) begin
@@ -651,7 +653,7 @@ module tb_ftg;
       bit given_back;
       bit defer_begin;
       bit released;
-      defer_begin = m_defer && m_defer_seen && !hold;
+      defer_begin = m_defer && m_defer_seen && !hold && !limit_hold;
       released = m_parked && (wake || m_pending) && !e_deferring;
       if (wait_resolved) begin
         if (m_wait_id[0] == m_park_id) m_park_id = -1;
@@ -719,7 +721,7 @@ module tb_ftg;
     if (restart_valid) begin
       m_defer = fix_valid && fix.park && m_started && !exe_valid && park_defer;
       m_defer_seen = m_defer && hold;
-    end else if (m_defer && m_defer_seen && !hold) begin
+    end else if (m_defer && m_defer_seen && !hold && !limit_hold) begin
       m_defer = 0;
       m_defer_seen = 0;
     end else if (m_defer && hold) begin
@@ -933,13 +935,16 @@ module tb_ftg;
     oldest_valid = 0;
     oldest_ckpt = '0;
     hold = 0;
+    limit_hold = 0;
     x_move = 0;
     x_bundle = '0;
   endtask
 
   task automatic random_inputs();
     bit held_before;
-    held_before = hold;
+    bit limit_before;
+    held_before  = hold;
+    limit_before = limit_hold;
     idle_inputs();
     exe_valid = ($urandom_range(999) < w_exe * 10);
     exe = random_restart(0);
@@ -972,6 +977,8 @@ module tb_ftg;
     oldest_ckpt = random_ckpt();
     // replay holds come in runs
     hold = held_before ? ($urandom_range(99) < 85) : ($urandom_range(999) < w_hold * 10);
+    // so do stops at the in-flight limit
+    limit_hold = limit_before ? ($urandom_range(99) < 70) : ($urandom_range(99) < 3);
     x_move = ($urandom_range(99) < 50);
     x_bundle = random_x_bundle();
     if ($urandom_range(199) == 0) lbuf_en = !lbuf_en;
@@ -1459,10 +1466,11 @@ module tb_ftg;
   // replay cycle or in one of the first three cycles of the park.
   localparam int REPLAY_CYCLES = 6;
 
-  task automatic replay_wake_case(bit latch_before, int wake_at, int redirect_at);
+  task automatic replay_wake_case(bit latch_before, int wake_at, int redirect_at, int limit_cycles);
     pc_t base_pc;
     bit  expect_latch;
     bit  redirected;
+    bit  limit_pending;
     base_pc = {WINDOW_PKT + 28'd60, 3'd0};
     redirected = 0;
     // a wake in the first parked cycle releases the park, so a redirect from then on gives it back
@@ -1517,10 +1525,24 @@ module tb_ftg;
       redirected = exe_valid;
     end
 
-    // the park begins in the first cycle without the hold
+    // The in-flight limit can keep the fall-through from being presented after the replay, and
+    // the park waits for that too.
+    for (int i = 0; (i < limit_cycles) && !redirected; i++) begin
+      next_edge();
+      if (i == 0) limit_pending = wake_pending;
+      hold = 0;
+      limit_hold = 1;
+      wake = 0;
+      step(0);
+      expect_true(park_deferred && !t_valid && (wake_pending == limit_pending),
+                  "park deferred and wake kept while the in-flight limit holds");
+    end
+
+    // the park begins in the first cycle in which the bundle is presented
     for (int i = 1; (i <= 3) && !redirected; i++) begin
       next_edge();
       hold = 0;
+      limit_hold = 0;
       wake = (wake_at == 4) && (i == 1);
       exe_valid = (redirect_at == i);
       exe_redirect = exe_valid;
@@ -1549,7 +1571,9 @@ module tb_ftg;
     for (int latch_before = 0; latch_before < 2; latch_before++) begin
       for (int wake_at = -1; wake_at <= 4; wake_at++) begin
         for (int redirect_at = 0; redirect_at <= 3; redirect_at++) begin
-          replay_wake_case(latch_before[0], wake_at, redirect_at);
+          for (int limit_cycles = 0; limit_cycles <= 2; limit_cycles += 2) begin
+            replay_wake_case(latch_before[0], wake_at, redirect_at, limit_cycles);
+          end
         end
       end
     end
