@@ -635,3 +635,21 @@ Review of loops, the cache and the external path
        one in ``target_second`` or ``target_third``, and none on the current
        one. The aligner unit tests pass on the old predecode, because their
        8 KiB memory never reaches those addresses.
+   * - R4-18
+     - A wait bundle that is the fall-through of a replay, reached with 16
+       bundles unresolved after the last replayed bundle is delivered, and a
+       wake latched during the replay. The in-flight limit keeps
+       ``o_bundle_valid`` low, so the wait bundle is first presented later,
+       but the FTG began the deferred park as soon as the replay hold ended.
+       The latched wake released it there and the successor came up to two
+       cycles early (``wake_stress`` seed 90031 on the nodecomp build).
+     - medium
+     - The FTG also defers the park while the in-flight queue is full
+       (``i_limit_hold``), so the park begins at the first presentation. The
+       specification says under Wait bundles in replay that the limit delays
+       the park.
+     - ``wake_limit_fall_through``, ``unit/ftg/replay_wake``,
+       ``unit/ftg/random``, ``wake_stress`` seed 90031
+     - ``wake_limit_fall_through`` (all three seeds), ``unit/ftg/replay_wake``
+       and ``unit/ftg/random.1`` fail on the FTG before the change and pass
+       with it. ``formal ftg_wake`` passes with the new input left free.

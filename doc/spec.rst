@@ -673,9 +673,11 @@ A wait bundle that is the fall-through bundle of a replay is fetched, but its pa
 begins in the cycle in which it is first presented, after the replay, as if it had been
 cut two cycles before. A wake during the replay, or while the loop-end bundle that
 starts the replay is still in D, is therefore latched, and the park uses the latched
-wake in its first parked cycle. The successor of the wait bundle is then presented
-three cycles after the wait bundle is first presented, or in the cycle after it is
-accepted if that is later. For example, with decode always ready, a replay whose last
+wake in its first parked cycle. While 16 bundles are unresolved the wait bundle is not
+presented, so the in-flight limit delays the start of its park as well, and a wake in
+that time is latched too. The successor of the wait bundle is then presented three
+cycles after the wait bundle is first presented, or in the cycle after it is accepted
+if that is later. For example, with decode always ready, a replay whose last
 bundle is presented in cycle 50 presents the wait bundle in cycle 51 and its successor
 in cycle 54 when the wake came in cycle 51 or during the replay (in cycle 48, 49 or
 50, say), and in cycle w+3 for a wake in a cycle w after 51. A redirect that drops the

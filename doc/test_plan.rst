@@ -970,6 +970,17 @@ Wake stress
        bundle must release at once exactly when the specification leaves a
        wake in the latch. The timing model checks every bundle's cycle.
      - written
+   * - The in-flight limit delays the park of a wait bundle that is the
+       fall-through of a replay
+     - ``wake_limit_fall_through``
+     - Static mode, a buffered loop followed by a wait bundle and a plain
+       bundle, with resolves 17 to 30 cycles after delivery so that 16
+       bundles are often unresolved when the replay ends. One wake a lap comes
+       during the loop and is latched. The bundle after the wait bundle must
+       come three cycles after the wait bundle is first presented, and the
+       test fails if the limit never held the wait bundle after the replay.
+       The timing model checks every bundle's cycle.
+     - written
 
 Release bound
 -------------
