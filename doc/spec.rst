@@ -1172,7 +1172,11 @@ read, keeps ``o_qactive`` high, and is presented after the exit. A redirect or a
 front-end correction ends the join (see `Lookup`_), so such a read is dropped at the
 stop like any other, or in the cycle after the restart when the stop came first. On a park, every
 packet that could have joined a prefetch read is dropped with the correction, so no
-read is kept. On a zeroize, a dropped read is killed, so its four beats complete in
+read is kept. A latched wake can release the park in cycle s itself, and the successor
+is then looked up while reads are still being dropped, in cycle s, or in cycle s+1 for a
+read queued behind a line, which is dropped then even though the stop is over. Such a
+lookup does not join a read that is being dropped, so its line misses and is read on
+demand. On a zeroize, a dropped read is killed, so its four beats complete in
 the cache with the key fault, and a bundle waiting for it is delivered with the key
 fault. The prefetcher also forgets L during a park or a Q-Channel stop, and it
 starts again at L+1 of the first lookup made in the last stopped cycle or later, with

@@ -157,6 +157,9 @@ module gsi_icache
   logic       [  XREADS-1:0]                               req_join;
   logic       [  XREADS-1:0]                               req_gate;
   logic       [  XREADS-1:0]                               stop_drop;
+  logic       [  XREADS-1:0]                               park_gone;
+  logic       [  XREADS-1:0]                               late_drop_r;
+  logic       [  XREADS-1:0]                               late_drop_nxt;
 
   // lookup in A
   line_addr_t [         1:0]                               lane_line;
@@ -452,6 +455,17 @@ module gsi_icache
                     (fb_free[2] || fb_free[3] || nx_free[2] || nx_free[3]);
   assign o_pf_done = i_pf_valid && (pf_present || pf_alloc);
 
+  // A latched wake releases a park in its first parked cycle, so the successor is looked up while
+  // the stop still drops the prefetch reads not on AR. Those reads are hidden from the lookup,
+  // which then misses, because a packet that joined one would wait for beats of the ID's next
+  // read. The mask uses only registered state to stay off the tag compare.
+  always_comb begin
+    for (int id = 0; id < XREADS; id++) begin
+      park_gone[id] = (id >= DEMAND) &&
+                      ((i_pf_stop && fb_req_r[id] && !i_req_held[id]) || late_drop_r[id]);
+    end
+  end
+
   // line buffer state
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
@@ -460,7 +474,8 @@ module gsi_icache
       for (int beat = 0; beat < LINE_BEATS; beat++) begin
         if (fb_bfault_r[id][beat] != FAULT_NONE) fb_clean[id] = 1'b0;
       end
-      fb_live[id] = fb_busy_r[id] && !fb_covered_r[id] && !fb_killed_r[id];
+      fb_live[id] = fb_busy_r[id] && !fb_covered_r[id] && !fb_killed_r[id] &&
+                    !(park_gone[id] && !nx_valid_r[id]);
       fb_free[id] = !fb_busy_r[id] && !fb_id_busy_r[id];
       fb_cover_now[id] = fb_busy_r[id] && inv_valid_r &&
                          (inv_r.inv_all || (inv_r.inv_line && (fb_read_r[id].line == inv_r.line)));
@@ -480,7 +495,7 @@ module gsi_icache
   // next reads
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
-      nx_live[id] = nx_valid_r[id] && !nx_covered_r[id] && !nx_killed_r[id];
+      nx_live[id] = nx_valid_r[id] && !nx_covered_r[id] && !nx_killed_r[id] && !park_gone[id];
       nx_free[id] = (id >= DEMAND) && !fb_id_busy_r[id] && fb_busy_r[id] && fb_full[id] &&
                     !nx_valid_r[id];
       nx_alloc[id] = pf_alloc && pf_next && (pf_id == xid_t'(id));
@@ -497,7 +512,7 @@ module gsi_icache
 
   // Prefetch stops. A request that the port is holding on AR stays, a killed one takes the kill
   // path, and any other is dropped. A Q-Channel stop keeps a read that the fetch waits for, but a
-  // park has already dropped every packet that could wait.
+  // park keeps none, and no lookup can join a read that it drops.
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
       req_killed[id] = nx_valid_r[id] ? (nx_killed_r[id] || nx_kill_now[id]) :
@@ -512,14 +527,25 @@ module gsi_icache
         end
       end
       req_gate[id] = (id >= DEMAND) && !i_req_held[id] &&
-                     (i_pf_stop || req_killed[id] || (!i_run && !req_wanted[id]));
+                     (i_pf_stop || late_drop_r[id] || req_killed[id] ||
+                      (!i_run && !req_wanted[id]));
       // A read that moves into its buffer in this cycle is dropped in the next one instead, which
-      // keeps the move off the lookup compare.
+      // keeps the move off the lookup compare. That drop is kept when the stop ends in between.
+      late_drop_nxt[id] = (id >= DEMAND) && i_pf_stop && fb_req_r[id] && !i_req_held[id] &&
+                          !req_killed[id] && nx_move[id];
       stop_drop[id] = (id >= DEMAND) && fb_req_r[id] && !i_req_held[id] && !req_killed[id] &&
-                      !nx_move[id] && (i_pf_stop || (!i_run && !req_wanted[id] && !req_join[id]));
+                      !nx_move[id] && (i_pf_stop || late_drop_r[id] ||
+                                       (!i_run && !req_wanted[id] && !req_join[id]));
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_drop_r <= '0;
+    end else begin
+      late_drop_r <= late_drop_nxt;
+    end
+  end
 
   // line writer: one line at a time, halves in cycles the fetch leaves the macro free
   always_comb begin

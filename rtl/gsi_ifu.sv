@@ -277,6 +277,11 @@ module gsi_ifu
   loop_stack_t               x_lpred;
   logic                      wake_pending;
   logic                      wake_clear;
+  logic                      prefetch_parked;
+
+  // The latched wake releases the FTG's park in its first parked cycle without a wake on the
+  // port, so the prefetch stop takes that cycle as the last one parked.
+  assign prefetch_parked = parked && !(wake_pending && !park_deferred);
 
   // X counts even in the redirect cycle, when raw_valid is already low.
   assign oldest_valid = out_valid || x_held || front_valid;
@@ -581,7 +586,7 @@ module gsi_ifu
       .o_demand_waiting (demand_waiting),
       .i_flush          (flush),
       .i_park           (fix_restart_valid && fix_restart.park),
-      .i_parked         (parked),
+      .i_parked         (prefetch_parked),
       .i_wake           (i_wake),
       .i_lookup         (xip_lookup),
       .i_lookup_pkt     (xip_pkt),
@@ -648,7 +653,7 @@ module gsi_ifu
     assign unused_xip = ^{prefetch_en, cache_lock, cache_inv_valid, cache_inv, key_write_valid,
                           key_write, zeroize, xip_run, xip_lookup, xip_pkt, xip_next, xip_attr,
                           xip_entry,
-                          xip_drop, xip_restart,
+                          xip_drop, xip_restart, prefetch_parked,
                           i_m_arready, i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast, i_m_rvalid,
                           KEYSTREAM_EN};
   end

@@ -1372,6 +1372,57 @@ module tb_icache;
     issue_percent = 60;
   endtask
 
+  // A latched wake releases a park in its first stopped cycle, and the successor is looked up in
+  // that cycle while the stop drops the prefetch read not yet on AR. The lookup must miss and read
+  // the line itself, because the dropped read never brings its beats.
+  task automatic test_park_release();
+    line_addr_t line;
+    issue_percent = 0;
+    line = pool_line(47, 0);
+    offer(line);
+    idle(2);
+    expect_shown(2, 1'b1, "before the park");
+    pf_stop = 1'b1;
+    do_lookup({line, 1'b0}, 1'b1);
+    pf_stop = 1'b0;
+    issue_percent = 100;
+    wait_quiet();
+    expect_reads(line, 1, "looked up in the first stopped cycle");
+    do_lookup({line, 1'b0}, 1'b1);
+    wait_quiet();
+    expect_reads(line, 1, "installed by the demand read");
+  endtask
+
+  // The same release with the prefetch read still held on AR from before the stop. The read stays,
+  // and the lookup of its line joins it.
+  task automatic test_park_release_held();
+    line_addr_t line;
+    issue_percent = 0;
+    line = pool_line(48, 0);
+    offer(line);
+    idle(1);
+    req_held[2] = 1'b1;
+    pf_stop = 1'b1;
+    do_lookup({line, 1'b0}, 1'b1);
+    idle(2);
+    #1;
+    issue_percent = 100;
+    @(negedge clk);
+    #1;
+    while (reads[2].state != READ_ISSUED) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    req_held[2] = 1'b0;
+    issue_percent = 0;
+    idle(2);
+    pf_stop = 1'b0;
+    issue_percent = 100;
+    wait_quiet();
+    expect_reads(line, 1, "held read joined in the first stopped cycle");
+  endtask
+
   // Two complete prefetched lines wait for the line writer, which the fetch keeps busy. A third
   // prefetch still gets an ID, its beats wait in the port, and lookups of the old line and of the
   // new one both get their own bytes.
@@ -1493,6 +1544,8 @@ module tb_icache;
       "defer": test_defer();
       "prefetch": test_prefetch();
       "prefetch_stop": test_prefetch_stop();
+      "park_release": test_park_release();
+      "park_release_held": test_park_release_held();
       "prefetch_next": test_prefetch_next();
       "random": test_random(20000);
       "random_restart": test_random(20000, 3);
