@@ -635,3 +635,29 @@ Review of loops, the cache and the external path
        one in ``target_second`` or ``target_third``, and none on the current
        one. The aligner unit tests pass on the old predecode, because their
        8 KiB memory never reaches those addresses.
+   * - R4-18
+     - A wait-for-frame bundle in encrypted external code whose park is
+       released by the latched wake in its first parked cycle
+       (``loop_random`` seed 97005). The successor was looked up in that
+       cycle and the next while the prefetch stop was still dropping reads
+       not yet on AR, here a read of ID 3 that had just moved out of its
+       queue. A lookup joined it, the read was dropped, and ID 3 then read
+       line 0x1004A0, whose first word was delivered as the last slot of the
+       bundle at 0x100478 without a fault. The stop also lasted one cycle
+       past a release by the latch.
+     - high
+     - A lookup cannot join a prefetch read that the park stop drops in
+       that cycle or, for a read that has just left its queue, in the next
+       one, so its line misses and is read on demand. The mask is built
+       from registered state only and stays off the tag compare. A read
+       that has left its queue is dropped in the next cycle even when the
+       stop has ended by then, and the stop ends after a release by the
+       latched wake.
+     - ``loop_random`` seed 97005, ``unit/icache/park_release``
+     - Both fail on the design before the change, with the assertion
+       ``a_park_stop_has_no_join``, and pass with it. The ``xip``,
+       ``prefetch``, ``loop_random``, quiesce, wake and sleep tests, the
+       cache and external port unit tests, the formal jobs ``xip_defer``,
+       ``xip_ids`` and ``xip_install``, the seven cache mutants whose lines
+       moved, ``make lint`` and ``make synth`` were run on the change. A read still held by ARREADY low can still be joined in the
+       release cycle (``unit/icache/park_release_held``, listed as known).
