@@ -1063,9 +1063,11 @@ module gsi_icache
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_pf_stop && fb_req_r[id] && !i_req_held[id] && !req_killed[id] && !nx_move[id]) |=>
         !fb_req_r[id]);
+      // A read held on AR from before the stop goes on the bus, so a lookup in the release cycle
+      // may join it.
       a_park_stop_has_no_join :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_pf_stop && fb_req_r[id]) |-> !req_join[id]);
+        (i_pf_stop && fb_req_r[id] && !i_req_held[id]) |-> !req_join[id]);
       a_next_behind_full_line :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (nx_valid_r[id] && fb_busy_r[id]) |-> fb_full[id]);
