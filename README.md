@@ -135,42 +135,42 @@ report their own figures.
 | Bubbles per BTB-predicted taken branch | exactly 1 for every alignment | 1 over 64 pairs of branch end and target offset, and 1 for taken transfers between the TCM and cache hits with the FTQ empty and full | `make test` (`btb_bubble`, `xip_cache_timing`) |
 | Zero loop overhead, N bundles run M times | exactly N x M cycles at every nesting level | 0 extra cycles at depth 1, 2 and 3 for N from 1 to 64, 65,535 cycles for a one-bundle loop with count 65,535, also for loops in cached code | `make test` (`loop_zero_overhead`) |
 | Loops run from fetch | 1 bubble at every loop-back | 1 bubble at every loop-back, the first included, plus the 2 bubbles of the setup that the specification gives | `make test` (`loop_from_fetch`, `loop_shared_end`) |
-| Wake to first TCM bundle | exactly 3 cycles | 3 cycles, also with a latched wake, in replay, after a replay, with the Q-Channel stopped, with reads outstanding, and with wakes and redirects in any cycle around wait bundles at every place in loops of every kind | `make test` (`wake`, `loop_wait`, `wake_after_replay`, `quiesce_wake`, `xip_quiesce_wake`, `loop_restart_wake`, `wake_stress`, `wake_stress_body`, `wake_replay_pairs`) |
+| Wake to first TCM bundle | exactly 3 cycles | 3 cycles, also with a latched wake, in replay, after a replay, with the Q-Channel stopped, with reads outstanding, and with wakes and redirects in any cycle around wait bundles at every place in loops of every kind | `make test` (`wake`, `loop_wait`, `wake_after_replay`, `quiesce_wake`, `xip_quiesce_wake`, `loop_restart_wake`, `wake_stress`, `wake_stress_body`, `wake_replay_pairs`, `wake_restart_fall_through`, `wake_limit_fall_through`) |
 | Cycles that decryption adds to a sequential external miss whose first beat returns 8 or more cycles after the request | 0 | 0 for first-beat latencies of 8 to 28 cycles, prefetch off and on | `make test` (`xip_decrypt_latency`) |
 | Cycle of every bundle in the TCM-only static mode | the timing model's cycle | every bundle on the model's cycle, with backpressure, redirects, wakes, loops of every kind and `CTRL.LBUF_EN` written in every cycle of a loop | `make test` (`static_timing`, `loop_static`, `lbuf_en_live`, `wake_stress`) |
-| Returns mispredicted after interrupts with nothing unresolved | 0 | 0 wrong return addresses of about 840 to 1,030 returns a seed; a return whose BTB entry another call evicted is counted apart (at most 1 in 100 allowed): 0 in seven seeds and 4 of 841 in the one whose calls share a BTB set with the return | `make test` (`interrupt_returns`) |
+| Returns mispredicted after interrupts with nothing unresolved | 0 | 0 wrong return addresses in 841 to 1,029 returns a seed (17 seeds). A return that runs on sequentially is accepted only where a replay of the trained transfers through the BTB's replacement rule has lost its entry: 10 of 900 in seed 75111, 4 of 928 in seed 95124, 0 in the rest, and 0 that the replay does not explain | `make test` (`interrupt_returns`) |
 | Fetch while the loader writes the other bank or the same bank, INCR and WRAP bursts | no fetch cycle lost | 1.0000 bundle a cycle in every case | `make test` (`loader_other_bank`, `loader_same_bank`, `loader_wrap`) |
 | Prefetch handshakes on AR after a park, a Q-Channel request or a zeroize | none from the stopped cycle that the specification gives | none in 48 trials of each stop with the prefetch reads allocated, presented and issued | `make test` (`prefetch_stop_sleep`, `prefetch_stop_wait`, `prefetch_stop_qchannel`, `prefetch_stop_zeroize`) |
 | Straight external code from a cold cache, first-beat latency 8 and 16 cycles, plaintext and encrypted | no target; the bus allows 0.769 bundles a cycle for this mix | 0.307 demand reads a line, 0.522 and 0.360 bundles a cycle (5.43 and 3.75 bytes a cycle) | `make test` (`prefetch_ahead`, `xip_straight_rate`) |
-| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | -4.4 ps, missed, from `i_exe_valid` into the FTG's T checkpoint (`u_ftg.t_ckpt_r`); see the known issues | `make synth` |
-| Worst setup slack, 8 KiB-bank build | 0 ps or more | +66.2 ps, from the FTG's T register into the TCM loader's read address (`u_tcm.ra_r`) | `make synth SYNTH_BUILD=full8k` |
-| Cells, area and memories of the full build | | 247,996 cells, 85,890 um2, 32 x fakeram_256x128 for the TCM, 4 x fakeram_256x128 for the cache data and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, dictionary, cache tags and BTB stay in flops | `make synth` |
-| Synthesized full design against its RTL | equal | equal, 247,996 cells with the 37 macros compared at their pins, on the netlist of the final RTL | `make synth-lec` |
-| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.93% of lines and 99.77% of branches over 377 tests; by build, full 99.55% and 98.96%, nodecomp 99.06% and 98.15%, nokeystream 97.33% and 96.33%, tcmonly 98.52% and 98.12%, full8k 92.96% and 90.10%, unit testbenches 98.80% and 98.26%; 24 exclusions with reasons; 1,640 s with 8 jobs on a loaded machine | `make coverage` |
+| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | +120.1 ps, from the aligner's raw register into the FTG loop predictor (`u_ftg.u_lpred.x_lpred_r`) | `make synth` |
+| Worst setup slack, 8 KiB-bank build | 0 ps or more | +118.2 ps, from the cache's line ID into the aligner's occupancy (`u_fetch.u_aligner.occ_r`) | `make synth SYNTH_BUILD=full8k` |
+| Cells, area and memories of the full build | | 249,570 cells, 85,939 um2, 32 x fakeram_256x128 for the TCM, 4 x fakeram_256x128 for the cache data and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, dictionary, cache tags and BTB stay in flops | `make synth` |
+| Synthesized full design against its RTL | equal | equal, 249,570 cells with the 37 macros compared at their pins, on the netlist of the final RTL | `make synth-lec` |
+| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.93% of lines and 99.77% of branches over 392 tests; by build, full 99.55% and 98.96%, nodecomp 99.40% and 98.38%, nokeystream 97.35% and 96.32%, tcmonly 98.53% and 98.11%, full8k 93.00% and 90.08%, unit testbenches 98.81% and 98.26%; 24 exclusions with reasons; 1,047 s with 8 jobs | `make coverage` |
 | Cover points of the test plan | every point hit | every cover point hit | `make coverage` |
-| Formal proofs | every job passes | 15 of 15 pass in 139 s: 11 unbounded (k-induction or PDR), 4 bounded (aligner 8 and 7 cycles, `keystream_reuse` 24, `xip_defer` 40); the properties and sizes are in the test plan | `make formal` |
+| Formal proofs | every job passes | 15 of 15 pass in 113 s: 11 unbounded (k-induction or PDR), 4 bounded (aligner 8 and 7 cycles, `keystream_reuse` 24, `xip_defer` 40); the properties and sizes are in the test plan | `make formal` |
 | Planted faults (64 rows of `dv/mutants/mutants.tsv`) | every row killed or proved equivalent, at most two waived | 59 killed, 3 proved equivalent (M24 and M57 with eqy, M47 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
 | Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | every control output known and idle from the first reset edge, and smoke passes against the reference model, on the netlist of the final RTL | `make gls` |
-| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | all 13 units pass on the final RTL, worst setup +65.2 ps (cache, WC), worst hold +12.6 ps (loop control, BC) | `make pnr` |
-| Protocol models | each under 5 minutes | 902,907 and 15,284 states, no error, about 40 s in all (not run again on the final RTL; the protocol they model did not change) | `make model` |
+| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | all 13 units pass on the final RTL, worst setup +56.0 ps (cache, WC), worst hold +12.2 ps (loop control, BC), 30 minutes with `make -j3 pnr` | `make pnr` |
+| Protocol models | each under 5 minutes | 902,907 and 15,284 states, no error, 36 s and 12 s | `make model` |
 
 The layout figures of each unit (`make pnr`, with the budgets of `make pnr-budgets`):
 
 | Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
-| regs | 2,179 | 267.2 | +378.1 | +40.0 | +483.2 | +38.5 |
-| ftg (BTB 16 sets a bank) | 41,421 | 5,522.1 | +233.7 | +37.5 | +358.7 | +18.2 |
-| btb (32 sets a bank) | 30,630 | 4,372.3 | +1098.3 | +91.4 | +1297.3 | +42.8 |
-| fetch | 36,068 | 4,478.5 | +159.4 | +38.2 | +302.7 | +27.0 |
-| tcm | 6,511 | 6,385.1 | +470.4 | +58.4 | +712.6 | +35.2 |
-| loop | 17,203 | 3,313.7 | +215.8 | +41.3 | +444.4 | +12.6 |
-| decomp (128 words) | 32,004 | 4,148.5 | +339.9 | +32.8 | +388.8 | +24.6 |
-| inflight | 42,331 | 5,949.4 | +336.2 | +39.2 | +414.5 | +34.8 |
-| icache | 49,569 | 12,066.1 | +65.2 | +84.4 | +452.4 | +39.1 |
-| prefetch | 1,699 | 204.0 | +515.2 | +29.2 | +544.1 | +35.6 |
-| xfetch | 7,650 | 950.1 | +231.8 | +30.9 | +332.9 | +24.1 |
-| keystream | 19,617 | 2,407.9 | +700.8 | +41.7 | +905.6 | +16.5 |
-| qchannel | 22 | 2.2 | +793.3 | +72.0 | +839.5 | +42.4 |
+| regs | 2,186 | 267.2 | +347.9 | +41.0 | +452.8 | +37.9 |
+| ftg (BTB 16 sets a bank) | 41,178 | 5,512.1 | +118.5 | +39.8 | +256.3 | +20.6 |
+| btb (32 sets a bank) | 30,460 | 4,366.7 | +1109.8 | +90.9 | +1252.6 | +42.1 |
+| fetch | 35,297 | 4,423.7 | +138.3 | +35.8 | +301.5 | +31.2 |
+| tcm | 6,947 | 6,423.1 | +443.0 | +52.8 | +626.2 | +35.6 |
+| loop | 15,818 | 3,197.7 | +285.8 | +52.4 | +487.9 | +12.2 |
+| decomp (128 words) | 31,633 | 4,124.8 | +365.8 | +34.1 | +402.9 | +24.6 |
+| inflight | 43,418 | 6,065.5 | +267.3 | +43.5 | +402.4 | +26.4 |
+| icache | 49,154 | 12,056.4 | +56.0 | +78.7 | +408.7 | +38.6 |
+| prefetch | 1,709 | 204.1 | +566.4 | +14.8 | +594.1 | +27.2 |
+| xfetch | 7,540 | 945.0 | +98.3 | +22.6 | +200.3 | +20.9 |
+| keystream | 19,451 | 2,390.5 | +578.7 | +43.7 | +846.7 | +19.3 |
+| qchannel | 22 | 2.2 | +748.3 | +67.1 | +794.5 | +42.4 |
 
 Every unit has all nets routed and no router DRC violation, and each routed netlist is proved equal
 to its RTL. Cells are counted after the flow's buffering, so the FTG, in-flight queue and cache end
@@ -182,33 +182,36 @@ which enters only through its two-flop synchronizer.
 ## Release status
 
 This is release 1.0. Every feature of the requirements is built, and on the final RTL lint, the
-tests, elaboration, planted faults, formal proofs, coverage, `make pnr` with its equivalence runs and
-`make gls` pass. No data corruption or hang is known. One target is missed: `make synth` on the
-full build ends 4.4 ps short of the clock, after four rounds of timing work, while the 8 KiB-bank
-build meets it and every unit of it is laid out with positive slack. The known issues below give
-that figure and the performance notes.
+tests, elaboration, planted faults, formal proofs, coverage, `make synth`, `make synth-lec`,
+`make pnr` with its equivalence runs and `make gls` pass, so every target of the requirements is
+met. A sweep of the random tests on new seeds found one fault that delivered wrong data (a park
+released by the latched wake let a lookup join a prefetch read that the park dropped) and one park
+begun early behind the in-flight limit. Both are fixed and have directed tests (design review R4-18
+and R4-19). No data corruption or hang is known now. The known issues below are performance notes
+and one check of the reference documents that their own S-box does not meet.
 
 ## What was run and what was not
 
-`.ci/run` passed on a clean clone with an empty HOME, on the commit that holds the final RTL and
-testbench, in 38 minutes on a machine that was also running layouts: lint, test (379 passed, 1 known
-failure, `model/strict_walsh`), elab, mutants, formal and coverage. The commits after it change only
-the port budgets, the design review, this README, and the FTG unit testbench, whose three one-cycle
-redirects of the wake cases now go through one task; its 8 tests pass in the simulator and the
-testbench passes Verilator's lint, but its Verilator build was not run again.
+`.ci/run` passed on a clean clone with an empty HOME, on the commit that holds the final RTL,
+testbench and port budgets, in 26 minutes on a machine that was also running layouts: lint, test
+(394 passed, 1 known failure, `model/strict_walsh`), elab, mutants, formal and coverage. Only this
+README changed after it. The FTG unit testbench runs its cycle model in one process, because
+Verilator copies a task into every call and its coverage build had grown to a 160 MB C++ file that
+took more than 8 GB to compile. The largest C++ file of any Verilator build is now 7 MB.
 
 Layout and netlist checks:
 
-- `make pnr` was run unit by unit: each of the 13 units as its own `make pnr-<unit>` call, several at
-  a time, then `scripts/check_layout.py` over all 13 and `make gls`, which is what the target runs in
-  sequence. Under `make -j` the flow's own makefile stops early with no rule for the floorplan SDC,
-  so the units must not be started from one parallel make.
+- `make -j3 pnr` laid out all 13 units from the final budgets, then ran `scripts/check_layout.py`
+  over them and `make gls` on the netlist of `make synth-lec`. The flow's own steps run in order
+  (`-j1`), because its makefile stops with no rule for the floorplan SDC under a parallel make.
 - The port budgets come from a synthesis that keeps each laid-out unit as its own module. Its worst
-  setup slack is +165.6 ps, where the flat synthesis of the same build gives +66.2 ps, so the two
-  netlists place their worst paths differently. Both are timed before layout, with ideal clocks.
+  setup slack is +216.0 ps by synthesis and +220.3 ps by the port timing, where the flat synthesis
+  of the same build gives +118.2 ps, so the two netlists place their worst paths differently. Both
+  are timed before layout, with ideal clocks.
 - The equivalence runs leave registers free (not paired one to one). KLayout DRC, LVS and IR drop
   were not run. The glue logic of the top level is checked by `make synth-lec` only, before layout.
-- `make model` was not run again; the protocols it models did not change.
+- `make model` was run on this tree. Its models are written by hand from the specification and do
+  not read the RTL.
 
 Limits of the checks:
 
@@ -221,14 +224,23 @@ Limits of the checks:
   its 300 s limit on a loaded machine. The harnesses read internal signals of the units, so a
   rename makes a job fail, never pass.
 - The FTG orders of `unit/ftg/release_record` are driven at the FTG's ports. Whether the whole
-  subsystem can produce them was argued, not proved. One case of a loop restart (the fall-through is
-  itself a wait bundle and parks again while the loop end is still held in D) has no directed test.
+  subsystem can produce them was argued, not proved. A redirect that drops two released wait bundles
+  at once, where the one-bit latch is set only once, has no directed test.
+  `wake_restart_fall_through` and the timing model take a loop restart that drops a released
+  fall-through to set the wake latch again, as a redirect does, which the specification implies but
+  does not state for that case.
+- The page-boundary phases of `static_timing` start their timing model at the boot redirect, so the
+  cycle of that redirect itself is not compared.
 - `interrupt_returns` checks the return stack only, so a wrong restore of the global history would
   not show there. `static_timing` crosses only from static pages into dynamic ones, because the
-  timing model has no rule for dynamic code. The dynamic phases of `wake_stress` bound a release by
-  four cycles after the wait bundle is accepted, looser than the specification's one cycle where no
-  loop restart is involved. `unit/predecode/target_sums` leaves out the refetch path, the packets
-  after a BTB-predicted exit, loop-backs from a loaded loop stack and setups taken by the loop buffer.
+  timing model has no rule for dynamic code. In the dynamic phases of `wake_stress` a release is
+  checked at the specification's cycle, except for a wait bundle that loops back on a level the
+  loop buffer can take, where the core cannot see whether a loop restart follows and the bound is
+  four cycles after the wait bundle is accepted (704 of 19,842 releases over the listed seeds). A
+  release by a latched wake is checked only for its latest cycle. The `interrupt_returns` replay of
+  the BTB counts an entry as gone if it was missing at any time between the last redirect and the
+  delivery, about a cycle wider than the rule. The predecode unit tests drive the late-prediction
+  inputs low, so a BTB exit reaches predecode only as found at the cut.
 - The external memory model can only check at the ports that a line is not read twice while its read
   is in flight, and any invalidate since the last redirect excuses a second read.
 - Every model of the testbench draws from one random source, so one seed gives different stimulus in
@@ -238,10 +250,13 @@ Limits of the checks:
 - The RTL assertions run from unknown values without the random two-state start only in runs made by
   hand (`unit/loop`, `loop_restart_wake`). CI always uses the random start, which is a trial feature
   of the simulator.
-- 940 runs of the random top-level tests on new seeds (20 on the full build and 5 on the others for
-  each) passed except one `interrupt_returns` seed, whose return the BTB had evicted; that seed is now
-  in the list and passes with the check that counts such returns apart. The sweep ran before the last
-  wake and timing changes and was not repeated.
+- A sweep of 17 random top-level tests ran 1,689 runs on new seeds on the tree before the last three
+  RTL changes. Four failed, and each seed is now in the list and passes: wrong data from the cache
+  after a park released by the latched wake (`loop_random` 97005, design review R4-19), a park begun
+  two cycles early behind the in-flight limit (`wake_stress` 90031, R4-18), and two testbench faults
+  (`interrupt_returns` 75111, `static_timing` 115003). The sweep was not repeated on the final RTL.
+  One fault in about 250 full-build `loop_random` runs shows that the listed seeds alone would be
+  unlikely to catch a return of it, which is why `unit/icache/park_release` tests it directly.
 - Planted faults M20 and M45 are waived with their reasons in the table.
 - The Verilator builds compile the design at `-O1` and the testbench code that waits at `-O0`. The
   full top-level testbench took 14 to 23 minutes to build with 2 jobs on a loaded machine.
@@ -251,17 +266,12 @@ Limits of the checks:
 Each line is a target that is missed or a performance note, with its reason.
 `dv/tests/known_issues.txt` lists the tests that fail and do not fail CI.
 
-- `make synth` misses its target on the full build by 4.4 ps, on the path from `i_exe_valid` through
-  the redirect restore into the FTG's T checkpoint (`u_ftg.t_ckpt_r`). The 8 KiB-bank build meets it
-  with +66.2 ps. Four rounds of timing work were made: registered BTB training, the in-flight
-  queue's oldest entry in registers, a one-hot FTQ select and the cache's second lookup address
-  from the first candidate's own entry; then restart states finished before the late execute
-  selects and the loop stack put in the FTG's form before the redirect picks it; then
-  parallel-prefix predecode sums, a registered address after each bundle and an FTQ pointer picked
-  by the late allocation; then the packets after a restart's target summed at their source and the
-  loop restart's park record found before the redirect gates it. The best full-build figure was
-  +249.2 ps on an earlier tree, and +27.1 ps on the tree before the last wake fixes. Results move by
-  150 to 300 ps between runs of nearly the same text, all before layout with ideal clocks.
+- Synthesis results move by 100 to 300 ps between runs of nearly the same text, all before layout
+  with ideal clocks. The full build missed its target by 4.4 ps until the FTG's next block was
+  formed without the execute restart, which now picks its state in the last mux level, and its
+  figure went to +243.4 ps. The two later fixes gave +129.1 and +118.2 ps each and +120.1 ps
+  together, while a logically equal first form of the cache fix's top-level change gave -49.2 ps.
+  The FTG's late execute paths (`parked_r`, `wait_used_r`, `t_ckpt_r`) are the ones to watch.
 - The strict single-bit Walsh check of the S-box (`model/strict_walsh`) fails, because the reference
   documents ask for a coefficient of plus or minus 4 for every single-bit mask pair and the paper's
   own S-box gives 0 for 8 of the 16 pairs. The bound of 4 holds and is checked.
