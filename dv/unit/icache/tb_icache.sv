@@ -1232,6 +1232,20 @@ module tb_icache;
     end
   endtask
 
+  // the port takes a held prefetch request, and the hold ends with the handshake
+  task automatic issue_held(int id);
+    issue_percent = 100;
+    @(negedge clk);
+    #1;
+    while (reads[id].state != READ_ISSUED) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    req_held[id] = 1'b0;
+    issue_percent = 0;
+  endtask
+
   task automatic test_prefetch_stop();
     line_addr_t line;
 
@@ -1265,16 +1279,7 @@ module tb_icache;
       expect_shown(2, 1'b1, "held through the park");
     end
     // The handshake comes while the request is held, and the hold ends with it.
-    issue_percent = 100;
-    @(negedge clk);
-    #1;
-    while (reads[2].state != READ_ISSUED) begin
-      @(negedge clk);
-      #1;
-    end
-    @(negedge clk);
-    req_held[2] = 1'b0;
-    issue_percent = 0;
+    issue_held(2);
     idle(4);
     pf_stop = 1'b0;
     issue_percent = 100;
@@ -1406,16 +1411,7 @@ module tb_icache;
     do_lookup({line, 1'b0}, 1'b1);
     idle(2);
     #1;
-    issue_percent = 100;
-    @(negedge clk);
-    #1;
-    while (reads[2].state != READ_ISSUED) begin
-      @(negedge clk);
-      #1;
-    end
-    @(negedge clk);
-    req_held[2] = 1'b0;
-    issue_percent = 0;
+    issue_held(2);
     idle(2);
     pf_stop = 1'b0;
     issue_percent = 100;
