@@ -192,9 +192,10 @@ and one check of the reference documents that their own S-box does not meet.
 
 ## What was run and what was not
 
-`.ci/run` passed on a clean clone with an empty HOME, on the commit that holds the final RTL,
-testbench and port budgets, in 26 minutes on a machine that was also running layouts: lint, test
-(394 passed, 1 known failure, `model/strict_walsh`), elab, mutants, formal and coverage. The FTG unit testbench runs its cycle model in one process, because
+`.ci/run` passed on a clean clone with an empty HOME, on the commit before this README line, in 24
+minutes: lint, test (394 passed, 1 known failure, `model/strict_walsh`), elab, mutants, formal and
+coverage. It also passed in 26 minutes, with layouts running beside it, on the commit before a
+cleanup of the cache unit testbench. The FTG unit testbench runs its cycle model in one process, because
 Verilator copies a task into every call and its coverage build had grown to a 160 MB C++ file that
 took more than 8 GB to compile. The largest C++ file of any Verilator build is now 7 MB.
 
