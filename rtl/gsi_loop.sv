@@ -3,9 +3,12 @@
 // The first iteration of a buffered loop is written into the loop buffer as its bundles enter D,
 // and from its first loop-back the replay sequencer reads the buffer one cycle ahead of delivery
 // while the front end holds with the fall-through bundle in D. A loop-back that the front end did
-// not predict restarts the FTG from D at the loop start.
+// not predict restarts the FTG from D at the loop start. The capture writer, the replay sequencer
+// and the park and wake of replayed wait bundles are modules of their own, and this one holds the
+// stack, the presented bundle, the restart and the loop buffer macro between them.
 module gsi_loop
   import gsi_pkg::*;
+  import gsi_loop_pkg::*;
 (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -53,67 +56,43 @@ module gsi_loop
     output logic              o_replay_parked
 );
 
-  localparam int unsigned IDX_W = $clog2(LOOP_BUF_BUNDLES);
-  localparam int unsigned CNT_W = IDX_W + 1;
-
-  typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [1:0] level_t;
-
-  // loop buffer word
-  typedef struct packed {
-    lbuf_entry_t entry;
-    pc_t         seq_next;
-    logic        static_mode;
-  } lbuf_word_t;
 
   localparam int unsigned WORD_W = $bits(lbuf_word_t);
 
-  // wake wait after a wait bundle whose successor is replayed or follows a replay
-  typedef enum logic [2:0] {
-    GATE_NONE = 3'd0,
-    GATE_WAKE = 3'd1,
-    GATE_FTG  = 3'd2,
-    GATE_REL1 = 3'd3,
-    GATE_REL2 = 3'd4
-  } gate_e;
-
   // state
-  idx_t       [LOOP_LEVELS-1:0] start_idx_r;
+  lbuf_idx_t  [LOOP_LEVELS-1:0] start_idx_r;
   logic                         stop_r;
   pc_t                          d_seq_next_r;
+  logic                         cfg_hit;
 
+  // Nets from the capture writer and the replay sequencer keep the names of the registers that
+  // drive them.
   logic                         cap_valid_r;
   logic                         capturing_r;
   level_t                       cap_root_r;
-  cnt_t                         wr_idx_r;
-  cnt_t                         del_idx_r;
-  logic                         pend_r;
-  idx_t                         pend_idx_r;
+  lbuf_cnt_t                    del_idx_r;
   ghr_t                         cap_ghr_r;
   ras_ptr_t                     cap_ras_ptr_r;
   pc_t                          cap_ras_top_r;
 
   logic                         rep_r;
-  idx_t                         rep_idx_r;
-  gate_e                        gate_r;
+  lbuf_idx_t                    rep_idx_r;
+  lbuf_gate_e                   gate_r;
   logic                         gate_hold_r;
   logic                         gate_buf_r;
-  idx_t                         gate_idx_r;
+  logic                         gate_wait_r;
   pc_t                          gate_pc_r;
-  logic                         parked_prev_r;
-  logic                         cfg_hit;
 
   // loop buffer
   logic                         ram_en;
   logic                         ram_we;
-  idx_t                         ram_addr;
+  lbuf_idx_t                    ram_addr;
   lbuf_word_t                   ram_wdata;
   lbuf_word_t                   ram_rdata;
   logic                         rd_now;
-  idx_t                         rd_idx;
+  lbuf_idx_t                    rd_idx;
   logic                         wr_now;
-  logic                         hold_read;
 
   gsi_ram_sp #(
       .DEPTH(LOOP_BUF_BUNDLES),
@@ -194,13 +173,6 @@ module gsi_loop
   assign setup    = loop_slot_t'(cur.slot[cur_header.slots_m1]);
   assign back_any = back_mask != '0;
 
-  always_comb begin
-    for (int level = 0; level < LOOP_LEVELS; level++) begin
-      root_mask[level]    = (cap_root_r == level_t'(level));
-      capture_mask[level] = (level_t'(level) >= cap_root_r);
-    end
-  end
-
   // The nested buffered levels were captured with the root, so a capture dropped for its content
   // leaves every one of them to one loop restart and then to fetch.
   assign drop_mask = drop_capture ? capture_mask : '0;
@@ -256,13 +228,13 @@ module gsi_loop
   logic overflow;
   logic root_pops;
   logic next_buf;
-  idx_t next_idx;
+  lbuf_idx_t next_idx;
   logic fix_needed;
   logic arm_capture;
   logic is_wait;
-  pc_t  next_pc;
+  pc_t next_pc;
 
-  assign overflow = capturing_r && !rep_r && (del_idx_r >= cnt_t'(LOOP_BUF_BUNDLES));
+  assign overflow = capturing_r && !rep_r && (del_idx_r >= lbuf_cnt_t'(LOOP_BUF_BUNDLES));
 
   // An overflow found at a loop end drops the capture there, so that loop-back is not captured.
   assign overflow_mask = overflow ? capture_mask : '0;
@@ -284,7 +256,7 @@ module gsi_loop
         if (back_mask[level]) next_idx = start_idx_r[level];
       end
     end else if (rep_r && !back_any && !root_pops &&
-                 (!capturing_r || (cnt_t'(next_idx) < del_idx_r))) begin
+                 (!capturing_r || (lbuf_cnt_t'(next_idx) < del_idx_r))) begin
       next_buf = 1'b1;
     end
   end
@@ -307,16 +279,16 @@ module gsi_loop
   assign next_pc = back_any ? back_target : cur_seq_next;
 
   // delivery
-  logic                   deliver;
-  idx_t [LOOP_LEVELS-1:0] start_idx_after;
-  logic                   setup_push;
-  logic                   new_capture;
-  logic                   inner_setup;
-  idx_t                   cur_idx;
+  logic                        deliver;
+  lbuf_idx_t [LOOP_LEVELS-1:0] start_idx_after;
+  logic                        setup_push;
+  logic                        new_capture;
+  logic                        inner_setup;
+  lbuf_idx_t                   cur_idx;
 
   assign deliver = i_deliver;
   assign deliver_ok = deliver && (cur_fault == FAULT_NONE);
-  assign cur_idx = rep_r ? rep_idx_r : idx_t'(del_idx_r);
+  assign cur_idx = rep_r ? rep_idx_r : lbuf_idx_t'(del_idx_r);
 
   assign setup_push = deliver_ok && is_setup;
   assign inner_setup = setup_push && cap_valid_r && (capturing_r || rep_r) && setup.buffered &&
@@ -393,36 +365,11 @@ module gsi_loop
   assign o_restart_valid      = i_exe_redirect || restart_loop;
   assign o_loop_restart_valid = restart_loop && !i_exe_redirect;
 
-  // replay sequencer and capture writes
-  logic                              rel_now;
-  logic                              wake_mine;
-  logic                              ftg_fell;
-  logic                              gate_read;
-  lbuf_word_t                        load_word;
-  lbuf_word_t                        pend_word;
-  logic                              load_write;
-  logic                              capturing_now;
-  logic                              root_done;
-  cnt_t                              wr_base;
-  logic                              gate_start;
-
-  // A replayed wait bundle parks the replay one cycle after the bundle before it is first
-  // presented, which is when a fetched one would be in X and park the FTG. From then on the wake
-  // and the FTG's latched wake are ours, and the successor follows three cycles after the release.
-  logic       [LOOP_BUF_BUNDLES-1:0] wait_at_r;
-  logic                              shown_before_r;
-  logic                              wait_window;
-  logic       [                 1:0] pre_rel_r;
-  logic                              gate_wait_r;
-  logic                              gate_next_wait;
-  logic                              gate_ahead;
-  logic                              second_window;
-  logic       [                 1:0] next_rel_r;
-  logic                              rel_first;
-  logic                              rel_second;
-  logic       [     LOOP_LEVELS-1:0] start_wait;
-  logic                              next_wait;
-  idx_t                              rep_next_idx;
+  // wait flags of the loop buffer rows
+  logic      [LOOP_BUF_BUNDLES-1:0] wait_at_r;
+  logic      [     LOOP_LEVELS-1:0] start_wait;
+  logic                             next_wait;
+  lbuf_idx_t                        rep_next_idx;
 
   // Every candidate successor reads its wait flag from a registered index and the loop-end match
   // only picks one of them, which keeps the match off the 64-way read on the way to the wake.
@@ -441,104 +388,6 @@ module gsi_loop
     end
   end
 
-  assign ftg_fell = parked_prev_r && !i_parked;
-
-  // A fetched wait bundle in D that still holds the FTG parked is older than the replayed one
-  // after it, so the wake goes to the FTG first. Once the FTG has left that park, a park it takes
-  // again is the deferred one of the fall-through, which is younger than the replayed one.
-  logic ftg_first;
-  logic ftg_freed_r;
-
-  assign ftg_first = is_wait && !rep_r && i_parked && !ftg_freed_r;
-  assign wait_window = (gate_r == GATE_NONE) && !stop_r &&
-      ((rep_r && is_wait) || (shown_before_r && next_buf && next_wait && !ftg_first));
-
-  // Two replayed wait bundles in a row can both be parked, because the second one's park begins
-  // one cycle after the first is presented. Once the first is released, the next wake belongs to
-  // the second, while the first still waits for decode or passes through the release gate.
-  assign gate_next_wait = gate_buf_r && gate_wait_r &&
-      ((gate_r == GATE_REL1) || (gate_r == GATE_REL2) || (gate_r == GATE_FTG));
-  assign gate_ahead = gate_next_wait && !((gate_r == GATE_FTG) && i_parked);
-  assign second_window = (gate_r == GATE_NONE) && !stop_r && rep_r && is_wait &&
-      (pre_rel_r != 2'd0) && shown_before_r && next_buf && next_wait;
-
-  // The same windows as above, with the loop-end match of the successor joined last, because the
-  // wake goes on to the FTG's park and its offer of a block.
-  logic gate_open;
-  logic cur_open;
-  logic next_open;
-
-  assign gate_open = (gate_r == GATE_WAKE) || (gate_ahead && (pre_rel_r == 2'd0));
-  assign cur_open = rep_r && is_wait && (pre_rel_r == 2'd0);
-  assign next_open = shown_before_r &&
-      ((pre_rel_r == 2'd0) ? !ftg_first : (rep_r && is_wait && (next_rel_r == 2'd0)));
-  assign wake_mine = !cfg_drop && (gate_open ||
-      ((gate_r == GATE_NONE) && !stop_r && (cur_open || (next_open && next_buf && next_wait))));
-  assign rel_now = wake_mine && (i_wake || i_wake_pending);
-  assign rel_second = rel_now && second_window;
-  assign rel_first = rel_now && !second_window;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_exe_redirect || deliver) begin
-      shown_before_r <= 1'b0;
-    end else if (cur_valid) begin
-      shown_before_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_exe_redirect || deliver) begin
-      ftg_freed_r <= 1'b0;
-    end else if (cur_valid && !rep_r && !i_parked) begin
-      ftg_freed_r <= 1'b1;
-    end
-  end
-
-  // The release of the second wait bundle moves to the first place when the first is delivered.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_exe_redirect) begin
-      pre_rel_r <= 2'd0;
-    end else if (deliver && is_wait && rep_r) begin
-      if (rel_second) begin
-        pre_rel_r <= 2'd1;
-      end else begin
-        pre_rel_r <= (next_rel_r != 2'd0) ? 2'd2 : 2'd0;
-      end
-    end else if (!(rep_r || wait_window || gate_next_wait)) begin
-      pre_rel_r <= 2'd0;
-    end else if (rel_first) begin
-      pre_rel_r <= 2'd1;
-    end else if (pre_rel_r != 2'd0) begin
-      pre_rel_r <= 2'd2;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_exe_redirect || deliver || !second_window) begin
-      next_rel_r <= 2'd0;
-    end else if (rel_second) begin
-      next_rel_r <= 2'd1;
-    end else if (next_rel_r != 2'd0) begin
-      next_rel_r <= 2'd2;
-    end
-  end
-
-  // Every replayed wait bundle joins the FTG's record of parks, so that a redirect that drops it
-  // after its release gives the wake back. A park released before its wait bundle is delivered
-  // joins at the release, because a redirect can drop the bundle before it is delivered. In a
-  // redirect cycle a wake is still ours, which is the wake taken first, and the FTG gives it back.
-  logic early_rel;
-
-  assign early_rel = rel_now && (gate_r != GATE_WAKE) &&
-      !(deliver && is_wait && rep_r && !rel_second);
-  assign o_loop_park = early_rel || (deliver_ok && rep_r && is_wait && (pre_rel_r == 2'd0));
-  assign o_loop_release = rel_now;
-
-  // A wait bundle that parks the FTG from X while a replay runs, or while the bundle in D will
-  // start one, is the fall-through of that replay, and its park waits until it is presented.
-  assign o_park_defer = rep_r || (cur_valid && !rep_r && in_capture) ||
-      ((gate_r != GATE_NONE) && gate_buf_r);
-
   // The successor select also reads rows not captured yet, where its result is not used. The flags
   // are reset so that such a read is never unknown.
   always_ff @(posedge i_clk) begin
@@ -549,121 +398,128 @@ module gsi_loop
     end
   end
 
-  assign gate_read = (gate_r == GATE_REL2) && gate_buf_r;
+  // capture writer
+  gsi_loop_capture u_capture (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg_write    (i_cfg_write),
+      .i_d_load       (i_d_load),
+      .i_d_load_bundle(i_d_load_bundle),
+      .i_d_bundle     (i_d_bundle),
+      .i_d_seq_next   (d_seq_next_r),
+      .i_deliver      (deliver),
+      .i_deliver_ok   (deliver_ok),
+      .i_exe_redirect (i_exe_redirect),
+      .i_cfg_drop     (cfg_drop),
+      .i_restart_loop (restart_loop),
+      .i_arm_capture  (arm_capture),
+      .i_new_capture  (new_capture),
+      .i_drop_capture (drop_capture),
+      .i_root_pops    (root_pops),
+      .i_is_xfer      (is_xfer),
+      .i_depth        (depth),
+      .i_pops         (pops),
+      .i_back_any     (back_any),
+      .i_back_level   (back_level),
+      .i_rep          (rep_r),
+      .i_rep_idx      (rep_idx_r),
+      .i_gate         (gate_r),
+      .i_rd_now       (rd_now),
+      .i_rd_idx       (rd_idx),
+      .o_cap_valid    (cap_valid_r),
+      .o_capturing    (capturing_r),
+      .o_cap_root     (cap_root_r),
+      .o_root_mask    (root_mask),
+      .o_capture_mask (capture_mask),
+      .o_del_idx      (del_idx_r),
+      .o_cap_ghr      (cap_ghr_r),
+      .o_cap_ras_ptr  (cap_ras_ptr_r),
+      .o_cap_ras_top  (cap_ras_top_r),
+      .o_wr_now       (wr_now),
+      .o_ram_en       (ram_en),
+      .o_ram_we       (ram_we),
+      .o_ram_addr     (ram_addr),
+      .o_ram_wdata    (ram_wdata)
+  );
 
-  // A fetched wait bundle whose park was released a while ago needs no gate.
-  assign gate_start = deliver_ok && !restart_loop && is_wait &&
-      ((rep_r && (pre_rel_r != 2'd2)) || (!rep_r && next_buf && (i_parked || ftg_fell)));
+  // replay sequencer
+  logic       rel_now;
+  logic       rel_first;
+  logic       wake_mine;
+  logic       ftg_fell;
+  logic       gate_start;
+  logic [1:0] pre_rel_r;
+  logic       cut_hold;
+  logic       decomp_hold;
 
-  // The fetch side and the FTG hold while the replay runs. The aligner and the X register are
-  // released in the last replay cycle, so the fall-through can reach D and the bundle after it is
-  // cut exactly one cycle before the fall-through is presented. When the replay starts, the bundle
-  // after the fall-through is kept out of X, because a correction it raises in X must come after
-  // the replay.
-  logic rep_last;
-  logic gate_last;
-  logic release_cut;
-  logic taken_next;
-  logic corrected_next;
-  logic d_corrected_r;
-  logic late_hold_r;
-  logic cut_hold;
-  logic decomp_hold;
+  gsi_loop_replay u_replay (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_exe_redirect(i_exe_redirect),
+      .i_cfg_drop    (cfg_drop),
+      .i_deliver_ok  (deliver_ok),
+      .i_restart_loop(restart_loop),
+      .i_gate_start  (gate_start),
+      .i_next_buf    (next_buf),
+      .i_next_idx    (next_idx),
+      .i_next_wait   (next_wait),
+      .i_next_pc     (next_pc),
+      .i_rel_now     (rel_now),
+      .i_rel_first   (rel_first),
+      .i_pre_rel     (pre_rel_r),
+      .i_parked      (i_parked),
+      .i_ftg_fell    (ftg_fell),
+      .i_d_valid     (i_d_valid),
+      .i_d_pred_taken(i_d_bundle.pred_taken),
+      .i_d_load      (i_d_load),
+      .i_x_valid     (i_x_valid),
+      .i_x_pred_taken(i_x_pred_taken),
+      .i_x_corrected (i_x_corrected),
+      .o_rep         (rep_r),
+      .o_rep_idx     (rep_idx_r),
+      .o_gate        (gate_r),
+      .o_gate_hold   (gate_hold_r),
+      .o_gate_buf    (gate_buf_r),
+      .o_gate_wait   (gate_wait_r),
+      .o_gate_pc     (gate_pc_r),
+      .o_rd_now      (rd_now),
+      .o_rd_idx      (rd_idx),
+      .o_cut_hold    (cut_hold),
+      .o_decomp_hold (decomp_hold)
+  );
 
-  assign rep_last = rep_r && deliver_ok && !next_buf && !gate_start && !restart_loop;
-  assign gate_last = (gate_r == GATE_REL2) && !gate_buf_r;
-  assign release_cut = rep_last || (gate_hold_r && gate_last);
-  assign taken_next = i_d_valid ? i_d_bundle.pred_taken : (i_x_valid && i_x_pred_taken);
-  assign decomp_hold = (rep_r && !rep_last) || (gate_hold_r && !gate_last);
-
-  // A fall-through that raised its correction while the loop end waited in D already has its
-  // successor fetched. We hold the cut for one more cycle, so the successor is still cut three
-  // cycles after the fall-through's virtual cut, as after any correction. A fall-through still in
-  // X here was cut when the replay started, and the replay holds its correction back anyway.
-  assign corrected_next = i_d_valid && d_corrected_r;
-  assign cut_hold = decomp_hold || (release_cut && (taken_next || corrected_next)) || late_hold_r ||
-      (rd_now && !rep_r && i_x_valid);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_exe_redirect) begin
-      late_hold_r <= 1'b0;
-    end else begin
-      late_hold_r <= release_cut && corrected_next;
-    end
-  end
-
-  // correction mark of the bundle in D
-  always_ff @(posedge i_clk) begin
-    if (i_d_load) d_corrected_r <= i_x_corrected;
-  end
-
-  // read one cycle ahead of delivery
-  always_comb begin
-    rd_now = 1'b0;
-    rd_idx = next_idx;
-    if (i_exe_redirect) begin
-      rd_now = 1'b0;
-    end else if (gate_read) begin
-      rd_now = 1'b1;
-      rd_idx = gate_idx_r;
-    end else if (deliver_ok && next_buf && !gate_start && !restart_loop) begin
-      rd_now = 1'b1;
-    end
-  end
-
-  // A bundle is written as it enters D. The bundle entering D in the cycle that starts a replay is
-  // written later from D, in the first cycle the buffer is not read.
-  assign root_done     = deliver_ok && capturing_r && (((pops & root_mask) != '0) ||
-      (back_any && (back_level == cap_root_r)));
-  assign capturing_now = (capturing_r && !root_done && !drop_capture) || new_capture;
-  assign wr_base = new_capture ? '0 : wr_idx_r;
-  assign load_write    = i_d_load && capturing_now && !i_exe_redirect && !restart_loop &&
-      (wr_base < cnt_t'(LOOP_BUF_BUNDLES));
-
-  always_comb begin
-    load_word                  = '0;
-    load_word.entry.pc         = i_d_load_bundle.pc;
-    load_word.entry.len        = i_d_load_bundle.len;
-    load_word.entry.header     = i_d_load_bundle.header;
-    load_word.entry.slot       = i_d_load_bundle.slot;
-    load_word.entry.slot_valid = i_d_load_bundle.slot_valid;
-    load_word.seq_next         = i_d_load_bundle.pc + PC_W'(i_d_load_bundle.len);
-    load_word.static_mode      = i_d_load_bundle.static_mode;
-    pend_word                  = '0;
-    pend_word.entry.pc         = i_d_bundle.pc;
-    pend_word.entry.len        = i_d_bundle.len;
-    pend_word.entry.header     = i_d_bundle.header;
-    pend_word.entry.slot       = i_d_bundle.slot;
-    pend_word.entry.slot_valid = i_d_bundle.slot_valid;
-    pend_word.seq_next         = d_seq_next_r;
-    pend_word.static_mode      = i_d_bundle.static_mode;
-  end
-
-  // A macro may drive its output on a write as well, so the deferred write waits until the
-  // replayed bundle on the output has been taken.
-  assign wr_now = !rd_now && (load_write || (pend_r && cap_valid_r && (!rep_r || deliver)));
-
-  // The macro's read data is not kept over a cycle without a read, so a replayed bundle that decode
-  // has not taken yet is read again from its own row.
-  assign hold_read = rep_r && !deliver;
-
-  always_comb begin
-    ram_en    = rd_now || wr_now || hold_read;
-    ram_we    = !rd_now && wr_now;
-    ram_addr  = rd_idx;
-    ram_wdata = load_word;
-    if (!rd_now) begin
-      if (load_write) begin
-        ram_addr  = idx_t'(wr_base);
-        ram_wdata = load_word;
-      end else if (hold_read) begin
-        ram_addr = rep_idx_r;
-      end else begin
-        ram_addr  = pend_idx_r;
-        ram_wdata = pend_word;
-      end
-    end
-  end
+  // park and wake of replayed wait bundles
+  gsi_loop_wake u_wake (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_exe_redirect(i_exe_redirect),
+      .i_cfg_drop    (cfg_drop),
+      .i_deliver     (deliver),
+      .i_deliver_ok  (deliver_ok),
+      .i_restart_loop(restart_loop),
+      .i_cur_valid   (cur_valid),
+      .i_stop        (stop_r),
+      .i_rep         (rep_r),
+      .i_is_wait     (is_wait),
+      .i_next_buf    (next_buf),
+      .i_next_wait   (next_wait),
+      .i_in_capture  (in_capture),
+      .i_gate        (gate_r),
+      .i_gate_buf    (gate_buf_r),
+      .i_gate_wait   (gate_wait_r),
+      .i_parked      (i_parked),
+      .i_wake        (i_wake),
+      .i_wake_pending(i_wake_pending),
+      .o_gate_start  (gate_start),
+      .o_ftg_fell    (ftg_fell),
+      .o_wake_mine   (wake_mine),
+      .o_rel_now     (rel_now),
+      .o_rel_first   (rel_first),
+      .o_pre_rel     (pre_rel_r),
+      .o_loop_park   (o_loop_park),
+      .o_loop_release(o_loop_release),
+      .o_park_defer  (o_park_defer)
+  );
 
   // registers
   always_ff @(posedge i_clk) begin
@@ -672,11 +528,9 @@ module gsi_loop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_idx_r   <= '0;
-      stop_r        <= 1'b0;
-      parked_prev_r <= 1'b0;
+      start_idx_r <= '0;
+      stop_r      <= 1'b0;
     end else begin
-      parked_prev_r <= i_parked;
       if (i_exe_redirect) begin
         stop_r <= 1'b0;
       end else begin
@@ -692,125 +546,6 @@ module gsi_loop
           stop_r <= 1'b1;
         end
       end
-    end
-  end
-
-  // capture
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cap_valid_r <= 1'b0;
-      capturing_r <= 1'b0;
-      cap_root_r  <= '0;
-      wr_idx_r    <= '0;
-      del_idx_r   <= '0;
-      pend_r      <= 1'b0;
-      pend_idx_r  <= '0;
-    end else if (i_exe_redirect || cfg_drop) begin
-      cap_valid_r <= 1'b0;
-      capturing_r <= 1'b0;
-      pend_r      <= 1'b0;
-    end else begin
-      if (load_write) wr_idx_r <= wr_base + 1'b1;
-      if (wr_now && !load_write) pend_r <= 1'b0;
-      if (load_write && rd_now) begin
-        pend_r     <= 1'b1;
-        pend_idx_r <= idx_t'(wr_base);
-      end
-      if (deliver_ok && capturing_r && !rep_r) del_idx_r <= del_idx_r + 1'b1;
-
-      if (restart_loop && !cfg_drop) begin
-        cap_valid_r <= arm_capture;
-        capturing_r <= arm_capture;
-        cap_root_r  <= back_level;
-        wr_idx_r    <= '0;
-        del_idx_r   <= '0;
-        pend_r      <= 1'b0;
-      end else if (new_capture) begin
-        cap_valid_r <= 1'b1;
-        capturing_r <= 1'b1;
-        cap_root_r  <= depth;
-        wr_idx_r    <= cnt_t'(load_write);
-        del_idx_r   <= '0;
-        pend_r      <= 1'b0;
-      end else if (drop_capture || (deliver_ok && root_pops) ||
-                   (i_cfg_write && !rep_r && (gate_r == GATE_NONE))) begin
-        cap_valid_r <= 1'b0;
-        capturing_r <= 1'b0;
-        pend_r      <= 1'b0;
-      end else if (root_done) begin
-        capturing_r <= 1'b0;
-      end else if (deliver_ok && is_xfer && cap_valid_r) begin
-        cap_valid_r <= 1'b0;
-        capturing_r <= 1'b0;
-        pend_r      <= 1'b0;
-      end
-    end
-  end
-
-  // ghr and return stack of the captured body, which holds no transfer
-  always_ff @(posedge i_clk) begin
-    if (load_write && (wr_idx_r == '0)) begin
-      cap_ghr_r     <= i_d_load_bundle.ckpt.ghr;
-      cap_ras_ptr_r <= i_d_load_bundle.ckpt.ras_ptr;
-      cap_ras_top_r <= i_d_load_bundle.ckpt.ras_top;
-    end
-  end
-
-  // replay and wake gate
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rep_r       <= 1'b0;
-      rep_idx_r   <= '0;
-      gate_r      <= GATE_NONE;
-      gate_hold_r <= 1'b0;
-      gate_buf_r  <= 1'b0;
-      gate_idx_r  <= '0;
-      gate_wait_r <= 1'b0;
-      gate_pc_r   <= '0;
-    end else if (i_exe_redirect || cfg_drop) begin
-      rep_r       <= 1'b0;
-      gate_r      <= GATE_NONE;
-      gate_hold_r <= 1'b0;
-      gate_buf_r  <= 1'b0;
-    end else begin
-      if (rd_now) rep_idx_r <= rd_idx;
-      case (gate_r)
-        GATE_NONE: begin
-          if (deliver_ok && !restart_loop) begin
-            if (gate_start) begin
-              rep_r       <= 1'b0;
-              gate_hold_r <= rep_r;
-              gate_buf_r  <= next_buf;
-              gate_idx_r  <= next_idx;
-              gate_wait_r <= next_wait;
-              gate_pc_r   <= next_pc;
-              // The FTG parks on a fetched wait bundle and takes the wake itself.
-              if (rep_r && rel_first) begin
-                gate_r <= GATE_REL1;
-              end else if (rep_r) begin
-                gate_r <= (pre_rel_r == 2'd1) ? GATE_REL2 : GATE_WAKE;
-              end else if (i_parked) begin
-                gate_r <= GATE_FTG;
-              end else begin
-                gate_r <= GATE_REL2;
-              end
-            end else begin
-              rep_r <= next_buf;
-            end
-          end else if (deliver_ok && restart_loop) begin
-            rep_r <= 1'b0;
-          end
-        end
-        GATE_WAKE: if (rel_now) gate_r <= GATE_REL1;
-        GATE_FTG:  if (ftg_fell) gate_r <= GATE_REL2;
-        GATE_REL1: gate_r <= GATE_REL2;
-        GATE_REL2: begin
-          gate_r      <= GATE_NONE;
-          rep_r       <= gate_buf_r;
-          gate_hold_r <= 1'b0;
-        end
-        default:   gate_r <= GATE_NONE;
-      endcase
     end
   end
 
@@ -839,11 +574,7 @@ module gsi_loop
   assign o_replay_parked = (gate_r == GATE_WAKE);
 
   logic unused_fields;
-  assign unused_fields = ^{i_d_load_bundle.fault, i_d_load_bundle.pred_next,
-                           i_d_load_bundle.pred_taken, i_d_load_bundle.btb_hit,
-                           i_d_load_bundle.btb_way, i_d_load_bundle.ckpt.lpred,
-                           i_d_load_bundle.lbuf_en,
-                           cur_header.decode, cur_header.hint, cur_header.cmask, setup.rsvd};
+  assign unused_fields = ^{cur_header.decode, cur_header.hint, cur_header.cmask, setup.rsvd};
 
   // assertions
 `ifndef SYNTHESIS
@@ -873,16 +604,10 @@ module gsi_loop
     else $error("gsi_loop: FTG predicted %h at the loop end of %h, loop stack gives %h",
                 {i_d_bundle.pred_next, 1'b0}, {cur.pc, 1'b0}, {ftg_expect, 1'b0});
 
-  a_no_read_and_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(rd_now && wr_now));
-
-  a_hold_read_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hold_read |-> !(rd_now || wr_now));
-
   // The last read is kept in flops rather than taken with $past, so that the check sees the
   // enable the RAM took even where a testbench moves ready in the time step of the edge.
   logic read_before_r;
-  idx_t read_row_r;
+  lbuf_idx_t read_row_r;
 
   always_ff @(posedge i_clk) begin
     read_before_r <= ram_en && !ram_we;
@@ -895,17 +620,8 @@ module gsi_loop
   a_next_wait_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     next_wait == wait_at_r[next_idx]);
 
-  a_one_pending_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(pend_r && load_write));
-
   a_deliver_presented : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     deliver |-> cur_valid);
-
-  a_replay_holds_decomp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    decomp_hold |-> !i_d_load);
-
-  a_capture_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    capturing_r |-> (del_idx_r <= cnt_t'(LOOP_BUF_BUNDLES)));
 
   a_root_in_stack : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cap_valid_r |-> ((root_mask & {stack[2].valid, stack[1].valid, stack[0].valid}) != '0));
@@ -919,23 +635,6 @@ module gsi_loop
   a_fetch_setup_drops_capture : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (deliver_ok && !rep_r && capturing_r && is_setup && !i_d_bundle.lbuf_en &&
      !i_exe_redirect) |=> !capturing_r);
-
-  a_wake_gate_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((gate_r == GATE_WAKE) && (i_wake || i_wake_pending)) |-> ##[1:3] (gate_r == GATE_NONE));
-
-  a_ftg_gate_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((gate_r == GATE_FTG) && ftg_fell) |-> ##[1:2] (gate_r == GATE_NONE));
-
-  // two parks at once: the older one is released first, and no release is lost before delivery
-  a_second_release_behind_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (next_rel_r != 2'd0) |-> (pre_rel_r != 2'd0));
-
-  a_wake_gate_unreleased : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (gate_r == GATE_WAKE) |-> ((pre_rel_r == 2'd0) && (next_rel_r == 2'd0)));
-
-  a_release_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((pre_rel_r != 2'd0) && !i_exe_redirect && !cfg_drop && !(deliver && is_wait && rep_r) &&
-     !restart_loop && !stop_r) |=> (pre_rel_r != 2'd0));
   // verilog_format: on
 `endif
 

@@ -74,7 +74,7 @@ module tb_loop;
   logic               deliver_replayed;
 
   // whether the presented bundle comes from the loop buffer
-  assign deliver_replayed = u_loop.rep_r;
+  assign deliver_replayed = u_loop.u_replay.rep_r;
   logic               inflight_full;
   logic               bundle_ready;
   logic               exe_valid;
@@ -524,7 +524,8 @@ module tb_loop;
         if (deliver) begin
           $display("%0d: deliver %h rep %0d fault %0d pred %h cap %0d/%0d root %0d depth %0d", now,
                    out_bundle.pc * 2, deliver_replayed, out_bundle.fault, out_bundle.pred_next * 2,
-                   u_loop.cap_valid_r, u_loop.capturing_r, u_loop.cap_root_r, u_loop.depth);
+                   u_loop.u_capture.cap_valid_r, u_loop.u_capture.capturing_r,
+                   u_loop.u_capture.cap_root_r, u_loop.depth);
         end
         if (restart_valid) begin
           $display("%0d: restart to %h park %0d exe %0d", now, restart.target * 2, restart.park,
@@ -713,8 +714,8 @@ module tb_loop;
       // CTRL.LBUF_EN changes from the next cycle, after the bundle cut in this one took it.
       if ($urandom_range(999) < p_lbuf) begin
         lbuf_en <= !lbuf_en;
-        if (u_loop.rep_r) n_lbuf_replay++;
-        else if (u_loop.capturing_r) n_lbuf_capture++;
+        if (u_loop.u_replay.rep_r) n_lbuf_replay++;
+        else if (u_loop.u_capture.capturing_r) n_lbuf_capture++;
       end
       // A write in the wake's own cycle restarts the fetch, which takes one cycle more.
       if (replay_parked && wake && !cfg_write && (p_ready == 100)) wake_expect = now + 3;
