@@ -35,6 +35,7 @@ module gsi_ftg
     input  logic                      i_hold,
     input  logic                      i_x_move,
     input  raw_bundle_t               i_x_bundle,
+    input  pc_t                       i_x_seq_next,
     output loop_stack_t               o_x_lpred,
     input  logic                      i_wake,
     input  logic                      i_wake_clear,
@@ -56,42 +57,6 @@ module gsi_ftg
     output logic                      o_pred_valid,
     output block_pred_t               o_pred
 );
-
-  // byte address bit above the TCM
-  localparam int unsigned TCM_LSB = $clog2(2 * TCM_BANK_BYTES);
-  localparam int unsigned PAGE_LSB = 8;
-  localparam int unsigned PAGE_W = PKT_W - PAGE_LSB;
-
-  typedef logic [PAGE_W-1:0] page_t;
-
-  // region attributes of one packet
-  function automatic pkt_attr_t region_attr(page_t page, region_cfg_t [REGIONS-1:0] cfg,
-                                            logic static_all);
-    pkt_attr_t attr;
-    attr = '0;
-    attr.in_tcm = (page[PAGE_W-1:TCM_LSB-12] == TCM_BASE[XLEN-1:TCM_LSB]);
-    for (int r = REGIONS - 1; r >= 0; r--) begin
-      if (cfg[r].enable && (page >= cfg[r].base) && (page <= cfg[r].limit)) begin
-        attr.hit         = 1'b1;
-        attr.region      = REGION_IDX_W'(r);
-        attr.static_mode = cfg[r].static_mode;
-        attr.encrypted   = cfg[r].encrypted;
-        attr.key_slot    = cfg[r].key_slot;
-      end
-    end
-    attr.static_mode = attr.static_mode || static_all;
-    return attr;
-  endfunction
-
-  // page of the first or second packet of a block
-  function automatic page_t page_of(pkt_addr_t pkt, logic second);
-    return pkt[PKT_W-1:PAGE_LSB] + PAGE_W'(second && (pkt[PAGE_LSB-1:0] == '1));
-  endfunction
-
-  // page of the packet before a block
-  function automatic page_t page_before(pkt_addr_t pkt);
-    return pkt[PKT_W-1:PAGE_LSB] - PAGE_W'(pkt[PAGE_LSB-1:0] == '0);
-  endfunction
 
   // effect of one transfer on the predictor state
   function automatic pred_ckpt_t apply_effect(pred_ckpt_t state, ctrl_kind_e kind, logic taken,
@@ -123,8 +88,6 @@ module gsi_ftg
   parcel_idx_t t_entry_r;
   pred_ckpt_t  t_ckpt_r;
   logic        started_r;
-  logic        parked_r;
-  logic        wake_pending_r;
   logic        pred_valid_r;
 
   logic        t_valid_nxt;
@@ -133,49 +96,20 @@ module gsi_ftg
   pkt_addr_t   t_third_nxt;
   parcel_idx_t t_entry_nxt;
   pred_ckpt_t  t_ckpt_nxt;
-  logic        parked_nxt;
-  logic        wake_pending_nxt;
 
   // park and wake
+  logic        parked;
   logic        wake_now;
-  logic        release_park;
-  logic        park_push;
-  logic        wake_return;
-
-  // A wait bundle that is the fall-through of a replay parks the FTG from X, before the replay,
-  // but its park only begins once the replay is over and the bundle is presented. Until then a
-  // wake goes to the latch, and the park joins the record of parks when it begins, behind the
-  // replayed wait bundles that are delivered before it. The in-flight limit keeps the bundle from
-  // being presented, so it delays the start of the park as well.
-  logic        defer_r;
-  logic        defer_seen_r;
   logic        deferring;
-  logic        defer_begin;
-
-  // One bit for every parked wait bundle that has not completed, oldest in bit 0, set once its
-  // park is released, by the latch or by a wake in a parked cycle. A redirect that drops a
-  // released wait bundle gives its wake back, because the bundle comes again and parks again.
-  localparam int unsigned WAIT_QUEUE = INFLIGHT_DEPTH + 2;
-  logic [WAIT_QUEUE-1:0] wait_valid_r;
-  logic [WAIT_QUEUE-1:0] wait_valid_nxt;
-  logic [WAIT_QUEUE-1:0] wait_used_r;
-  logic [WAIT_QUEUE-1:0] wait_used_nxt;
-  logic [WAIT_QUEUE-1:0] wait_youngest;
-  logic                  wait_drop;
-
-  assign wake_now        = i_wake || wake_pending_r;
-  assign deferring       = defer_r && !(defer_seen_r && !i_hold && !i_limit_hold);
-  assign defer_begin     = defer_r && defer_seen_r && !i_hold && !i_limit_hold;
-  assign release_park    = parked_r && wake_now && !deferring;
+  logic        release_park;
 
   // The loop buffer replays with the fetch side stopped, so no block is looked up or offered.
-  assign o_t_valid       = t_valid_r && (!parked_r || (wake_now && !deferring)) && !i_hold;
+  assign o_t_valid       = t_valid_r && (!parked || (wake_now && !deferring)) && !i_hold;
   assign o_t_loaded      = t_valid_r && !i_hold;
   assign o_pred_valid    = pred_valid_r;
-  assign o_held          = !started_r || parked_r;
-  assign o_parked        = parked_r;
+  assign o_held          = !started_r || parked;
+  assign o_parked        = parked;
   assign o_park_deferred = deferring;
-  assign o_wake_pending  = wake_pending_r;
 
   // restart select
   logic     restart_valid;
@@ -359,6 +293,7 @@ module gsi_ftg
       .i_exe_lpred        (i_exe_restart.ckpt.lpred),
       .i_x_move           (i_x_move),
       .i_x_bundle         (i_x_bundle),
+      .i_x_seq_next       (i_x_seq_next),
       .o_x_lpred          (o_x_lpred)
   );
 
@@ -436,17 +371,11 @@ module gsi_ftg
   // keeps the live history and return stack only when the front end holds nothing. Every restart
   // brings its final loop levels.
   pred_ckpt_t live_state;
-  ras_ptr_t   restore_ptr;
-  pc_t        restore_top;
-  logic       restore_live;
   pc_t        restart_below_top;
   pred_ckpt_t exe_state;
   pred_ckpt_t fix_state;
 
-  assign live_state   = o_t_kill ? look_state : t_ckpt_r;
-  assign restore_live = restart.keep_live && !i_oldest_valid;
-  assign restore_ptr  = restart.keep_live ? i_oldest_ckpt.ras_ptr : restart.ckpt.ras_ptr;
-  assign restore_top  = restart.keep_live ? i_oldest_ckpt.ras_top : restart.ckpt.ras_top;
+  assign live_state = o_t_kill ? look_state : t_ckpt_r;
 
   // The keep, apply and taken bits of an execute restart and the choice of source arrive late from
   // the execute port. Each source's states are finished before them and taken picks only the
@@ -525,14 +454,15 @@ module gsi_ftg
   assign fix_third          = i_fix_restart.target_third;
   assign look_target_third  = look_target[PC_W-1:3] + PKT_W'(2);
 
-  // Next block. The execute restart valid comes late, through the loop unit's restart, so the
-  // block is first formed as if no execute restart came, and the execute restart then picks its
-  // own state in the last mux level.
+  // Next block. Both restarts come late, the front-end one from predecode in X and the execute
+  // one through the loop unit's restart, so the block is first formed as if no restart came. The
+  // front-end restart and then the execute restart pick their own state in the last two mux
+  // levels.
   logic fix_taken;
-  logic fix_accept;
+  logic run_accept;
 
   assign fix_taken  = i_fix_restart_valid && started_r;
-  assign fix_accept = o_t_valid && i_t_ready && !o_t_kill && !fix_taken;
+  assign run_accept = o_t_valid && i_t_ready && !o_t_kill;
 
   always_comb begin
     t_valid_nxt  = t_valid_r || o_t_kill;
@@ -541,14 +471,7 @@ module gsi_ftg
     t_third_nxt  = o_t_kill ? look_target_third : t_third_r;
     t_entry_nxt  = o_t_kill ? look_target[2:0] : t_entry_r;
     t_ckpt_nxt   = o_t_kill ? look_state : t_ckpt_r;
-    if (fix_taken) begin
-      t_valid_nxt  = 1'b1;
-      t_pkt_nxt    = i_fix_restart.target[PC_W-1:3];
-      t_second_nxt = fix_second;
-      t_third_nxt  = fix_third;
-      t_entry_nxt  = i_fix_restart.target[2:0];
-      t_ckpt_nxt   = fix_state;
-    end else if (fix_accept) begin
+    if (run_accept) begin
       // A sequential block keeps the history and return stack of the block before it, and loses
       // the loop levels that ended there.
       t_pkt_nxt        = t_pkt_r + PKT_W'(BLOCK_PACKETS);
@@ -556,6 +479,14 @@ module gsi_ftg
       t_third_nxt      = t_third_r + PKT_W'(BLOCK_PACKETS);
       t_entry_nxt      = '0;
       t_ckpt_nxt.lpred = loop_seq_after;
+    end
+    if (fix_taken) begin
+      t_valid_nxt  = 1'b1;
+      t_pkt_nxt    = i_fix_restart.target[PC_W-1:3];
+      t_second_nxt = fix_second;
+      t_third_nxt  = fix_third;
+      t_entry_nxt  = i_fix_restart.target[2:0];
+      t_ckpt_nxt   = fix_state;
     end
     if (i_exe_restart_valid) begin
       t_valid_nxt  = 1'b1;
@@ -587,12 +518,16 @@ module gsi_ftg
 
   // Region attributes are looked up from the registered block, off the restart and accept paths.
   // A region write reaches the block in T in the next cycle, also while it is parked.
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      t_attr[p] = region_attr(page_of(t_pkt_r, p[0]), i_region_cfg, i_static_all);
-    end
-    before_attr = region_attr(page_before(t_pkt_r), i_region_cfg, i_static_all);
-  end
+  gsi_ftg_region #(
+      .TCM_BANK_BYTES(TCM_BANK_BYTES),
+      .TCM_BASE      (TCM_BASE)
+  ) u_region (
+      .i_region_cfg (i_region_cfg),
+      .i_static_all (i_static_all),
+      .i_pkt        (t_pkt_r),
+      .o_attr       (t_attr),
+      .o_before_attr(before_attr)
+  );
 
   // A bundle takes the mode of its first parcel, so an entry whose bundle starts in the packet
   // before its exit parcel's packet takes the mode of that packet.
@@ -606,187 +541,119 @@ module gsi_ftg
   assign o_t_block.attr = t_attr;
   assign o_t_block.ckpt = t_ckpt_r;
 
-  // Every park carries the record of its own wait bundle as a one-hot slot, which moves with the
-  // record, and a release marks that record. A loop restart that parks holds for the wait bundle
-  // it delivers, whose record is then the youngest one. When that bundle's park has been released
-  // already, its wake is taken and the restart does not park again.
-  logic [WAIT_QUEUE-1:0] park_slot_r;
-  logic [WAIT_QUEUE-1:0] park_slot_nxt;
-  logic [WAIT_QUEUE-1:0] loop_slot_r;
-  logic [WAIT_QUEUE-1:0] loop_slot_nxt;
-  logic                  loop_restart;
-  logic                  park_taken;
-  logic [WAIT_QUEUE-1:0] loop_valid;
-  logic [WAIT_QUEUE-1:0] loop_used;
-  logic [WAIT_QUEUE-1:0] loop_youngest;
-
-  // first free slot of a record queue filled from bit 0
-  function automatic logic [WAIT_QUEUE-1:0] free_slot(logic [WAIT_QUEUE-1:0] valid);
-    return ~valid & (valid + 1'b1);
-  endfunction
-
-  // park, wake and start
-  always_comb begin
-    parked_nxt       = parked_r;
-    wake_pending_nxt = wake_pending_r;
-    if (restart_valid) begin
-      parked_nxt = restart.park && !park_taken;
-    end else if (release_park) begin
-      parked_nxt = 1'b0;
-    end
-    if (release_park) begin
-      wake_pending_nxt = 1'b0;
-    end else if (i_wake) begin
-      wake_pending_nxt = 1'b1;
-    end else if (i_wake_clear) begin
-      wake_pending_nxt = 1'b0;
-    end
-    if (wake_return) begin
-      wake_pending_nxt = 1'b1;
-    end
-  end
-
-  // wake latch bookkeeping
-  assign park_push = i_fix_restart_valid && i_fix_restart.park && started_r && !i_exe_restart_valid;
-  assign loop_restart = i_exe_restart_valid && !i_exe_redirect;
-
-  always_comb begin
-    wait_valid_nxt = wait_valid_r;
-    wait_used_nxt  = wait_used_r;
-    park_slot_nxt  = park_slot_r;
-    loop_slot_nxt  = loop_slot_r;
-    if (i_wait_resolved) begin
-      wait_valid_nxt = wait_valid_r >> 1;
-      wait_used_nxt  = wait_used_r >> 1;
-      park_slot_nxt  = park_slot_r >> 1;
-      loop_slot_nxt  = loop_slot_r >> 1;
-    end
-    if (defer_begin) begin
-      park_slot_nxt  = free_slot(wait_valid_nxt);
-      wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
-    end
-
-    // A park released in the cycle of a restart takes its wake before the restart drops it.
-    if (release_park) begin
-      wait_used_nxt = wait_used_nxt | park_slot_nxt;
-    end
-    if (i_loop_release && !i_loop_park) begin
-      wait_used_nxt = wait_used_nxt | loop_slot_nxt;
-    end
-
-    // A loop restart keeps the delivered bundles and drops at most the parked wait bundle in X,
-    // which is the youngest entry. A deferred park has no entry yet. A replayed wait bundle that
-    // is released in the cycle of a redirect, before its delivery, is dropped without an entry.
-    wait_youngest = wait_valid_nxt & ~(wait_valid_nxt >> 1);
-    wait_drop = loop_restart && i_wait_dropped && !defer_r;
-
-    // The records after a loop restart are worked out as if the restart were certain, because
-    // the redirect and restart valids arrive late, and they only gate the result below.
-    loop_valid = wait_valid_nxt;
-    loop_used = wait_used_nxt;
-    if (i_wait_dropped && !defer_r) begin
-      loop_valid = loop_valid & ~wait_youngest;
-      loop_used  = loop_used & ~wait_youngest;
-    end else if (i_loop_park) begin
-      if (i_loop_release) begin
-        loop_used = loop_used | free_slot(loop_valid);
-      end
-      loop_valid = {loop_valid[WAIT_QUEUE-2:0], 1'b1};
-    end
-    loop_youngest = loop_valid & ~(loop_valid >> 1);
-
-    wake_return = (restore_commit && ((wait_used_nxt != '0) || (i_loop_park && i_loop_release))) ||
-        (wait_drop && ((wait_used_nxt & wait_youngest) != '0));
-    if (restore_commit) begin
-      wait_valid_nxt = '0;
-      wait_used_nxt  = '0;
-      park_slot_nxt  = '0;
-      loop_slot_nxt  = '0;
-    end else if (wait_drop) begin
-      wait_valid_nxt = wait_valid_nxt & ~wait_youngest;
-      wait_used_nxt  = wait_used_nxt & ~wait_youngest;
-      park_slot_nxt  = park_slot_nxt & ~wait_youngest;
-      loop_slot_nxt  = loop_slot_nxt & ~wait_youngest;
-    end else begin
-      // A deferred park has no slot until it begins.
-      if (park_push) begin
-        park_slot_nxt = '0;
-        if (!i_park_defer) begin
-          park_slot_nxt  = free_slot(wait_valid_nxt);
-          wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
-        end
-      end
-      // replayed wait bundle
-      if (i_loop_park) begin
-        loop_slot_nxt = free_slot(wait_valid_nxt);
-        if (i_loop_release) begin
-          wait_used_nxt = wait_used_nxt | loop_slot_nxt;
-        end
-        wait_valid_nxt = {wait_valid_nxt[WAIT_QUEUE-2:0], 1'b1};
-      end
-    end
-
-    // park of a loop restart
-    park_taken = loop_restart && i_exe_restart.park && ((loop_used & loop_youngest) != '0);
-    if (loop_restart && i_exe_restart.park) begin
-      park_slot_nxt = loop_youngest;
-    end
-  end
-
+  // start at the first execute restart
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      started_r      <= 1'b0;
-      parked_r       <= 1'b0;
-      wake_pending_r <= 1'b0;
-      wait_valid_r   <= '0;
-      wait_used_r    <= '0;
-      park_slot_r    <= '0;
-      loop_slot_r    <= '0;
-      defer_r        <= 1'b0;
-      defer_seen_r   <= 1'b0;
+      started_r <= 1'b0;
     end else begin
-      if (restart_valid) begin
-        defer_r      <= park_push && i_park_defer;
-        defer_seen_r <= park_push && i_park_defer && i_hold;
-      end else if (defer_begin) begin
-        defer_r      <= 1'b0;
-        defer_seen_r <= 1'b0;
-      end else if (defer_r && i_hold) begin
-        defer_seen_r <= 1'b1;
-      end
-      started_r      <= started_r || i_exe_restart_valid;
-      parked_r       <= parked_nxt;
-      wake_pending_r <= wake_pending_nxt;
-      wait_valid_r   <= wait_valid_nxt;
-      wait_used_r    <= wait_used_nxt;
-      park_slot_r    <= park_slot_nxt;
-      loop_slot_r    <= loop_slot_nxt;
+      started_r <= started_r || i_exe_restart_valid;
     end
   end
+
+  // park and wake
+  gsi_ftg_park u_park (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_started          (started_r),
+      .i_hold             (i_hold),
+      .i_restart_valid    (restart_valid),
+      .i_restart_park     (restart.park),
+      .i_exe_restart_valid(i_exe_restart_valid),
+      .i_exe_redirect     (i_exe_redirect),
+      .i_exe_park         (i_exe_restart.park),
+      .i_fix_restart_valid(i_fix_restart_valid),
+      .i_fix_park         (i_fix_restart.park),
+      .i_restore_commit   (restore_commit),
+      .i_wake             (i_wake),
+      .i_wake_clear       (i_wake_clear),
+      .i_wait_resolved    (i_wait_resolved),
+      .i_wait_dropped     (i_wait_dropped),
+      .i_loop_park        (i_loop_park),
+      .i_loop_release     (i_loop_release),
+      .i_park_defer       (i_park_defer),
+      .i_limit_hold       (i_limit_hold),
+      .o_parked           (parked),
+      .o_wake_now         (wake_now),
+      .o_deferring        (deferring),
+      .o_release          (release_park),
+      .o_wake_pending     (o_wake_pending)
+  );
 
   // return stack: restore the top entry on a restart, push on a call
   // A predicted call is written one cycle after its block leaves T, when its exit is resolved, to
   // keep the array write off the lookup path. Its sequential block is killed in that cycle, so
   // nothing reads the entry early, and a restoring restart drops the write.
-  logic     ras_restore;
-  ras_ptr_t ras_restore_ptr;
-  logic     ras_push;
-  ras_ptr_t ras_push_ptr;
-  pc_t      ras_push_data;
+  typedef struct packed {
+    logic     restore;
+    ras_ptr_t restore_ptr;
+    pc_t      restore_top;
+    logic     push;
+    ras_ptr_t push_ptr;
+    pc_t      push_data;
+  } ras_write_t;
 
-  assign ras_restore     = restart_valid && !restore_live;
-  assign ras_restore_ptr = restore_ptr;
+  // A restart that keeps the live state leaves the predicted call's push in place.
+  function automatic ras_write_t restart_ras_write(
+      logic keep_live, logic apply, ctrl_kind_e kind, ras_ptr_t ptr, pc_t top, pc_t seq_next,
+      logic oldest_valid, ras_ptr_t oldest_ptr, pc_t oldest_top, ras_write_t run);
+    ras_write_t write;
+    write             = run;
+    write.restore     = !(keep_live && !oldest_valid);
+    write.restore_ptr = keep_live ? oldest_ptr : ptr;
+    write.restore_top = keep_live ? oldest_top : top;
+    if (write.restore) begin
+      write.push      = apply && (kind == CTRL_CALL);
+      write.push_ptr  = ptr + 1'b1;
+      write.push_data = seq_next;
+    end
+    return write;
+  endfunction
+
+  // The writes of each source are formed apart, and the two late restart valids pick among them in
+  // the last mux levels, ahead of the pointer decode in the stack.
+  ras_write_t run_ras_write;
+  ras_write_t fix_ras_write;
+  ras_write_t exe_ras_write;
+  ras_write_t ras_write;
+  logic       ras_restore;
+  logic       ras_push;
 
   always_comb begin
-    ras_push      = o_t_kill && (look_kind == CTRL_CALL);
-    ras_push_ptr  = look_state.ras_ptr;
-    ras_push_data = look_state.ras_top;
-    if (ras_restore) begin
-      ras_push      = restart.apply && (restart.kind == CTRL_CALL);
-      ras_push_ptr  = restart.ckpt.ras_ptr + 1'b1;
-      ras_push_data = restart.seq_next;
-    end
+    run_ras_write = '0;
+    run_ras_write.push = o_t_kill && (look_kind == CTRL_CALL);
+    run_ras_write.push_ptr = look_state.ras_ptr;
+    run_ras_write.push_data = look_state.ras_top;
+    fix_ras_write = restart_ras_write(
+      i_fix_restart.keep_live,
+      i_fix_restart.apply,
+      i_fix_restart.kind,
+      i_fix_restart.ckpt.ras_ptr,
+      i_fix_restart.ckpt.ras_top,
+      i_fix_restart.seq_next,
+      i_oldest_valid,
+      i_oldest_ckpt.ras_ptr,
+      i_oldest_ckpt.ras_top,
+      run_ras_write
+    );
+    exe_ras_write = restart_ras_write(
+      i_exe_restart.keep_live,
+      i_exe_restart.apply,
+      i_exe_restart.kind,
+      i_exe_restart.ckpt.ras_ptr,
+      i_exe_restart.ckpt.ras_top,
+      i_exe_restart.seq_next,
+      i_oldest_valid,
+      i_oldest_ckpt.ras_ptr,
+      i_oldest_ckpt.ras_top,
+      run_ras_write
+    );
+    ras_write = run_ras_write;
+    if (fix_taken) ras_write = fix_ras_write;
+    if (i_exe_restart_valid) ras_write = exe_ras_write;
   end
+
+  assign ras_restore = ras_write.restore;
+  assign ras_push    = ras_write.push;
 
   gsi_ras u_ras (
       .i_clk          (i_clk),
@@ -796,11 +663,11 @@ module gsi_ftg
       .i_restart_ptr  (restart.ckpt.ras_ptr),
       .o_restart_below(restart_below_top),
       .i_restore      (ras_restore),
-      .i_restore_ptr  (ras_restore_ptr),
-      .i_restore_top  (restore_top),
+      .i_restore_ptr  (ras_write.restore_ptr),
+      .i_restore_top  (ras_write.restore_top),
       .i_push         (ras_push && !restore_commit),
-      .i_push_ptr     (ras_push_ptr),
-      .i_push_data    (ras_push_data),
+      .i_push_ptr     (ras_write.push_ptr),
+      .i_push_data    (ras_write.push_data),
       .i_resolve_valid(i_resolve_valid),
       .i_resolve      (i_resolve),
       .i_copy_back    (restore_commit),
@@ -811,7 +678,8 @@ module gsi_ftg
   logic unused_inputs;
   assign unused_inputs = ^{
       XIP_EN, restart.pc, restart.lstack, restart.exit_pc, restart.target,
-      restart.target_second, restart.target_third, restart.ckpt.ghr, restart.taken, before_attr
+      restart.target_second, restart.target_third, restart.ckpt.ghr, restart.taken, before_attr,
+      restart.kind, restart.keep_live, restart.apply, restart.seq_next, restart.ckpt.ras_top
   };
 
 `ifndef SYNTHESIS
@@ -826,51 +694,10 @@ module gsi_ftg
   ));
   a_quiet_before_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !started_r |-> !o_t_valid);
-  a_wait_queue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wait_resolved |-> wait_valid_r[0]);
-
-  a_wait_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (park_push || i_loop_park || defer_begin) |-> !wait_valid_r[WAIT_QUEUE-1]);
-
-  a_release_recorded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && release_park && !restart_valid) |=> ((wait_used_r & park_slot_r) == park_slot_r));
-
-  a_park_slot_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(park_slot_r));
-  a_loop_slot_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(loop_slot_r));
-  a_slots_in_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((park_slot_r | loop_slot_r | wait_used_r) & ~wait_valid_r) == '0);
-
-  a_loop_release_recorded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && i_loop_release && !i_exe_restart_valid) |=> ((wait_used_r & loop_slot_r) == loop_slot_r));
-
-  // The FTG never holds for a wait bundle whose park has been released.
-  a_held_park_unreleased :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (parked_r && !defer_r && !wake_now) |-> ((park_slot_r & wait_used_r) == '0));
-
-  a_released_redirect_returns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && restore_commit && !i_wait_resolved && ((wait_used_r & wait_valid_r) != '0)) |=>
-    wake_pending_r);
-
   a_parked_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r && !wake_now) |-> !o_t_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked && !wake_now) |-> !o_t_valid);
   a_deferred_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deferring |-> !o_t_valid && !release_park);
-  a_deferred_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) defer_r |-> parked_r);
-  a_defer_from_park :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && restart_valid && !(park_push && i_park_defer)) |=> !defer_r);
-  a_deferred_wake_latched :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && deferring && i_wake && !restart_valid) |=> wake_pending_r);
   a_pred_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred_valid |-> $past(accept));
   a_pred_follows_accept :
