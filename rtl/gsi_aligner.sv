@@ -52,6 +52,7 @@ module gsi_aligner
     output logic                               o_btb_inval_way,
     output logic                               o_raw_valid,
     output raw_bundle_t                        o_raw,
+    output pc_t                                o_raw_seq_next,
     input  logic                               i_raw_ready,
     // loop predictor pass-through
     input  loop_stack_t                        i_lpred,
@@ -63,6 +64,20 @@ module gsi_aligner
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [1:0] slot_idx_t;
+
+  // length code: the compressed mask and slot count in the low bits of a header
+  localparam int unsigned LEN_CODE_W = 6;
+  typedef logic [LEN_CODE_W-1:0] len_code_t;
+
+  function automatic logic [4:0] code_stop(parcel_idx_t parcel, len_code_t code);
+    return 5'(parcel) + 5'(bundle_len(header_t'(code)));
+  endfunction
+
+  function automatic logic [3:0] stop_beats(logic second_beat, logic [4:0] stop);
+    logic [1:0] last_beat;
+    last_beat = 2'((stop - 5'd1) >> 2);
+    return (4'b1111 << second_beat) & (4'b1111 >> (2'd3 - last_beat));
+  endfunction
 
   typedef struct packed {
     pkt_addr_t   pkt;
@@ -111,8 +126,8 @@ module gsi_aligner
   parcel_idx_t                           start;
   parcel_t     [   MAX_PARCELS-1:0]      cut_parcels;
   bundle_len_t [PACKET_PARCELS-1:0]      head_len;
+  len_code_t   [PACKET_PARCELS-1:0]      head_code;
   logic        [PACKET_PARCELS-1:0][4:0] head_stop;
-  logic        [PACKET_PARCELS-1:0][4:0] head_last;
   logic        [PACKET_PARCELS-1:0][3:0] head_beats;
   logic        [               3:0]      cut_beats;
   logic                                  head_valid;
@@ -226,17 +241,21 @@ module gsi_aligner
 
   // The header always lies in the first packet, so its length is decoded at all eight parcels in
   // parallel and then picked by the start parcel, which keeps the parcel mux out of the head
-  // update. The stop parcel is read from a table of every length, so no carry chain follows the
-  // length decode.
+  // update. The stop parcel and the beats a bundle covers are read from a table of every length
+  // code, the six header bits that set the length, so neither the length sum nor a carry chain
+  // lies between the SRAM data and the head update.
   always_comb begin
     for (int parcel = 0; parcel < PACKET_PARCELS; parcel++) begin
-      head_len[parcel]  = bundle_len(header_t'(window_data[0][PARCEL_BITS*parcel+:PARCEL_BITS]));
-      head_stop[parcel] = '0;
-      for (int len = 0; len < 16; len++) begin
-        if (head_len[parcel] == bundle_len_t'(len)) head_stop[parcel] = 5'(parcel + len);
+      head_len[parcel]   = bundle_len(header_t'(window_data[0][PARCEL_BITS*parcel+:PARCEL_BITS]));
+      head_code[parcel]  = window_data[0][PARCEL_BITS*parcel+:LEN_CODE_W];
+      head_stop[parcel]  = '0;
+      head_beats[parcel] = '0;
+      for (int code = 0; code < 2 ** LEN_CODE_W; code++) begin
+        if (head_code[parcel] == len_code_t'(code)) begin
+          head_stop[parcel]  = code_stop(parcel_idx_t'(parcel), len_code_t'(code));
+          head_beats[parcel] = stop_beats(parcel >= 4, head_stop[parcel]);
+        end
       end
-      head_last[parcel]  = head_stop[parcel] - 5'd1;
-      head_beats[parcel] = (4'b1111 << (parcel / 4)) & (4'b1111 >> (2'd3 - head_last[parcel][3:2]));
     end
   end
 
@@ -539,6 +558,7 @@ module gsi_aligner
     o_raw.btb_way    = x_exit_pred_r.btb_way;
   end
   assign o_raw_valid = raw_valid_r && !x_drop && !i_flush;
+  assign o_raw_seq_next = x_seq_next_r;
 
   // oldest block still held
   assign o_oldest_valid = held != 3'd0;

@@ -54,6 +54,7 @@ module gsi_fetch
     input  fault_e      [XREADS-1:0][LINE_BEATS-1:0] i_fwd_fault,
     output logic              o_raw_valid,
     output raw_bundle_t       o_raw,
+    output pc_t               o_raw_seq_next,
     input  logic              i_raw_ready,
     // loop predictor pass-through
     input  loop_stack_t       i_lpred,
@@ -260,6 +261,7 @@ module gsi_fetch
       .o_btb_inval_way  (o_btb_inval_way),
       .o_raw_valid      (o_raw_valid),
       .o_raw            (o_raw),
+      .o_raw_seq_next   (o_raw_seq_next),
       .i_raw_ready      (i_raw_ready),
       .i_lpred          (i_lpred),
       .i_lbuf_en        (i_lbuf_en),

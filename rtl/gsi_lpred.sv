@@ -28,6 +28,7 @@ module gsi_lpred
     input  loop_stack_t       i_exe_lpred,
     input  logic              i_x_move,
     input  raw_bundle_t       i_x_bundle,
+    input  pc_t               i_x_seq_next,
     output loop_stack_t       o_x_lpred
 );
 
@@ -159,12 +160,18 @@ module gsi_lpred
   loop_step_t  x_end_step;
   loop_stack_t x_lpred_r;
 
+  // The address after the bundle comes registered from the aligner, so no adder lies before the
+  // loop-end compare.
   assign x_header = header_t'(i_x_bundle.parcels[0]);
   assign x_last_slot = bundle_last_slot(i_x_bundle.parcels, i_x_bundle.len);
-  assign x_seq_next = i_x_bundle.pc + pc_t'(i_x_bundle.len);
-  assign x_setup_level = loop_setup_level(
-      x_last_slot, i_x_bundle.pc, i_x_bundle.len, i_x_bundle.lbuf_en
-  );
+  assign x_seq_next = i_x_seq_next;
+
+  always_comb begin
+    x_setup_level =
+        loop_setup_level(x_last_slot, i_x_bundle.pc, i_x_bundle.len, i_x_bundle.lbuf_en);
+    x_setup_level.start = x_seq_next;
+  end
+
   assign x_end_step = loop_end_step(x_lpred_r, x_seq_next);
 
   always_ff @(posedge i_clk) begin
@@ -210,6 +217,9 @@ module gsi_lpred
     (x_lpred_r[0].valid || !x_lpred_r[1].valid) && (x_lpred_r[1].valid || !x_lpred_r[2].valid));
   a_x_lpred_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(x_lpred_r));
+  a_x_seq_next_given :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_x_move |-> (i_x_seq_next == (i_x_bundle.pc + pc_t'(i_x_bundle.len))));
 `endif
 
 endmodule
