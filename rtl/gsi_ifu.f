@@ -1,5 +1,6 @@
 gsi_pkg.sv
 gsi_lpred_pkg.sv
+gsi_loop_pkg.sv
 gsi_sync.sv
 gsi_ram_sp.sv
 gsi_ram_1r1w.sv
@@ -7,6 +8,8 @@ gsi_btb.sv
 gsi_gshare.sv
 gsi_lpred.sv
 gsi_ras.sv
+gsi_ftg_region.sv
+gsi_ftg_park.sv
 gsi_ftg.sv
 gsi_inflight.sv
 gsi_ftq.sv
@@ -16,10 +19,16 @@ gsi_fetch.sv
 gsi_tcm.sv
 gsi_decomp.sv
 gsi_loop_stack.sv
+gsi_loop_capture.sv
+gsi_loop_replay.sv
+gsi_loop_wake.sv
 gsi_loop.sv
 gsi_keystream.sv
 gsi_xfetch.sv
 gsi_qchannel.sv
+gsi_icache_lookup.sv
+gsi_icache_fill.sv
+gsi_icache_writer.sv
 gsi_icache.sv
 gsi_prefetch.sv
 gsi_xip.sv

@@ -155,6 +155,7 @@ module gsi_ifu
   // raw bundle to the decompressor
   logic                      raw_valid;
   raw_bundle_t               raw;
+  pc_t                       raw_seq_next;
   logic                      raw_ready;
 
   // delivery
@@ -206,6 +207,8 @@ module gsi_ifu
   logic                      key_write_valid;
   key_write_t                key_write;
   logic [KEY_SLOTS-1:0]      zeroize;
+  logic [KEY_SLOTS-1:0]      key_size;
+  logic [KEY_SLOTS-1:0]      key_started;
   logic [KEY_SLOTS-1:0]      key_loaded;
   logic [KEY_SLOTS-1:0]      key_zeroized;
   logic                      delivery_held;
@@ -253,6 +256,8 @@ module gsi_ifu
     .o_key_write_valid(key_write_valid),
     .o_key_write      (key_write),
     .o_zeroize        (zeroize),
+    .o_key_size       (key_size),
+    .i_key_started    (key_started),
     .i_key_loaded     (key_loaded),
     .i_key_zeroized   (key_zeroized),
     .i_cfg_write_ok   (cfg_write_ok),
@@ -314,6 +319,7 @@ module gsi_ifu
     .i_hold             (replay_hold),
     .i_x_move           (raw_valid && raw_ready),
     .i_x_bundle         (raw),
+    .i_x_seq_next       (raw_seq_next),
     .o_x_lpred          (x_lpred),
     .i_wake             (i_wake && !loop_wake_taken),
     .i_wake_clear       (wake_clear),
@@ -384,6 +390,7 @@ module gsi_ifu
     .i_fwd_fault      (fwd_fault),
     .o_raw_valid      (raw_valid),
     .o_raw            (raw),
+    .o_raw_seq_next   (raw_seq_next),
     .i_raw_ready      (raw_ready),
     .i_lpred          (x_lpred),
     .i_lbuf_en        (lbuf_en),
@@ -580,6 +587,8 @@ module gsi_ifu
       .i_key_write_valid(key_write_valid),
       .i_key_write      (key_write),
       .i_zeroize        (zeroize),
+      .i_key_size       (key_size),
+      .o_key_started    (key_started),
       .o_key_loaded     (key_loaded),
       .o_key_zeroized   (key_zeroized),
       .i_run            (xip_run),
@@ -627,6 +636,7 @@ module gsi_ifu
     assign inv_busy        = 1'b0;
     assign key_loaded      = '0;
     assign key_zeroized    = '0;
+    assign key_started     = '0;
     assign xip_outstanding = 1'b0;
     assign demand_waiting  = 1'b0;
     assign xip_ok          = 1'b0;
@@ -652,7 +662,7 @@ module gsi_ifu
 
     logic unused_xip;
     assign unused_xip = ^{prefetch_en, cache_lock, cache_inv_valid, cache_inv, key_write_valid,
-                          key_write, zeroize, xip_run, xip_lookup, xip_pkt, xip_next, xip_attr,
+                          key_write, zeroize, key_size, xip_run, xip_lookup, xip_pkt, xip_next, xip_attr,
                           xip_entry,
                           xip_drop, xip_restart, prefetch_parked,
                           i_m_arready, i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast, i_m_rvalid,

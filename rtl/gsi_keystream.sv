@@ -1,10 +1,11 @@
 // Keystream engine
 //
-// PRESENT-80 in counter mode, unrolled into eight stages of four round slots with the key schedule
-// beside the state, so one counter block enters every cycle. A read is registered when it issues
-// in cycle i, and its four counter blocks enter in burst order in cycles i+1 to i+4. The last
-// stage's result for burst position k is seen in cycle i+8+k and kept in the read's entry after
-// that. Killed blocks still flow to the end, so an entry is never rewritten while its read is open.
+// PRESENT-80 and PRESENT-128 in counter mode, unrolled into eight stages of four round slots with
+// the key schedule and the key size beside the state, so one counter block of either size enters
+// every cycle. A read is registered when it issues in cycle i, and its four counter blocks enter in
+// burst order in cycles i+1 to i+4. The last stage's result for burst position k is seen in cycle
+// i+8+k and kept in the read's entry after that. Killed blocks still flow to the end, so an entry
+// is never rewritten while its read is open.
 module gsi_keystream
   import gsi_pkg::*;
 (
@@ -13,6 +14,8 @@ module gsi_keystream
     input  logic                                       i_key_write_valid,
     input  key_write_t                                 i_key_write,
     input  logic       [KEY_SLOTS-1:0]                 i_zeroize,
+    input  logic       [KEY_SLOTS-1:0]                 i_key_size,
+    output logic       [KEY_SLOTS-1:0]                 o_key_started,
     output logic       [KEY_SLOTS-1:0]                 o_key_loaded,
     output logic       [KEY_SLOTS-1:0]                 o_key_zeroized,
     input  logic                                       i_issue_valid,
@@ -22,11 +25,18 @@ module gsi_keystream
     output beat_t      [   XREADS-1:0][LINE_BEATS-1:0] o_entry_data
 );
 
-  localparam int unsigned KEY_WORDS = 3;
+  localparam int unsigned KEY_WORDS = 4;
+  localparam int unsigned SHORT_KEY_WORDS = 3;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned SHORT_KEY_BITS = 80;
+  localparam int unsigned SHORT_KEY_LSB = KEY_BITS - SHORT_KEY_BITS;
+  localparam int unsigned SHORT_TOP_BITS = SHORT_KEY_BITS - 2 * WORD_W;
+  localparam int unsigned ROTATION = 61;
   localparam int unsigned ROUNDS = 31;
   localparam int unsigned BLOCK_W = 64;
 
   typedef logic [BLOCK_W-1:0] cipher_block_t;
+  typedef logic [SHORT_KEY_BITS-1:0] short_key_t;
   typedef logic [$clog2(LINE_BEATS)-1:0] pos_t;
 
   // one counter block on its way through the rounds
@@ -34,6 +44,7 @@ module gsi_keystream
     logic          valid;
     logic          killed;
     logic          slot;
+    logic          size;
     xid_t          id;
     pos_t          pos;
     cipher_block_t state;
@@ -64,14 +75,18 @@ module gsi_keystream
     return y;
   endfunction
 
-  // one round and its key schedule step, as in the same section
+  // One round and the key schedule step of the block's own size, as in section 3 and the appendix
+  // of the same paper. An 80-bit key is held in bits 127:48, so the round key is bits 127:64 for
+  // both sizes. The two updates agree on bits 127:124 and 119:109, and the size picks every other
+  // bit with one 2:1 mux. Bits 47:0 of an 80-bit key are never read and take the 128-bit update.
   function automatic stage_t round(stage_t in, logic [4:0] number);
     stage_t        out;
     cipher_block_t mixed;
     cipher_block_t substituted;
-    key_t          rotated;
+    key_t          long_key;
+    short_key_t    short_key;
     out   = in;
-    mixed = in.state ^ in.key[KEY_BITS-1:KEY_BITS-BLOCK_W];
+    mixed = in.state ^ in.key[KEY_BITS-1-:BLOCK_W];
     for (int nibble = 0; nibble < BLOCK_W / 4; nibble++) begin
       substituted[4*nibble+:4] = sbox(mixed[4*nibble+:4]);
     end
@@ -79,10 +94,22 @@ module gsi_keystream
       out.state[(16*bit_index)%(BLOCK_W-1)] = substituted[bit_index];
     end
     out.state[BLOCK_W-1] = substituted[BLOCK_W-1];
-    rotated = {in.key[18:0], in.key[KEY_BITS-1:19]};
-    rotated[79:76] = sbox(rotated[79:76]);
-    rotated[19:15] = rotated[19:15] ^ number;
-    out.key = rotated;
+
+    // 128-bit schedule
+    long_key = {in.key[KEY_BITS-ROTATION-1:0], in.key[KEY_BITS-1:KEY_BITS-ROTATION]};
+    long_key[127:124] = sbox(long_key[127:124]);
+    long_key[123:120] = sbox(long_key[123:120]);
+    long_key[66:62] = long_key[66:62] ^ number;
+
+    // 80-bit schedule
+    short_key = in.key[KEY_BITS-1-:SHORT_KEY_BITS];
+    short_key = {
+      short_key[SHORT_KEY_BITS-ROTATION-1:0], short_key[SHORT_KEY_BITS-1:SHORT_KEY_BITS-ROTATION]
+    };
+    short_key[79:76] = sbox(short_key[79:76]);
+    short_key[19:15] = short_key[19:15] ^ number;
+
+    out.key = in.size ? long_key : {short_key, long_key[SHORT_KEY_LSB-1:0]};
     return out;
   endfunction
 
@@ -96,25 +123,42 @@ module gsi_keystream
   logic [KEY_SLOTS-1:0]                loaded;
   logic [KEY_SLOTS-1:0]                locked;
 
+  // The register block fixes a slot's size before its first word, so the size is read live.
   always_comb begin
     for (int slot = 0; slot < KEY_SLOTS; slot++) begin
-      loaded[slot] = (&words_r[slot]) && !zeroized_r[slot];
+      loaded[slot] = (i_key_size[slot] ? (&words_r[slot]) : (&words_r[slot][SHORT_KEY_WORDS-1:0]))
+          && !zeroized_r[slot];
       locked[slot] = loaded[slot] || zeroized_r[slot];
     end
   end
 
+  // An 80-bit slot has no fourth word, so a write to it is dropped.
   always_comb begin
     key_nxt      = key_r;
     words_nxt    = words_r;
     zeroized_nxt = zeroized_r;
     if (i_key_write_valid && !locked[i_key_write.slot]) begin
-      case (i_key_write.word)
-        2'd0: key_nxt[i_key_write.slot][31:0] = i_key_write.data;
-        2'd1: key_nxt[i_key_write.slot][63:32] = i_key_write.data;
-        2'd2: key_nxt[i_key_write.slot][79:64] = i_key_write.data[15:0];
-        default: ;
-      endcase
-      if (i_key_write.word != 2'd3) words_nxt[i_key_write.slot][i_key_write.word] = 1'b1;
+      if (i_key_size[i_key_write.slot]) begin
+        case (i_key_write.word)
+          2'd0: key_nxt[i_key_write.slot][0+:WORD_W] = i_key_write.data;
+          2'd1: key_nxt[i_key_write.slot][WORD_W+:WORD_W] = i_key_write.data;
+          2'd2: key_nxt[i_key_write.slot][2*WORD_W+:WORD_W] = i_key_write.data;
+          default: key_nxt[i_key_write.slot][3*WORD_W+:WORD_W] = i_key_write.data;
+        endcase
+      end else begin
+        case (i_key_write.word)
+          2'd0: key_nxt[i_key_write.slot][SHORT_KEY_LSB+:WORD_W] = i_key_write.data;
+          2'd1: key_nxt[i_key_write.slot][SHORT_KEY_LSB+WORD_W+:WORD_W] = i_key_write.data;
+          2'd2: begin
+            key_nxt[i_key_write.slot][KEY_BITS-1-:SHORT_TOP_BITS] =
+                i_key_write.data[SHORT_TOP_BITS-1:0];
+          end
+          default: ;
+        endcase
+      end
+      if (i_key_size[i_key_write.slot] || (i_key_write.word != 2'd3)) begin
+        words_nxt[i_key_write.slot][i_key_write.word] = 1'b1;
+      end
     end
     for (int slot = 0; slot < KEY_SLOTS; slot++) begin
       if (i_zeroize[slot]) begin
@@ -134,6 +178,12 @@ module gsi_keystream
       key_r      <= key_nxt;
       words_r    <= words_nxt;
       zeroized_r <= zeroized_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      o_key_started[slot] = |words_r[slot];
     end
   end
 
@@ -195,6 +245,7 @@ module gsi_keystream
     in_block.valid  = seq_valid_r;
     in_block.killed = seq_killed_r || i_zeroize[seq_slot_r];
     in_block.slot   = seq_slot_r;
+    in_block.size   = i_key_size[seq_slot_r];
     in_block.id     = seq_id_r;
     in_block.pos    = seq_pos_r;
     in_block.state  = counter_block;
@@ -221,7 +272,7 @@ module gsi_keystream
         if (stage * KS_ROUNDS_PER_STAGE + slot_index < ROUNDS) begin
           work = round(work, 5'(stage * KS_ROUNDS_PER_STAGE + slot_index + 1));
         end else begin
-          work.state = work.state ^ work.key[KEY_BITS-1:KEY_BITS-BLOCK_W];
+          work.state = work.state ^ work.key[KEY_BITS-1-:BLOCK_W];
         end
       end
       // The last stage goes out before its entry is written, and a zeroize in this cycle only
@@ -247,6 +298,7 @@ module gsi_keystream
       always_ff @(posedge i_clk) begin
         stage_r[stage].killed <= stage_out[stage].killed;
         stage_r[stage].slot   <= stage_out[stage].slot;
+        stage_r[stage].size   <= stage_out[stage].size;
         stage_r[stage].id     <= stage_out[stage].id;
         stage_r[stage].pos    <= stage_out[stage].pos;
         stage_r[stage].state  <= stage_out[stage].state;
@@ -269,7 +321,7 @@ module gsi_keystream
   assign last = stage_out[KS_STAGES-1];
 
   logic unused_last;
-  assign unused_last = ^last.key;
+  assign unused_last = ^{last.key, last.size};
 
   always_comb begin
     done_nxt       = done_r;
@@ -359,6 +411,9 @@ module gsi_keystream
     a_zeroized_key_cleared :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       zeroized_r[slot] |-> (key_r[slot] == '0));
+    a_short_key_low_bits_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_key_size[slot] |-> (key_r[slot][SHORT_KEY_LSB-1:0] == '0));
   end
 
   // reads issued in the last twelve cycles, entry n for n+1 cycles ago
@@ -398,6 +453,49 @@ module gsi_keystream
   a_killed_block_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (last.valid && last.killed) |-> (last.state == '0));
+
+  // sizes of the blocks that entered in the last seven cycles
+  typedef struct packed {
+    logic valid;
+    logic size;
+  } size_tag_t;
+
+  size_tag_t [KS_STAGES-2:0] size_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      size_history_r <= '0;
+    end else begin
+      size_history_r <= {size_history_r[KS_STAGES-3:0], {in_block.valid, in_block.size}};
+    end
+  end
+
+  a_block_size_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    size_history_r[KS_STAGES-2].valid |-> (last.size == size_history_r[KS_STAGES-2].size));
+
+  // A live block's slot is loaded, so its size can't have changed since the block entered.
+  a_live_block_size_of_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (last.valid && !last.killed) |-> (last.size == i_key_size[last.slot]));
+
+  // unkilled blocks of each slot between the stages
+  logic [KEY_SLOTS-1:0] slot_in_flight;
+
+  always_comb begin
+    slot_in_flight = '0;
+    for (int stage = 0; stage < KS_STAGES - 1; stage++) begin
+      if (stage_r[stage].valid && !stage_r[stage].killed) begin
+        slot_in_flight[stage_r[stage].slot] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < KEY_SLOTS; slot++) begin : g_zeroize_assert
+    a_zeroize_kills_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_zeroize[slot] && i_rst_n) |=> !slot_in_flight[slot]);
+  end
 `endif
 
 endmodule

@@ -40,7 +40,7 @@ package gsi_pkg;
   localparam int unsigned REGIONS = 4;
   localparam int unsigned REGION_IDX_W = 2;
   localparam int unsigned KEY_SLOTS = 2;
-  localparam int unsigned KEY_BITS = 80;
+  localparam int unsigned KEY_BITS = 128;
   localparam int unsigned DICT_ENTRIES = 256;
   localparam int unsigned DICT_IDX_W = 8;
 
@@ -298,7 +298,7 @@ package gsi_pkg;
   // key slot writes from the register block
   typedef struct packed {
     logic        slot;
-    logic [1:0]  word;  // 0 k31..k0, 1 k63..k32, 2 k79..k64
+    logic [1:0]  word;  // 0 k31..k0, 1 k63..k32, 2 k95..k64 (k79..k64 of an 80-bit key), 3 k127..k96
     logic [31:0] data;
   } key_write_t;
 

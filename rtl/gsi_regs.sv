@@ -4,6 +4,7 @@
 // setup phase and the register it selects, its read data and its access type are registered, so
 // the access phase only checks the strobes and the live write permissions. Region and dictionary
 // writes need the stopped and held state, and key words are refused once their slot is locked.
+// A slot's key size can change only until its first key word.
 module gsi_regs
   import gsi_pkg::*;
 #(
@@ -41,6 +42,8 @@ module gsi_regs
     output logic                         o_key_write_valid,
     output key_write_t                   o_key_write,
     output logic        [ KEY_SLOTS-1:0] o_zeroize,
+    output logic        [ KEY_SLOTS-1:0] o_key_size,
+    input  logic        [ KEY_SLOTS-1:0] i_key_started,
     input  logic        [ KEY_SLOTS-1:0] i_key_loaded,
     input  logic        [ KEY_SLOTS-1:0] i_key_zeroized,
     input  logic                         i_cfg_write_ok,
@@ -64,12 +67,15 @@ module gsi_regs
   localparam logic [APB_ADDR_W-1:0] CACHE_STATUS_OFFSET = 12'h068;
   localparam logic [APB_ADDR_W-1:0] KEY_STATUS_OFFSET = 12'h070;
   localparam logic [APB_ADDR_W-1:0] KEY_ZEROIZE_OFFSET = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] KEY_SIZE_OFFSET = 12'h078;
   localparam logic [APB_ADDR_W-1:0] KEY0_W0_OFFSET = 12'h080;
   localparam logic [APB_ADDR_W-1:0] KEY0_W1_OFFSET = 12'h084;
   localparam logic [APB_ADDR_W-1:0] KEY0_W2_OFFSET = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] KEY0_W3_OFFSET = 12'h08C;
   localparam logic [APB_ADDR_W-1:0] KEY1_W0_OFFSET = 12'h090;
   localparam logic [APB_ADDR_W-1:0] KEY1_W1_OFFSET = 12'h094;
   localparam logic [APB_ADDR_W-1:0] KEY1_W2_OFFSET = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] KEY1_W3_OFFSET = 12'h09C;
 
   // region block 0x020..0x05F and dictionary window 0x400..0x7FC
   localparam logic [1:0] REGION_FIRST_ROW = 2'd2;
@@ -81,8 +87,9 @@ module gsi_regs
   localparam logic [31:0] BUILD_VALUE = {16'(TCM_BANK_KIB), 13'd0, XIP_EN, DECOMP_EN, KEYSTREAM_EN};
   localparam int unsigned FAULT_VALID_BIT = 31;
   localparam int unsigned KEY_ZEROIZED_LSB = 4;
-  localparam logic [1:0] KEY_LAST_WORD = 2'd2;
-  localparam int unsigned KEY_LAST_WORD_BITS = KEY_BITS - 2 * 32;
+  localparam logic [1:0] KEY_SHORT_LAST_WORD = 2'd2;
+  localparam logic [1:0] KEY_LONG_LAST_WORD = 2'd3;
+  localparam int unsigned KEY_SHORT_LAST_BITS = 16;
 
   typedef struct packed {
     logic lbuf_en;
@@ -110,6 +117,7 @@ module gsi_regs
     SEL_CACHE_LOCK,
     SEL_CACHE_INV,
     SEL_KEY_ZEROIZE,
+    SEL_KEY_SIZE,
     SEL_KEY_WORD
   } select_e;
 
@@ -130,6 +138,8 @@ module gsi_regs
   select_e                          select_r;
   logic                             removed_r;
   logic                             key_slot_r;
+  logic                             key_long_word_r;
+  logic          [   KEY_SLOTS-1:0] key_size_change_r;
   logic                             write_r;
   logic                             full_strobe_r;
   logic                             config_write_r;
@@ -142,6 +152,7 @@ module gsi_regs
   logic                             write_error;
   logic                             error;
   logic                             write_en;
+  logic                             key_size_refused;
 
   // state
   ctrl_t                            ctrl_r;
@@ -156,6 +167,8 @@ module gsi_regs
   pc_t                              fault_pc_nxt;
   fault_e                           fault_code_r;
   fault_e                           fault_code_nxt;
+  logic          [   KEY_SLOTS-1:0] key_size_r;
+  logic          [   KEY_SLOTS-1:0] key_size_nxt;
 
   // PREADY follows the reset input directly, so that no transfer completes during reset and the
   // first cycle after reset already has no wait state.
@@ -243,8 +256,12 @@ module gsi_regs
           read_data[KEY_ZEROIZED_LSB+:KEY_SLOTS] = i_key_zeroized;
         end
         KEY_ZEROIZE_OFFSET: select = SEL_KEY_ZEROIZE;
-        KEY0_W0_OFFSET, KEY0_W1_OFFSET, KEY0_W2_OFFSET, KEY1_W0_OFFSET, KEY1_W1_OFFSET,
-            KEY1_W2_OFFSET:
+        KEY_SIZE_OFFSET: begin
+          select = SEL_KEY_SIZE;
+          read_data[KEY_SLOTS-1:0] = key_size_r;
+        end
+        KEY0_W0_OFFSET, KEY0_W1_OFFSET, KEY0_W2_OFFSET, KEY0_W3_OFFSET, KEY1_W0_OFFSET,
+            KEY1_W1_OFFSET, KEY1_W2_OFFSET, KEY1_W3_OFFSET:
         select = SEL_KEY_WORD;
 
         default: select = SEL_NONE;
@@ -254,7 +271,7 @@ module gsi_regs
     // A removed unit's registers keep their access type but read zero and change nothing.
     removed = (dict_sel && !DECOMP_EN)
         || (!XIP_EN && (i_paddr >= CACHE_LOCK_OFFSET) && (i_paddr <= CACHE_STATUS_OFFSET))
-        || (!KEYSTREAM_EN && (i_paddr >= KEY_STATUS_OFFSET) && (i_paddr <= KEY1_W2_OFFSET));
+        || (!KEYSTREAM_EN && (i_paddr >= KEY_STATUS_OFFSET) && (i_paddr <= KEY1_W3_OFFSET));
     if (removed) begin
       read_data = '0;
     end
@@ -266,18 +283,22 @@ module gsi_regs
   // strobe in particular restarts the front end in the same cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      select_r       <= SEL_NONE;
-      removed_r      <= 1'b0;
-      key_slot_r     <= 1'b0;
-      write_r        <= 1'b0;
-      full_strobe_r  <= 1'b0;
-      config_write_r <= 1'b0;
-      dict_write_r   <= 1'b0;
-      inv_request_r  <= 1'b0;
+      select_r          <= SEL_NONE;
+      removed_r         <= 1'b0;
+      key_slot_r        <= 1'b0;
+      key_long_word_r   <= 1'b0;
+      key_size_change_r <= '0;
+      write_r           <= 1'b0;
+      full_strobe_r     <= 1'b0;
+      config_write_r    <= 1'b0;
+      dict_write_r      <= 1'b0;
+      inv_request_r     <= 1'b0;
     end else if (setup) begin
       select_r <= select;
       removed_r <= removed;
       key_slot_r <= key_slot;
+      key_long_word_r <= (key_word == KEY_LONG_LAST_WORD);
+      key_size_change_r <= i_pwdata[KEY_SLOTS-1:0] ^ key_size_r;
       write_r <= i_pwrite;
       full_strobe_r <= (i_pstrb == 4'hF);
       config_write_r <= i_pwrite && (i_pstrb == 4'hF) && !removed
@@ -294,6 +315,8 @@ module gsi_regs
   // error response
   // The write permissions are sampled in the access phase, so a slot that locks or a park that
   // ends between setup and access is already seen. A removed unit has neither permission.
+  assign key_size_refused = |(key_size_change_r & (i_key_started | i_key_zeroized));
+
   always_comb begin
     write_error = 1'b0;
     case (select_r)
@@ -301,7 +324,11 @@ module gsi_regs
       SEL_READ_ONLY: write_error = 1'b1;
       SEL_REGION:    write_error = !full_strobe_r || !i_cfg_write_ok;
       SEL_DICT:      write_error = !full_strobe_r || (!removed_r && !i_cfg_write_ok);
-      SEL_KEY_WORD:  write_error = !full_strobe_r || (!removed_r && key_locked[key_slot_r]);
+      SEL_KEY_SIZE:  write_error = !full_strobe_r || (!removed_r && key_size_refused);
+      SEL_KEY_WORD: begin
+        write_error = !full_strobe_r || (!removed_r && (key_locked[key_slot_r]
+            || (key_long_word_r && !key_size_r[key_slot_r])));
+      end
       default:       write_error = !full_strobe_r;
     endcase
   end
@@ -312,15 +339,19 @@ module gsi_regs
   assign o_prdata  = access ? read_data_r : '0;
   assign o_pslverr = access && error;
 
-  // CTRL and cache locks
+  // CTRL, cache locks and key sizes
   always_comb begin
     ctrl_nxt       = ctrl_r;
     cache_lock_nxt = cache_lock_r;
+    key_size_nxt   = key_size_r;
     if (write_en && (select_r == SEL_CTRL)) begin
       ctrl_nxt = ctrl_t'(i_pwdata[$bits(ctrl_t)-1:0]);
     end
     if (write_en && (select_r == SEL_CACHE_LOCK)) begin
       cache_lock_nxt = i_pwdata[IC_WAYS-1:0];
+    end
+    if (write_en && (select_r == SEL_KEY_SIZE)) begin
+      key_size_nxt = i_pwdata[KEY_SLOTS-1:0];
     end
   end
 
@@ -366,6 +397,7 @@ module gsi_regs
       fault_valid_r <= 1'b0;
       fault_pc_r    <= '0;
       fault_code_r  <= FAULT_NONE;
+      key_size_r    <= '0;
     end else begin
       ctrl_r        <= ctrl_nxt;
       region_r      <= region_nxt;
@@ -373,6 +405,7 @@ module gsi_regs
       fault_valid_r <= fault_valid_nxt;
       fault_pc_r    <= fault_pc_nxt;
       fault_code_r  <= fault_code_nxt;
+      key_size_r    <= key_size_nxt;
     end
   end
 
@@ -390,10 +423,11 @@ module gsi_regs
   assign o_key_write_valid = write_en && (select_r == SEL_KEY_WORD);
   assign o_key_write.slot = key_slot;
   assign o_key_write.word = key_word;
-  assign o_key_write.data = (key_word == KEY_LAST_WORD) ?
-      32'(i_pwdata[KEY_LAST_WORD_BITS-1:0]) : i_pwdata;
+  assign o_key_write.data = ((key_word == KEY_SHORT_LAST_WORD) && !key_size_r[key_slot]) ?
+      32'(i_pwdata[KEY_SHORT_LAST_BITS-1:0]) : i_pwdata;
   assign o_zeroize = (write_en && (select_r == SEL_KEY_ZEROIZE)) ?
       (i_pwdata[KEY_SLOTS-1:0] & ~i_key_zeroized) : '0;
+  assign o_key_size = key_size_r;
 
   // The configuration strobe restarts the front end in the cycle of the write, so it comes from
   // flops alone. APB puts the access phase in the cycle after the setup phase, and PREADY is high
@@ -466,12 +500,21 @@ module gsi_regs
   a_key_write_unlocked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_key_write_valid |-> !key_locked[o_key_write.slot]);
 
-  a_key_word_mapped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_key_write_valid |-> (o_key_write.word <= KEY_LAST_WORD));
+  a_key_word_of_size : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_key_write_valid && (o_key_write.word == KEY_LONG_LAST_WORD))
+    |-> o_key_size[o_key_write.slot]);
+
+  for (genvar slot = 0; slot < KEY_SLOTS; slot++) begin : g_key_size_assert
+    a_started_size_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rst_n && (i_key_started[slot] || i_key_zeroized[slot])) |=> $stable(o_key_size[slot]));
+  end
 
   if (!KEYSTREAM_EN) begin : g_no_keystream
     a_no_key_strobe : assert property (@(posedge i_clk)
       !o_key_write_valid && (o_zeroize == '0));
+
+    a_no_key_size : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_key_size == '0);
   end
 
   if (!XIP_EN) begin : g_no_cache

@@ -17,6 +17,8 @@ module gsi_xip
     input  logic                                         i_key_write_valid,
     input  key_write_t                                   i_key_write,
     input  logic        [ KEY_SLOTS-1:0]                 i_zeroize,
+    input  logic        [ KEY_SLOTS-1:0]                 i_key_size,
+    output logic        [ KEY_SLOTS-1:0]                 o_key_started,
     output logic        [ KEY_SLOTS-1:0]                 o_key_loaded,
     output logic        [ KEY_SLOTS-1:0]                 o_key_zeroized,
     input  logic                                         i_run,
@@ -196,6 +198,8 @@ module gsi_xip
         .i_key_write_valid(i_key_write_valid),
         .i_key_write      (i_key_write),
         .i_zeroize        (i_zeroize),
+        .i_key_size       (i_key_size),
+        .o_key_started    (o_key_started),
         .o_key_loaded     (o_key_loaded),
         .o_key_zeroized   (o_key_zeroized),
         .i_issue_valid    (ks_issue_valid),
@@ -208,12 +212,13 @@ module gsi_xip
     // Without the engine no slot is ever loaded, so no encrypted read is requested.
     assign o_key_loaded   = '0;
     assign o_key_zeroized = '0;
+    assign o_key_started  = '0;
     assign ks_done        = '0;
     assign ks_killed      = '0;
     assign ks_data        = '0;
 
     logic unused_keys;
-    assign unused_keys = ^{i_key_write_valid, i_key_write, ks_issue_valid, ks_issue};
+    assign unused_keys = ^{i_key_write_valid, i_key_write, i_key_size, ks_issue_valid, ks_issue};
   end
 
   // assertions

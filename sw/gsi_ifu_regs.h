@@ -74,7 +74,7 @@
 #define GSI_IFU_CACHE_STATUS_OFFSET       0x068u
 #define GSI_IFU_CACHE_STATUS_INV_BUSY     (1u << 0)
 
-/* key slots, s = 0..1, w = 0..2; a slot refuses its words once loaded or zeroized */
+/* key slots, s = 0..1, w = 0..3; a slot refuses its words once loaded or zeroized */
 #define GSI_IFU_KEY_STATUS_OFFSET         0x070u
 #define GSI_IFU_KEY_STATUS_LOADED(s)      (1u << (s))
 #define GSI_IFU_KEY_STATUS_ZEROIZED(s)    (1u << (4u + (s)))
@@ -84,16 +84,24 @@
 #define GSI_IFU_KEY_ZEROIZE_OFFSET        0x074u
 #define GSI_IFU_KEY_ZEROIZE_SLOT(s)       (1u << (s))
 
+/* set a slot's bit before its first key word; a change after that gets an error */
+#define GSI_IFU_KEY_SIZE_OFFSET           0x078u
+#define GSI_IFU_KEY_SIZE_RESET            0x00000000u
+#define GSI_IFU_KEY_SIZE_128(s)           (1u << (s))
+
 #define GSI_IFU_KEY_SLOTS                 2u
-#define GSI_IFU_KEY_WORDS                 3u
+#define GSI_IFU_KEY_WORDS                 3u /* 80-bit key */
+#define GSI_IFU_KEY128_WORDS              4u
 #define GSI_IFU_KEY_WORD_OFFSET(s, w)     (0x080u + 0x10u * (s) + 4u * (w))
 #define GSI_IFU_KEY0_W0_OFFSET            0x080u
 #define GSI_IFU_KEY0_W1_OFFSET            0x084u
 #define GSI_IFU_KEY0_W2_OFFSET            0x088u
+#define GSI_IFU_KEY0_W3_OFFSET            0x08Cu
 #define GSI_IFU_KEY1_W0_OFFSET            0x090u
 #define GSI_IFU_KEY1_W1_OFFSET            0x094u
 #define GSI_IFU_KEY1_W2_OFFSET            0x098u
-#define GSI_IFU_KEY_W2_MASK               0x0000FFFFu
+#define GSI_IFU_KEY1_W3_OFFSET            0x09Cu
+#define GSI_IFU_KEY_W2_MASK               0x0000FFFFu /* k79..k64 of an 80-bit key */
 
 /* dictionary, i = 0..255; not reset, written only while STATUS shows QSTOPPED and HELD */
 #define GSI_IFU_DICT_ENTRIES              256u
