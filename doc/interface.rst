@@ -711,13 +711,18 @@ and bits 1:0 of ``i_paddr`` must be zero.
      - WO
      - -
      - Key zeroize.
-   * - 0x080, 0x084, 0x088
-     - ``KEY0_W0`` to ``KEY0_W2``
+   * - 0x078
+     - ``KEY_SIZE``
+     - RW
+     - 0
+     - Key size of each slot.
+   * - 0x080, 0x084, 0x088, 0x08C
+     - ``KEY0_W0`` to ``KEY0_W3``
      - WO
      - -
      - Key of slot 0.
-   * - 0x090, 0x094, 0x098
-     - ``KEY1_W0`` to ``KEY1_W2``
+   * - 0x090, 0x094, 0x098, 0x09C
+     - ``KEY1_W0`` to ``KEY1_W3``
      - WO
      - -
      - Key of slot 1.
@@ -739,7 +744,11 @@ Reads never fail on a mapped offset. Write-only registers read zero. The transfe
 * a write with ``i_pstrb`` other than 1111b,
 * a write to a RW* register (regions and dictionary) unless the Q-Channel is stopped
   and delivery is held (``STATUS.QSTOPPED`` and ``STATUS.HELD`` both set),
-* a write to a key word of a slot that is loaded or zeroized.
+* a write to a key word of a slot that is loaded or zeroized,
+* a write to ``KEY0_W3`` or ``KEY1_W3`` while its slot's ``KEY_SIZE`` bit is 0,
+* a write to ``KEY_SIZE`` that changes the bit of a slot that has had a key word
+  written since reset or is zeroized (the whole write is refused, also the other
+  slot's bit).
 
 The registers of a unit that the build removes keep their offsets and access types,
 so the first three cases above still get an error. They read zero, and a write that
@@ -1071,14 +1080,32 @@ KEY_STATUS, KEY_ZEROIZE and the key words
      - WO
      - -
      - Key bits k63 to k32.
-   * - ``KEYn_W2`` 15:0
-     - ``K79_64``
+   * - ``KEY_SIZE`` 1:0
+     - ``SIZE``
+     - RW
+     - 0
+     - Bit n set when slot n takes a 128-bit key, clear for an 80-bit key.
+   * - ``KEYn_W2`` 31:0
+     - ``K95_64``
      - WO
      - -
-     - Key bits k79 to k64. Bits 31:16 are ignored.
+     - Key bits k95 to k64 of a 128-bit slot. For an 80-bit slot, bits 15:0 are k79 to
+       k64 and bits 31:16 are ignored.
+   * - ``KEYn_W3`` 31:0
+     - ``K127_96``
+     - WO
+     - -
+     - Key bits k127 to k96 of a 128-bit slot.
+
+A slot's size is fixed before its first key word. ``KEY_SIZE`` can be written at any
+time, but a write that changes the bit of a slot that has had a key word written since
+reset, or that is zeroized, gets ``o_pslverr`` and changes neither bit. Writing a bit
+with its current value is always allowed. After reset both slots are 80-bit slots, so
+firmware that never writes ``KEY_SIZE`` sees the released behaviour.
 
 A slot becomes loaded, and locked until reset, in the cycle after the last of its
-three words has been written since reset. Before that a word can be written again,
+words has been written since reset: three words (``W0`` to ``W2``) for an 80-bit slot
+and four (``W0`` to ``W3``) for a 128-bit slot, in any order. Before that a word can be written again,
 and the last write counts. A zeroize clears the key and any words written so far, sets
 ``ZEROIZED`` and clears ``LOADED``, and the slot stays locked until reset. A zeroize of
 a slot that is already zeroized changes nothing. The key cannot be read back. The

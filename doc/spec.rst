@@ -35,9 +35,11 @@ Units
    * - Fetch target generator
      - ``gsi_ftg``
      - Selects the next fetch block, holds the BTB, gshare, return stack and
-       the FTG loop predictor, looks up regions and static mode.
+       the FTG loop predictor, looks up regions and static mode. The region
+       lookup (``gsi_ftg_region``) and the park, wake latch and records of
+       parked wait bundles (``gsi_ftg_park``) are modules of their own.
    * - Fetch target queue
-     - ``gsi_fetch``
+     - ``gsi_ftq``
      - Eight blocks with their per-packet attributes and prediction
        metadata, full and partial flush.
    * - TCM controller
@@ -54,16 +56,26 @@ Units
    * - Loop control and loop buffer
      - ``gsi_loop``
      - Three-level loop stack, capture and replay of up to 64 expanded
-       bundles.
+       bundles. The top holds the presented bundle, the loop restart and
+       the buffer macro, and wires the stack (``gsi_loop_stack``), the
+       capture writer (``gsi_loop_capture``), the replay sequencer
+       (``gsi_loop_replay``) and the park and wake of replayed wait
+       bundles (``gsi_loop_wake``).
    * - Instruction cache
      - ``gsi_icache``
-     - 8 KiB, two ways, 32-byte lines, two demand fill buffers.
+     - 8 KiB, two ways, 32-byte lines, two demand fill buffers. The top holds
+       the L stage and wires three modules: ``gsi_icache_lookup`` (tag store,
+       hit, join and miss of each lane, deferred misses, prefetch check),
+       ``gsi_icache_fill`` (the line buffers of the four read IDs, next reads,
+       prefetch stops and the requests to the external port) and
+       ``gsi_icache_writer`` (line writer and data macros).
    * - External fetch port
      - ``gsi_xfetch``
      - AXI4 64-bit read master with four reads in flight.
    * - Keystream engine
      - ``gsi_keystream``
-     - PRESENT-80 in counter mode, one 64-bit block a cycle, two key slots.
+     - PRESENT-80 and PRESENT-128 in counter mode, one 64-bit block a cycle, two key
+       slots of either size.
    * - Prefetcher and sleep stop
      - ``gsi_prefetch``
      - Next-two-line prefetch and the Q-Channel handshake.
@@ -939,13 +951,14 @@ the line misses and reads it again.
 Decryption
 ----------
 
-For an encrypted region the keystream of a beat is the PRESENT-80 encryption of its
-counter block under the region's key slot. The counter block holds the region nonce
+For an encrypted region the keystream of a beat is the PRESENT encryption of its
+counter block under the region's key slot, with an 80-bit or a 128-bit key as the
+slot's size gives. The counter block holds the region nonce
 in bits 63:32 and the beat's byte address divided by eight in bits 31:0, and the
 plaintext is the beat XOR the keystream. For example, with the nonce 0x1234_5678 the
 beat at 0x8000_0A08 uses the counter block 0x1234_5678_1000_0141. The cipher state
-bit b0 is bit 0 of the beat, and the key k79..k0 is written in three register words
-(see the interface document).
+bit b0 is bit 0 of the beat, and the key (k79..k0 or k127..k0) is written in three or
+four register words (see the interface document).
 
 The keystream engine registers a read's counter in the cycle the read issues
 (``ARVALID`` and ``ARREADY``) and takes the four counter blocks of the line in beat
@@ -974,17 +987,23 @@ their line is never installed. A read that issues while its slot is not loaded, 
 rule 2 below, is killed as a whole from its issue, and its blocks still pass the
 engine so that its ID is freed at the usual time.
 
-PRESENT-80
-----------
+PRESENT-80 and PRESENT-128
+--------------------------
 
 The engine implements PRESENT with an 80-bit key as defined in *PRESENT: An
-Ultra-Lightweight Block Cipher*, section 3. We take from it the 64-bit block, the
+Ultra-Lightweight Block Cipher*, section 3, and with a 128-bit key as defined in its
+appendix. We take from it the 64-bit block, the
 S-box, the bit permutation and the key schedule. The cipher has 31 rounds of round-key
 addition, S-box layer and permutation layer, followed by a final addition of the 32nd
 round key (key whitening). Each round key is the top 64 bits of the 80-bit key
 register. After each round key is taken, the register is rotated left by 61 bits, the
 S-box is applied to its top nibble, and the round counter is XORed into bits 19 to 15.
-The paper's appendix gives the test vectors. The S-box design criteria are in its
+With a 128-bit key the round key is k127..k64, the register is rotated left by 61 bits,
+the S-box is applied to k127..k124 and to k123..k120 separately, and the round counter
+is XORed into k66..k62. The paper's appendix gives the 80-bit test vectors. For
+128-bit keys we use these known answers (plaintext, key, ciphertext, hex): 0, 0,
+96db702a2e6900af; ffffffffffffffff, 0, 3c6019e5e5edd563; ffffffffffffffff, all ones,
+628d9fbd4218e5b4. The S-box design criteria are in its
 section 4, and a model test checks the model's S-box against them.
 
 The engine has eight pipeline stages of four round slots each, 32 slots for the 31
@@ -992,7 +1011,13 @@ rounds and the whitening. Stage n holds rounds 4n-3 to 4n, so the eighth stage h
 rounds 29 to 31 and the whitening. Its result goes to the external port in the cycle
 it is computed and into the read's keystream entry at the end of that cycle. The key
 schedule is computed beside the data in every stage, so the engine takes one block a
-cycle and a block keeps the key it entered with.
+cycle and a block keeps the key it entered with. Each stage carries a 128-bit key
+register and the key size beside the state, and each round applies the schedule of its
+block's own size. An 80-bit key is held in the top 80 bits of that register, so the
+round key is bits 127:64 for both sizes, and each round picks one of the two updated
+registers with a 2:1 mux a bit. Blocks of 80-bit and 128-bit slots therefore follow
+each other in any order, cycle by cycle, with the same latency, and the keystream of
+beat k of a read issued in cycle i is ready in cycle i+8+k for both sizes.
 
 Reads, fills and lookups that meet
 ----------------------------------
@@ -1253,9 +1278,14 @@ has been released, by the latched wake or by a wake in a parked cycle, sets the 
 again, because the wait bundle will be delivered again and must find its wake. This
 holds also when the park is released in the cycle of the redirect. A redirect that
 drops a wait bundle whose park has not been released, or has not begun, leaves the
-latch as it is. The park also stops the
-prefetcher from the cycle after the correction (see `Prefetch`_). A wake in the cycle
-of a redirect is taken first and the redirect after it. Reset clears the latch.
+latch as it is. The latch holds one wake, so a redirect that drops two released wait
+bundles sets it once: the first wait bundle is released by it when delivered again, and
+the second waits for the next wake. A loop restart (see `Loop restart`_) follows the same rule for the
+fall-through bundle it drops, so a fall-through wait bundle whose park was released
+before the restart, or by a wake in the cycle of the restart, sets the latch again.
+The park also stops the prefetcher from the cycle after the correction (see
+`Prefetch`_). A wake in the cycle of a redirect is taken first and the redirect after
+it. Reset clears the latch.
 
 Quiesce
 -------
