@@ -97,8 +97,34 @@ package gsi_model_pkg;
     return state ^ key_register[79:16];
   endfunction
 
-  function automatic bit [63:0] ctr_keystream(bit [31:0] nonce, bit [31:0] byte_addr, bit [79:0] key);
-    return present80_encrypt({nonce, byte_addr >> 3}, key);
+  // The 128-bit schedule of the paper's appendix: the round key is k127..k64, the register turns
+  // left by 61, two S-boxes on the top byte, round counter into k66..k62
+  function automatic bit [63:0] present128_encrypt(bit [63:0] plaintext, bit [127:0] key);
+    bit [63:0] state;
+    bit [127:0] key_register;
+    state = plaintext;
+    key_register = key;
+    for (int round = 1; round <= 31; round++) begin
+      state = state ^ key_register[127:64];
+      state = present_sbox_layer(state);
+      state = present_p_layer(state);
+
+      key_register = {key_register[66:0], key_register[127:67]};
+      key_register[127:124] = present_sbox(key_register[127:124]);
+      key_register[123:120] = present_sbox(key_register[123:120]);
+      key_register[66:62] = key_register[66:62] ^ 5'(round);
+    end
+    return state ^ key_register[127:64];
+  endfunction
+
+  // k79..k0 of an 80-bit key sit in bits 79:0 of key, and bits 127:80 are ignored
+  function automatic bit [63:0] present_encrypt(bit [63:0] plaintext, bit [127:0] key, bit wide);
+    return wide ? present128_encrypt(plaintext, key) : present80_encrypt(plaintext, key[79:0]);
+  endfunction
+
+  function automatic bit [63:0] ctr_keystream(bit [31:0] nonce, bit [31:0] byte_addr, bit [127:0] key,
+                                              bit wide = 1'b0);
+    return present_encrypt({nonce, byte_addr >> 3}, key, wide);
   endfunction
 
   function automatic bit kind_is_direct(bit [2:0] kind);
@@ -199,9 +225,14 @@ package gsi_model_pkg;
     protected bit [31:0] dictionary[256];
     protected model_region_t regions[4];
     protected bit static_all;
-    protected bit [79:0] keys[2];
+    protected bit [127:0] keys[2];
+    protected bit key_wide[2];
     protected bit key_loaded[2];
     protected bit key_zeroized[2];
+
+    // key registers as firmware sees them: words written since reset, and the KEY_SIZE bits
+    protected bit [127:0] key_words[2];
+    protected bit [3:0] key_written[2];
     protected bit bus_error_beat[bit [31:0]];
 
     // architectural state
@@ -220,11 +251,7 @@ package gsi_model_pkg;
       foreach (dictionary[i]) dictionary[i] = 32'h0;
       foreach (regions[n]) regions[n] = '{default: 0};
       static_all = 0;
-      foreach (keys[slot]) begin
-        keys[slot] = 80'h0;
-        key_loaded[slot] = 0;
-        key_zeroized[slot] = 0;
-      end
+      reset_keys();
       arch_pc = 32'h0;
       stream_ended = 0;
     endfunction
@@ -277,14 +304,104 @@ package gsi_model_pkg;
       static_all = value;
     endfunction
 
-    function void set_key(int unsigned slot, bit [79:0] key);
-      keys[slot] = key;
+    // A key loaded as a whole, as if its size and every word had been written. Bits 127:80 of an
+    // 80-bit key are ignored.
+    function void set_key(int unsigned slot, bit [127:0] key, bit wide = 1'b0);
+      key_wide[slot] = wide;
+      keys[slot] = wide ? key : {48'h0, key[79:0]};
+      key_words[slot] = keys[slot];
+      key_written[slot] = wide ? 4'b1111 : 4'b0111;
       key_loaded[slot] = 1;
     endfunction
 
     function void zeroize_key(int unsigned slot);
-      keys[slot] = 80'h0;
+      keys[slot] = '0;
+      key_words[slot] = '0;
+      key_written[slot] = '0;
+      key_loaded[slot] = 0;
       key_zeroized[slot] = 1;
+    endfunction
+
+    function bit key_size(int unsigned slot);
+      return key_wide[slot];
+    endfunction
+
+    // Key registers
+
+    // KEY_STATUS as read now
+    function bit [31:0] key_status();
+      if (!has_keystream) return 32'h0;
+      return {26'h0, key_zeroized[1], key_zeroized[0], 2'b00, key_loaded[1], key_loaded[0]};
+    endfunction
+
+    // KEY_SIZE as read now
+    function bit [31:0] key_size_register();
+      if (!has_keystream) return 32'h0;
+      return {30'h0, key_wide[1], key_wide[0]};
+    endfunction
+
+    // Expected read of a key register offset: KEY_STATUS and KEY_SIZE, zero for the write-only ones
+    function bit [31:0] key_register_read(bit [11:0] offset);
+      case (offset)
+        12'h070: return key_status();
+        12'h078: return key_size_register();
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    function bit is_key_register(bit [11:0] offset);
+      return (offset == 12'h074) || (offset == 12'h078) || ((offset >= 12'h080) && (offset <= 12'h09C)
+                                                            && (offset[1:0] == 2'b00));
+    endfunction
+
+    // Applies a write to KEY_ZEROIZE, KEY_SIZE or a key word as the register block takes it, and
+    // returns whether it gets an error response. A slot is loaded in the cycle after its last word,
+    // which is before the next transfer can sample KEY_STATUS, so the model loads it at once.
+    function bit key_register_write(bit [11:0] offset, bit [31:0] data, bit [3:0] strobes = 4'hF);
+      int unsigned slot;
+      int unsigned word;
+      bit [3:0] needed;
+      if (strobes != 4'hF) return 1'b1;
+      if (!has_keystream) return 1'b0;
+
+      // KEY_ZEROIZE
+      if (offset == 12'h074) begin
+        for (int n = 0; n < 2; n++) begin
+          if (data[n] && !key_zeroized[n]) zeroize_key(n);
+        end
+        return 1'b0;
+      end
+
+      // KEY_SIZE: the whole write is refused when it would change a slot that has started
+      if (offset == 12'h078) begin
+        for (int n = 0; n < 2; n++) begin
+          if ((data[n] != key_wide[n]) && ((key_written[n] != 0) || key_loaded[n] || key_zeroized[n])) begin
+            return 1'b1;
+          end
+        end
+        key_wide[0] = data[0];
+        key_wide[1] = data[1];
+        return 1'b0;
+      end
+
+      // key words
+      slot = offset[4];
+      word = offset[3:2];
+      if (key_loaded[slot] || key_zeroized[slot]) return 1'b1;
+      if ((word == 3) && !key_wide[slot]) return 1'b1;
+      case (word)
+        0: key_words[slot][31:0] = data;
+        1: key_words[slot][63:32] = data;
+        2: key_words[slot][95:64] = key_wide[slot] ? data : {16'h0, data[15:0]};
+        default: key_words[slot][127:96] = data;
+      endcase
+      key_written[slot][word] = 1'b1;
+      needed = key_wide[slot] ? 4'b1111 : 4'b0111;
+      if ((key_written[slot] & needed) == needed) begin
+        keys[slot] = key_words[slot];
+        key_loaded[slot] = 1;
+      end
+      return 1'b0;
     endfunction
 
     // a bus error on the 8-byte beat that holds addr
@@ -325,12 +442,12 @@ package gsi_model_pkg;
 
     // Keystream blocks are kept by key, nonce and block index, because every byte of a bundle
     // asks for its block and a PRESENT run in the simulator is slow.
-    protected bit [63:0] keystream_blocks[bit [143:0]];
+    protected bit [63:0] keystream_blocks[bit [192:0]];
 
-    function bit [63:0] keystream_block(bit [31:0] nonce, bit [31:0] addr, bit [79:0] key);
-      bit [143:0] index;
-      index = {key, nonce, 3'b000, addr[31:3]};
-      if (!keystream_blocks.exists(index)) keystream_blocks[index] = ctr_keystream(nonce, addr, key);
+    function bit [63:0] keystream_block(bit [31:0] nonce, bit [31:0] addr, bit [127:0] key, bit wide = 1'b0);
+      bit [192:0] index;
+      index = {wide, key, nonce, 3'b000, addr[31:3]};
+      if (!keystream_blocks.exists(index)) keystream_blocks[index] = ctr_keystream(nonce, addr, key, wide);
       return keystream_blocks[index];
     endfunction
 
@@ -341,7 +458,7 @@ package gsi_model_pkg;
       if (in_tcm(addr) || (n < 0) || !regions[n].encrypted || !key_usable(regions[n].key_slot)) begin
         return 8'h00;
       end
-      beat = keystream_block(regions[n].nonce, addr, keys[regions[n].key_slot]);
+      beat = keystream_block(regions[n].nonce, addr, keys[regions[n].key_slot], key_wide[regions[n].key_slot]);
       return beat[8*addr[2:0]+:8];
     endfunction
 
@@ -363,10 +480,13 @@ package gsi_model_pkg;
       return (n >= 0) && regions[n].encrypted && key_usable(regions[n].key_slot);
     endfunction
 
-    // a reset of the IFU leaves both key slots empty and unlocked
+    // a reset of the IFU leaves both key slots empty, unlocked and 80 bits wide
     function void reset_keys();
       foreach (keys[slot]) begin
-        keys[slot] = 80'h0;
+        keys[slot] = '0;
+        key_wide[slot] = 0;
+        key_words[slot] = '0;
+        key_written[slot] = '0;
         key_loaded[slot] = 0;
         key_zeroized[slot] = 0;
       end
@@ -812,6 +932,16 @@ package gsi_model_pkg;
       captures_dropped = 0;
       replay_loop_backs = 0;
       fetch_loop_backs = 0;
+    endfunction
+
+    // The front end is parked on a wait bundle that was delivered and has resolved, so a wake
+    // before the next redirect, or in its cycle, releases that park and is not latched.
+    function void start_parked();
+      parked = 1;
+      park_start = cycle;
+      park_at_present = 0;
+      park_serial = next_serial;
+      next_serial = next_serial + 1;
     endfunction
 
     function longint unsigned now();

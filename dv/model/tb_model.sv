@@ -76,6 +76,105 @@ module tb_model;
           present80_encrypt(64'h1234_5678_0000_0147, 80'h1), "counter block of ctr_keystream");
   endtask
 
+  // PRESENT-128 known answers of the specification, and the 80-bit path through the same entry
+
+  task automatic test_present128();
+    bit [63:0] plaintexts[3];
+    bit [127:0] keys[3];
+    bit [63:0] ciphertexts[3];
+    plaintexts = '{64'h0, 64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF};
+    keys = '{128'h0, 128'h0, {128{1'b1}}};
+    ciphertexts = '{64'h96DB_702A_2E69_00AF, 64'h3C60_19E5_E5ED_D563, 64'h628D_9FBD_4218_E5B4};
+    foreach (plaintexts[i]) begin
+      bit [63:0] result;
+      result = present128_encrypt(plaintexts[i], keys[i]);
+      check(result == ciphertexts[i],
+            $sformatf("PRESENT-128 vector %0d: got %016h, expected %016h", i, result, ciphertexts[i]));
+      check(present_encrypt(plaintexts[i], keys[i], 1'b1) == ciphertexts[i],
+            $sformatf("present_encrypt, 128-bit vector %0d", i));
+    end
+
+    // an 80-bit key ignores bits 127:80 of the key argument
+    check(present_encrypt(64'hFFFF_FFFF_FFFF_FFFF, {48'hDEAD_BEEF_0123, 80'h0}, 1'b0) == 64'hA112_FFC7_2F68_417B,
+          "present_encrypt, 80-bit vector with upper key bits set");
+    check(ctr_keystream(32'h1234_5678, 32'h8000_0A08, {128{1'b1}}, 1'b1) ==
+          present128_encrypt(64'h1234_5678_1000_0141, {128{1'b1}}), "counter block with a 128-bit key");
+    check(ctr_keystream(32'h1234_5678, 32'h8000_0A08, {128{1'b1}}) ==
+          present80_encrypt(64'h1234_5678_1000_0141, {80{1'b1}}), "ctr_keystream defaults to 80 bits");
+  endtask
+
+  // key slot registers: sizes, word order, lock, zeroize and the error rules
+  task automatic test_key_registers();
+    gsi_model model;
+    bit [127:0] key;
+    key = 128'h0011_2233_4455_6677_8899_AABB_CCDD_EEFF;
+    model = new();
+    check(model.key_status() == 0 && model.key_size_register() == 0, "key registers after reset");
+
+    // slot 1 takes 128 bits, words in the order W3, W0, W2, W1, W0 written twice
+    check(!model.key_register_write(12'h078, 32'hFFFF_FFFE), "KEY_SIZE written before any word");
+    check(model.key_size_register() == 32'h2, "KEY_SIZE keeps bits 1:0 only");
+    check(!model.key_register_write(12'h09C, key[127:96]), "W3 of a 128-bit slot");
+    check(!model.key_register_write(12'h078, 32'h2), "KEY_SIZE rewritten with the same value");
+    check(model.key_register_write(12'h078, 32'h0), "KEY_SIZE changed after a word");
+    check(model.key_register_write(12'h078, 32'h1), "KEY_SIZE changing the other slot too is refused whole");
+    check(model.key_size_register() == 32'h2, "refused KEY_SIZE changes nothing");
+    check(!model.key_register_write(12'h090, 32'h1234_5678), "W0 of slot 1");
+    check(!model.key_register_write(12'h098, key[95:64]), "W2 of slot 1");
+    check(model.key_status() == 0, "three words do not load a 128-bit slot");
+    check(!model.key_register_write(12'h090, key[31:0]), "W0 of slot 1 again");
+    check(!model.key_register_write(12'h094, key[63:32]), "W1 of slot 1");
+    check(model.key_status() == 32'h2, "slot 1 loaded after its fourth word");
+    check(model.key_register_write(12'h094, 32'h0), "word of a loaded slot");
+    check(model.key_register_write(12'h078, 32'h0), "KEY_SIZE of a loaded slot");
+    check(!model.key_register_write(12'h078, 32'h3), "KEY_SIZE setting an untouched slot");
+    check(!model.key_register_write(12'h078, 32'h2), "KEY_SIZE clearing it again");
+
+    // slot 0 stays at 80 bits: W3 refused, W2 keeps bits 15:0
+    check(model.key_register_write(12'h08C, 32'h1), "W3 of an 80-bit slot");
+    check(!model.key_register_write(12'h088, 32'hFFFF_0000 | 32'(key[79:64])), "W2 of an 80-bit slot");
+    check(!model.key_register_write(12'h080, key[31:0]), "W0 of slot 0");
+    check(model.key_register_write(12'h080, key[31:0], 4'b0111), "partial strobe on a key word");
+    check(!model.key_register_write(12'h084, key[63:32]), "W1 of slot 0");
+    check(model.key_status() == 32'h3, "both slots loaded");
+
+    // the decryption follows the size of each slot
+    model.xip_built = 1;
+    model.set_region(0, 20'h10000, 20'h10000, 1, 0, 1, 0, 32'hA5A5_0001);
+    model.set_region(1, 20'h10001, 20'h10001, 1, 0, 1, 1, 32'hA5A5_0002);
+    model.write_plain_byte(32'h1000_0008, 8'h5A);
+    model.write_plain_byte(32'h1000_1008, 8'h5A);
+    check(model.read_byte(32'h1000_0008)
+          == (8'h5A ^ 8'(ctr_keystream(32'hA5A5_0001, 32'h1000_0008, {48'h0, key[79:0]}))),
+          "80-bit slot decrypts with PRESENT-80");
+    check(model.read_byte(32'h1000_1008) == (8'h5A ^ 8'(ctr_keystream(32'hA5A5_0002, 32'h1000_1008, key, 1'b1))),
+          "128-bit slot decrypts with PRESENT-128");
+
+    // zeroize: status, lock, KEY_SIZE refused for the zeroized slot only
+    check(!model.key_register_write(12'h074, 32'h2), "zeroize of slot 1");
+    check(model.key_status() == 32'h21, "KEY_STATUS after the zeroize");
+    check(model.parcel_fault(32'h1000_1008) == FAULT_CODE_KEY, "zeroized 128-bit slot faults");
+    check(model.key_register_write(12'h09C, 32'h0), "W3 of a zeroized slot");
+    check(model.key_register_write(12'h078, 32'h0), "KEY_SIZE of a zeroized slot");
+    check(!model.key_register_write(12'h078, 32'h2), "KEY_SIZE unchanged for a zeroized slot");
+    check(!model.key_register_write(12'h074, 32'h2), "second zeroize");
+    check(model.key_status() == 32'h21, "second zeroize changes nothing");
+
+    // a zeroized slot that never had a word still refuses a size change
+    model.reset_keys();
+    check(!model.key_register_write(12'h074, 32'h1), "zeroize of an empty slot");
+    check(model.key_register_write(12'h078, 32'h1), "KEY_SIZE of a zeroized empty slot");
+    check(!model.key_register_write(12'h078, 32'h2), "KEY_SIZE of the other slot");
+    check(model.key_status() == 32'h10 && model.key_size_register() == 32'h2, "state after the reset");
+
+    // without the keystream engine the registers read zero and never refuse a full write
+    model = new(0, 1, 1);
+    check(!model.key_register_write(12'h078, 32'h3) && model.key_size_register() == 0, "KEY_SIZE removed");
+    check(!model.key_register_write(12'h08C, 32'h1), "W3 removed");
+    check(model.key_register_write(12'h08C, 32'h1, 4'b1110), "W3 removed, partial strobe");
+    check(model.key_status() == 0, "KEY_STATUS removed");
+  endtask
+
   // S-box design criteria
 
   function automatic int walsh(bit [3:0] a, bit [3:0] b);
@@ -760,12 +859,87 @@ module tb_model;
                       '{32'h2000, 32'h2006, 32'h200C, 32'h2012, 32'h2012, 32'h2006, 32'h200C, 32'h2012, 32'h2012,
                         32'h2018},
                       '{4, 5, 6, 7, 8, 9, 10, 11, 12, 13});
+
+    test_restart_wait_drop();
+  endtask
+
+  // A loop restart drops a fall-through sleep bundle. A buffered level of two runs over 0x1006
+  // and 0x100C is loaded without a capture and entered by a redirect in cycle 0, so the loop end
+  // is presented in 5 and takes a loop restart when it is delivered. The fall-through sleep
+  // bundle 0x1012 is in X from 5 and parked from 6. Decode holds the loop end until cycle 7.
+  // With a wake in 6, or in 7 with the restart, the restart sets the latch, and the exit run's
+  // sleep bundle (13) releases at once, so 0x1018 comes in 16. Without a wake the latch stays
+  // clear and the exit run stays parked.
+  task automatic test_restart_wait_drop();
+    gsi_model model;
+    gsi_timing_model timing;
+    timing_inputs_t inputs;
+    model_loop_stack_t stack;
+    model_loop_level_t level;
+    bit [31:0] seen_addr[$];
+    longint unsigned seen_cycle[$];
+    string label;
+    bit released;
+
+    model = new();
+    model.loops_enabled = 1;
+    model.set_static_all(1);
+    void'(put_bundle(model, 32'h1006, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(model, 32'h100C, make_header(1, 0, KIND_NONE), 32'h0));
+    void'(put_bundle(model, 32'h1012, make_header(1, 0, KIND_NONE, 0, WAIT_KIND_SLEEP), 32'h0));
+    for (int i = 0; i < 4; i++) void'(put_bundle(model, 32'h1018 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+    level.start = 32'h1006;
+    level.loop_end = 32'h1012;
+    level.count = 2;
+    level.buffered = 1;
+    level.from_fetch = 0;
+    stack.push_back(level);
+
+    for (int wake_cycle = 5; wake_cycle <= 7; wake_cycle++) begin
+      released = wake_cycle != 5;
+      label = released ? $sformatf("restart drops a wait bundle released in cycle %0d", wake_cycle)
+                       : "restart drops a parked wait bundle";
+      model.load_loop_stack(stack);
+      timing = new(model);
+      seen_addr.delete();
+      seen_cycle.delete();
+      for (int cycle = 0; cycle < 24; cycle++) begin
+        inputs = '{default: 0};
+        inputs.rst_n = 1;
+        inputs.bundle_ready = !(cycle inside {5, 6});
+        inputs.exe_redirect = cycle == 0;
+        inputs.exe_target = 32'h1006;
+        inputs.wake = released && (cycle == wake_cycle);
+        timing.step(inputs);
+        if (cycle == 7) begin
+          check(timing.expect_wake_latch() == released,
+                $sformatf("timing: %s, latch %0d after the restart", label, timing.expect_wake_latch()));
+        end
+      end
+      foreach (timing.presented_log[i]) begin
+        seen_addr.push_back(timing.presented_log[i].addr);
+        seen_cycle.push_back(timing.presented_log[i].cycle);
+      end
+      if (released) begin
+        check_loop_timing(label, seen_addr, seen_cycle,
+                          '{32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012, 32'h1018},
+                          '{4, 5, 11, 12, 13, 16});
+      end else begin
+        check_loop_timing(label, seen_addr, seen_cycle,
+                          '{32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012},
+                          '{4, 5, 11, 12, 13});
+        check(seen_addr.size() == 5, $sformatf("timing: %s, %0d bundles presented without a wake", label,
+                                               seen_addr.size()));
+      end
+    end
   endtask
 
   initial begin
     bit strict_walsh;
     strict_walsh = $test$plusargs("strict_walsh");
     test_present();
+    test_present128();
+    test_key_registers();
     test_sbox(strict_walsh);
     test_decode();
     test_illegal();
