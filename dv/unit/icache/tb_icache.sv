@@ -320,7 +320,7 @@ module tb_icache;
         active = reads[id].state inside {READ_REQUESTED, READ_ISSUED};
         // Of two waiting reads of one kind the cache shows only the older one, and an invalidate
         // covers the one held back too. A killed one held back never issues, so it takes neither.
-        held_back = !active && !req_valid[id] && u_dut.fb_req_r[id];
+        held_back = !active && !req_valid[id] && u_dut.u_fill.fb_req_r[id];
         read   = active ? reads[id].read : req[id];
         if (active || req_valid[id] || held_back) begin
           hit = inv_valid_q && (inv_q.inv_all || (read.line == inv_q.line));
@@ -1457,7 +1457,7 @@ module tb_icache;
     offer(second);
     while ((reads[2].state != READ_IDLE) || (reads[3].state != READ_IDLE)) @(negedge clk);
     idle(3);
-    if (u_dut.fb_busy_r[3:2] != 2'b11) begin
+    if (u_dut.u_fill.fb_busy_r[3:2] != 2'b11) begin
       errors++;
       $error("cycle %0d: prefetched lines not held by the busy writer", cycle);
     end

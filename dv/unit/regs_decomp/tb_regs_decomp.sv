@@ -36,6 +36,7 @@ module tb_regs_decomp;
   localparam logic [APB_ADDR_W-1:0] CACHE_STATUS = 12'h068;
   localparam logic [APB_ADDR_W-1:0] KEY_STATUS = 12'h070;
   localparam logic [APB_ADDR_W-1:0] KEY_ZEROIZE = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] KEY_SIZE = 12'h078;
   localparam logic [APB_ADDR_W-1:0] KEY0_W0 = 12'h080;
   localparam logic [APB_ADDR_W-1:0] KEY1_W0 = 12'h090;
 
@@ -44,6 +45,7 @@ module tb_regs_decomp;
   localparam int EVENT_FAULT = 1;
   localparam int EVENT_LOCK = 2;
   localparam int EVENT_CFG_OFF = 3;
+  localparam int EVENT_KEY_START = 4;
 
   // clock, reset and watchdog
   logic clk;
@@ -78,6 +80,7 @@ module tb_regs_decomp;
   logic                         parked;
   logic                         qstopped;
   logic                         inv_busy;
+  logic        [ KEY_SLOTS-1:0] key_started;
   logic        [ KEY_SLOTS-1:0] key_loaded;
   logic        [ KEY_SLOTS-1:0] key_zeroized;
   logic                         fault_valid;
@@ -103,6 +106,7 @@ module tb_regs_decomp;
   logic                         key_write_valid[BUILDS];
   key_write_t                   key_write      [BUILDS];
   logic        [ KEY_SLOTS-1:0] zeroize        [BUILDS];
+  logic        [ KEY_SLOTS-1:0] key_size       [BUILDS];
 
   // bundle stream
   logic                         flush;
@@ -151,6 +155,8 @@ module tb_regs_decomp;
         .o_key_write_valid(key_write_valid[b]),
         .o_key_write      (key_write[b]),
         .o_zeroize        (zeroize[b]),
+        .o_key_size       (key_size[b]),
+        .i_key_started    (key_started),
         .i_key_loaded     (key_loaded),
         .i_key_zeroized   (key_zeroized),
         .i_cfg_write_ok   (cfg_write_ok),
@@ -193,7 +199,8 @@ module tb_regs_decomp;
     KIND_WRITE_ONLY,
     KIND_REGION,
     KIND_DICT,
-    KIND_KEY_WORD
+    KIND_KEY_WORD,
+    KIND_KEY_SIZE
   } kind_e;
 
   // strobes that one accepted write gives
@@ -208,6 +215,7 @@ module tb_regs_decomp;
   } strobes_t;
 
   logic        [        2:0] m_ctrl;
+  logic        [KEY_SLOTS-1:0] m_key_size;
   region_cfg_t [REGIONS-1:0] m_region;
   logic        [IC_WAYS-1:0] m_cache_lock  [      BUILDS];
   logic                      m_fault_valid;
@@ -221,6 +229,7 @@ module tb_regs_decomp;
 
   function automatic void model_reset();
     m_ctrl        = CTRL_RESET;
+    m_key_size    = '0;
     m_region      = '0;
     m_fault_valid = 1'b0;
     m_fault_pc    = '0;
@@ -246,7 +255,8 @@ module tb_regs_decomp;
       12'h000, 12'h004, 12'h00C, 12'h010, 12'h068, 12'h070: return KIND_READ_ONLY;
       12'h008, 12'h014, 12'h060: return KIND_READ_WRITE;
       12'h064, 12'h074: return KIND_WRITE_ONLY;
-      12'h080, 12'h084, 12'h088, 12'h090, 12'h094, 12'h098: return KIND_KEY_WORD;
+      12'h078: return KIND_KEY_SIZE;
+      12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h094, 12'h098, 12'h09C: return KIND_KEY_WORD;
       default: return KIND_NONE;
     endcase
   endfunction
@@ -256,7 +266,7 @@ module tb_regs_decomp;
     if (offset_kind(addr) == KIND_NONE) return 1'b0;
     if (is_dict(addr)) return !DECOMP[build];
     if (addr >= 12'h060 && addr <= 12'h068) return !XIP[build];
-    if (addr >= 12'h070 && addr <= 12'h098) return !KEYSTREAM[build];
+    if (addr >= 12'h070 && addr <= 12'h09C) return !KEYSTREAM[build];
     return 1'b0;
   endfunction
 
@@ -303,6 +313,7 @@ module tb_regs_decomp;
         12'h060: data = {30'h0, m_cache_lock[build]};
         12'h068: data = {31'h0, inv_busy};
         12'h070: data = {26'h0, key_zeroized, 2'b00, key_loaded};
+        12'h078: data = {30'h0, m_key_size};
         default: error = 1'b1;
       endcase
     end
@@ -311,9 +322,14 @@ module tb_regs_decomp;
   // The access rules hold for a removed unit's registers too, but the write permissions do not,
   // because a removed unit has no state that could refuse a write.
   function automatic bit model_write_error(input int build, input logic [APB_ADDR_W-1:0] addr,
-                                           input logic [3:0] strb);
+                                           input logic [31:0] data, input logic [3:0] strb);
     bit removed;
+    bit size_locked;
     removed = is_removed(build, addr);
+    size_locked = 1'b0;
+    for (int n = 0; n < KEY_SLOTS; n++) begin
+      if (data[n] != m_key_size[n] && (key_started[n] || key_zeroized[n])) size_locked = 1'b1;
+    end
     case (offset_kind(
         addr
     ))
@@ -321,7 +337,9 @@ module tb_regs_decomp;
       KIND_REGION: return (strb != 4'hF) || !cfg_write_ok;
       KIND_DICT: return (strb != 4'hF) || (!removed && !cfg_write_ok);
       KIND_KEY_WORD:
-      return (strb != 4'hF) || (!removed && (key_loaded[addr[4]] || key_zeroized[addr[4]]));
+      return (strb != 4'hF) || (!removed && (key_loaded[addr[4]] || key_zeroized[addr[4]]
+                                             || (addr[3:2] == 2'd3 && !m_key_size[addr[4]])));
+      KIND_KEY_SIZE: return (strb != 4'hF) || (!removed && size_locked);
       default: return strb != 4'hF;
     endcase
   endfunction
@@ -333,7 +351,7 @@ module tb_regs_decomp;
     kind_e kind;
     s = '{default: '0};
     kind = offset_kind(addr);
-    if (!write || is_removed(build, addr) || model_write_error(build, addr, strb)) return s;
+    if (!write || is_removed(build, addr) || model_write_error(build, addr, data, strb)) return s;
     case (kind)
       KIND_REGION: s.cfg_write = 1'b1;
       KIND_DICT: begin
@@ -344,7 +362,7 @@ module tb_regs_decomp;
         s.key_write_valid = 1'b1;
         s.key_write.slot  = addr[4];
         s.key_write.word  = addr[3:2];
-        s.key_write.data  = (addr[3:2] == 2'd2) ? {16'h0, data[15:0]} : data;
+        s.key_write.data  = data;
       end
       default: begin
         if (addr == CACHE_INV && data[1:0] != 2'b00) begin
@@ -364,7 +382,7 @@ module tb_regs_decomp;
     for (int b = 0; b < BUILDS; b++) begin
       kind_e kind;
       kind = offset_kind(addr);
-      if (is_removed(b, addr) || model_write_error(b, addr, strb)) continue;
+      if (is_removed(b, addr) || model_write_error(b, addr, data, strb)) continue;
       if (kind == KIND_DICT) begin
         m_dict[addr[9:2]]       = data;
         m_dict_known[addr[9:2]] = 1'b1;
@@ -387,6 +405,8 @@ module tb_regs_decomp;
         m_fault_valid = 1'b0;
       end else if (addr == CACHE_LOCK) begin
         m_cache_lock[b] = data[1:0];
+      end else if (addr == KEY_SIZE) begin
+        m_key_size = data[KEY_SLOTS-1:0];
       end
     end
   endfunction
@@ -409,6 +429,10 @@ module tb_regs_decomp;
                prefetch_en[b], static_all[b], m_ctrl);
         errors++;
       end
+      if (KEYSTREAM[b] && key_size[b] !== m_key_size) begin
+        $error("%s: build %0d key size output %b, expected %b", where, b, key_size[b], m_key_size);
+        errors++;
+      end
       if (cache_lock[b] !== m_cache_lock[b]) begin
         $error("%s: build %0d cache lock output %b, expected %b", where, b, cache_lock[b],
                m_cache_lock[b]);
@@ -426,6 +450,13 @@ module tb_regs_decomp;
     seen.key_write_valid = key_write_valid[build];
     seen.key_write       = key_write_valid[build] ? key_write[build] : '0;
     seen.zeroize         = zeroize[build];
+
+    // Bits 31:16 of W2 are ignored for an 80-bit slot, so either block may drop them.
+    if (seen.key_write_valid && expected.key_write_valid && expected.key_write.word == 2'd2
+        && !m_key_size[expected.key_write.slot]) begin
+      seen.key_write.data[31:16]     = '0;
+      expected.key_write.data[31:16] = '0;
+    end
     if (seen != expected) begin
       $error("%s: build %0d strobes %p, expected %p", where, build, seen, expected);
       errors++;
@@ -498,6 +529,7 @@ module tb_regs_decomp;
       end
       EVENT_LOCK: key_loaded = '1;
       EVENT_CFG_OFF: cfg_write_ok = 1'b0;
+      EVENT_KEY_START: key_started = '1;
       default: ;
     endcase
     #1;
@@ -509,7 +541,7 @@ module tb_regs_decomp;
         errors++;
       end
       if (write) begin
-        expected_error = model_write_error(b, addr, strb);
+        expected_error = model_write_error(b, addr, data, strb);
         if (pslverr[b] !== expected_error) begin
           $error("build %0d: write 0x%03h strb %h ok %b: PSLVERR %b, expected %b", b, addr, strb,
                  cfg_write_ok, pslverr[b], expected_error);
@@ -595,6 +627,7 @@ module tb_regs_decomp;
     qstopped     = 1'b1;
     parked       = 1'b0;
     inv_busy     = 1'b0;
+    key_started  = '0;
     key_loaded   = '0;
     key_zeroized = '0;
   endtask
@@ -616,12 +649,15 @@ module tb_regs_decomp;
         12'h068,
         12'h070,
         12'h074,
+        12'h078,
         12'h080,
         12'h084,
         12'h088,
+        12'h08C,
         12'h090,
         12'h094,
-        12'h098
+        12'h098,
+        12'h09C
     };
     foreach (fixed[i]) mapped_offsets.push_back(fixed[i]);
     for (int a = 'h20; a < 'h60; a += 4) mapped_offsets.push_back(APB_ADDR_W'(a));
@@ -681,9 +717,8 @@ module tb_regs_decomp;
     apb_access(1'b1, 12'h018, 32'h1, 4'hF, EVENT_NONE, rdata);
     apb_access(1'b0, 12'h01C, '0, 4'h0, EVENT_NONE, rdata);
     apb_access(1'b0, 12'h06C, '0, 4'h0, EVENT_NONE, rdata);
-    apb_access(1'b1, 12'h078, 32'h1, 4'hF, EVENT_NONE, rdata);
-    apb_access(1'b1, 12'h08C, 32'h1, 4'hF, EVENT_NONE, rdata);
-    apb_access(1'b1, 12'h09C, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h07C, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b0, 12'h07C, '0, 4'h0, EVENT_NONE, rdata);
     apb_access(1'b0, 12'h0A0, '0, 4'h0, EVENT_NONE, rdata);
     apb_access(1'b1, 12'h3FC, 32'h1, 4'hF, EVENT_NONE, rdata);
     apb_access(1'b1, 12'h800, 32'h1, 4'hF, EVENT_NONE, rdata);
@@ -709,6 +744,9 @@ module tb_regs_decomp;
     apb_access(1'b1, KEY_ZEROIZE, 32'h3, 4'h1, EVENT_NONE, rdata);
     apb_access(1'b1, KEY0_W0, 32'h3, 4'h3, EVENT_NONE, rdata);
     apb_access(1'b1, KEY1_W0 + 12'h8, 32'hFFFF, 4'h3, EVENT_NONE, rdata);
+    apb_access(1'b1, KEY_SIZE, 32'h3, 4'h7, EVENT_NONE, rdata);
+    apb_access(1'b1, KEY1_W0 + 12'hC, 32'h3, 4'h0, EVENT_NONE, rdata);
+    apb_read(KEY_SIZE);
     apb_read(CTRL);
     apb_read(12'h020);
     apb_read(12'h404);
@@ -822,6 +860,61 @@ module tb_regs_decomp;
     apb_access(1'b1, KEY1_W0 + 12'h4, 32'h4444_4444, 4'hF, EVENT_LOCK, rdata);
     apb_read(KEY_STATUS);
     inputs_after_reset();
+  endtask
+
+  // KEY_SIZE and the fourth key word: sizes fixed before the first word, W3 only for a 128-bit slot
+  task automatic test_key_size_registers();
+    logic [31:0] rdata[BUILDS];
+    inputs_after_reset();
+
+    // both sizes while nothing is started, reserved bits dropped
+    apb_write(KEY_SIZE, 32'hFFFF_FFFE);
+    apb_read(KEY_SIZE);
+    apb_write(KEY_SIZE, 32'h0000_0001);
+    apb_read(KEY_SIZE);
+
+    // W3 and a full W2 for the 128-bit slot 0, W3 refused for the 80-bit slot 1
+    apb_write(KEY0_W0 + 12'hC, 32'h8765_4321);
+    apb_write(KEY0_W0 + 12'h8, 32'hFEDC_BA98);
+    apb_write(KEY1_W0 + 12'hC, 32'h1111_2222);
+    apb_write(KEY1_W0 + 12'h8, 32'hFFFF_3333);
+    apb_read(KEY0_W0 + 12'hC);
+    apb_read(KEY1_W0 + 12'hC);
+
+    // slot 0 started: changing it is refused whole, also when slot 1 would change with it
+    key_started = 2'b01;
+    apb_write(KEY_SIZE, 32'h0000_0000);
+    apb_write(KEY_SIZE, 32'h0000_0002);
+    apb_read(KEY_SIZE);
+    apb_write(KEY_SIZE, 32'h0000_0001);
+    apb_write(KEY_SIZE, 32'h0000_0003);
+    apb_read(KEY_SIZE);
+    apb_write(KEY1_W0 + 12'hC, 32'h4444_5555);
+
+    // slot 1 zeroized before any word: its size is fixed too
+    key_zeroized = 2'b10;
+    apb_write(KEY_SIZE, 32'h0000_0001);
+    apb_write(KEY_SIZE, 32'h0000_0003);
+    apb_read(KEY_SIZE);
+    apb_write(KEY1_W0 + 12'hC, 32'h6666_7777);
+
+    // a slot that starts between the setup and the access phase refuses the change
+    reset_for(2);
+    inputs_after_reset();
+    apb_read(KEY_SIZE);
+    apb_access(1'b1, KEY_SIZE, 32'h2, 4'hF, EVENT_KEY_START, rdata);
+    apb_read(KEY_SIZE);
+    inputs_after_reset();
+    apb_write(KEY_SIZE, 32'h2);
+    apb_write(KEY1_W0 + 12'hC, 32'h0F0F_0F0F);
+    key_loaded = 2'b10;
+    key_started = 2'b10;
+    apb_write(KEY1_W0 + 12'hC, 32'h0F0F_0F0F);
+    apb_write(KEY_SIZE, 32'h0);
+    apb_read(KEY_STATUS);
+    reset_for(2);
+    inputs_after_reset();
+    apb_read(KEY_SIZE);
   endtask
 
   // fault capture and write-one-to-clear
@@ -990,6 +1083,9 @@ module tb_regs_decomp;
       inv_busy = 1'($urandom);
       key_loaded = 2'($urandom);
       key_zeroized = 2'($urandom);
+      // a loaded slot has had its words written
+      key_started = 2'($urandom) | key_loaded;
+
       if ($urandom_range(0, 19) == 0) fault_pulse();
       apb_access(1'($urandom), addr, data, strb, ($urandom_range(0, 15
                  ) == 0) ? EVENT_FAULT : EVENT_NONE, rdata);
@@ -1292,6 +1388,7 @@ module tb_regs_decomp;
     test_write_permission();
     test_cache_registers();
     test_key_registers();
+    test_key_size_registers();
     test_fault_capture();
     test_status();
     test_reset_in_transfer();

@@ -110,6 +110,8 @@ module tb_xfetch;
       .i_key_write_valid(key_write_valid),
       .i_key_write      (key_write),
       .i_zeroize        (zeroize),
+      .i_key_size       ('0),
+      .o_key_started    (),
       .o_key_loaded     (key_loaded),
       .o_key_zeroized   (key_zeroized),
       .i_issue_valid    (ks_issue_valid),
