@@ -1004,7 +1004,7 @@ task automatic test_regs();
   reg_unit_regs_quick();
 
   // unmapped offsets
-  unmapped = '{12'h001, 12'h00A, 12'h403, 12'h018, 12'h01C, 12'h06C, 12'h078, 12'h07C, 12'h08C, 12'h09C, 12'h0A0, 12'h100,
+  unmapped = '{12'h001, 12'h00A, 12'h403, 12'h018, 12'h01C, 12'h06C, 12'h07C, 12'h0A0, 12'h100,
                12'h200, 12'h3FC, 12'h0FC};
   foreach (unmapped[i]) begin
     u_apb.read_expect(unmapped[i], 32'd0, 1'b1);
@@ -2012,6 +2012,7 @@ task automatic run_test(input string test);
       if (!found) run_cover_test(test, found);
       if (!found) run_stop_test(test, found);
       if (!found) run_wake_test(test, found);
+      if (!found) run_key_test(test, found);
       if (!found) tb_fail($sformatf("no test named %s", test));
     end
   endcase

@@ -224,6 +224,7 @@ task automatic run_wake_test(input string test, output bit found);
     "wake_replay_pairs": fork test_wake_replay_pairs(); join
     "wake_restart_fall_through": fork test_wake_restart_fall_through(); join
     "wake_limit_fall_through": fork test_wake_limit_fall_through(); join
+    "wake_drop_pair": fork test_wake_drop_pair(); join
     default: found = 1'b0;
   endcase
 endtask
@@ -509,4 +510,381 @@ task automatic test_wake_limit_fall_through();
   tb_measure("wake_limit_fall_through_runs", $sformatf("%0d", runs));
   tb_measure("wake_limit_fall_through_held_by_limit", $sformatf("%0d", limited));
   if (limited == 0) tb_fail("the in-flight limit never held W after the replay");
+endtask
+
+// Two released wait bundles dropped by one redirect
+
+// Addresses of the next test's program: the bundle the redirect resolves, the two wait bundles
+// and the bundle after them, and how many times a lap passes them.
+typedef struct {
+  int unsigned resolved;
+  int unsigned first_wait;
+  int unsigned second_wait;
+  int unsigned successor;
+  int          runs;
+} drop_pair_shape_t;
+
+// How the next wake after the redirect meets the parks of the re-executed wait bundles
+typedef enum int {
+  DROP_WAKE_NONE,     // no wake until the second wait bundle is presented again
+  DROP_WAKE_LOST,     // the latch is already set, so the wake adds nothing
+  DROP_WAKE_LATCHED,  // latched between the first release and the second park
+  DROP_WAKE_RELEASE,  // in a parked cycle of the second wait bundle
+  DROP_WAKE_AFTER     // under backpressure, some cycles after the second one is presented
+} drop_wake_e;
+
+int unsigned drop_pair_agains;
+int unsigned drop_pair_completes;
+int unsigned drop_pair_modes[3];
+int unsigned drop_pair_wakes[5];
+
+// Lead bundles, then resolved, first_wait, second_wait, successor and up to two more, either
+// straight or as the body of a buffered loop, then a tail and a jump back to the start.
+function automatic void drop_pair_program(input bit looped, input int unsigned start, input wait_kind_e first_kind,
+                                          input wait_kind_e second_kind, output drop_pair_shape_t shape);
+  gen_cfg     cfg;
+  bundle_desc b;
+  bundle_desc setup;
+  bundle_desc resolved;
+  bundle_desc first_wait;
+  bundle_desc second_wait;
+  bundle_desc successor;
+  int         first;
+  int         count;
+
+  cfg = default_cfg();
+  prog = new();
+  count = rng_range(2, 4);
+  for (int i = 0; i < count; i++) void'(prog.plain_bundle(cfg));
+  if (looped) setup = prog.loop_setup(cfg, rng_range(3, 5), 1'b1);
+  first = prog.bundles.size();
+  resolved = prog.plain_bundle(cfg);
+  first_wait = prog.plain_bundle(cfg);
+  first_wait.wait_kind = first_kind;
+  second_wait = prog.plain_bundle(cfg);
+  second_wait.wait_kind = second_kind;
+  successor = prog.plain_bundle(cfg);
+  count = rng_range(0, 2);
+  for (int i = 0; i < count; i++) void'(prog.plain_bundle(cfg));
+  if (looped) setup.loop_body = prog.bundles.size() - first;
+
+  // the straight tail keeps the next lap's wait bundles out of reach of the redirect
+  count = looped ? rng_range(2, 4) : rng_range(10, 14);
+  for (int i = 0; i < count; i++) void'(prog.plain_bundle(cfg));
+  b = transfer_bundle(cfg, CTRL_JUMP, 1'b1);
+  b.target_index = 0;
+  prog.main_count = prog.bundles.size();
+  prog.place(start);
+
+  shape.resolved = resolved.addr;
+  shape.first_wait = first_wait.addr;
+  shape.second_wait = second_wait.addr;
+  shape.successor = successor.addr;
+  shape.runs = looped ? int'(setup.loop_count) : 1;
+endfunction
+
+// Delivery of addr in a cycle after the given one, seen at the falling edge of its cycle
+task automatic drop_pair_delivered(input int unsigned addr, input longint unsigned after, output longint unsigned at);
+  forever begin
+    for (int i = u_core.deliver_log.size() - 1; i >= 0 && u_core.deliver_log[i].cycle > after; i--) begin
+      if (u_core.deliver_log[i].addr == addr) begin
+        at = u_core.deliver_log[i].cycle;
+        return;
+      end
+    end
+    @(negedge clk);
+  end
+endtask
+
+// One pass of the two wait bundles, each released by a wake in a parked cycle
+task automatic drop_pair_serve(input drop_pair_shape_t shape, input bit exact, inout int from);
+  int              first;
+  int              second;
+  longint unsigned first_wake;
+  longint unsigned second_wake;
+  restart_wait_presented(shape.first_wait, from, first);
+  restart_wake_in(u_core.cycle + 2 + rng_range(0, 2), first_wake);
+  restart_wait_presented(shape.second_wait, first + 1, second);
+  if (second != first + 1) tb_fail("wake_drop_pair: a bundle presented between the two wait bundles");
+  if (exact && u_core.present_log[second].cycle != first_wake + 3) begin
+    tb_fail($sformatf("wake_drop_pair: second wait bundle presented in cycle %0d, wake in %0d", u_core.present_log[second].cycle,
+                      first_wake));
+  end
+  restart_wake_in(u_core.cycle + 2 + rng_range(0, 2), second_wake);
+  from = second + 1;
+endtask
+
+// Execute resolves the bundle before the wait bundles in cycle at, with a re-execute or as
+// completed, and the redirect drops everything after it.
+task automatic drop_pair_redirect(input longint unsigned at, input bit again, input int unsigned resolved);
+  restart_wait_until(at - 2);
+  if (u_core.pending.size() == 0 || u_core.pending[0].addr != resolved || u_core.pending[0].wrong_path) begin
+    tb_fail($sformatf("wake_drop_pair: bundle 0x%08h is not the oldest unresolved one for the redirect in cycle %0d", resolved,
+                      at));
+  end
+  u_core.pending[0].resolve_at = at;
+  if (again) u_core.again_permille = 1000;
+  else u_core.completed_redirect_permille = 1000;
+  @(negedge clk);
+  u_core.again_permille = 0;
+  u_core.completed_redirect_permille = 0;
+  if (u_core.last_redirect != at) tb_fail($sformatf("wake_drop_pair: redirect in cycle %0d, planned for %0d", u_core.last_redirect, at));
+endtask
+
+// The pass that the redirect drops. Both wait bundles are delivered, and released unless mode 2
+// leaves the second one parked. Mode 1 releases it with a wake in the redirect cycle. With decode
+// always ready (exact) every cycle after the redirect r is checked against the specification:
+// the target in r+4, the first wait bundle in a = r+4 or r+5 releasing on the latch there, the
+// second in a+3, and the successor three cycles after the wake that releases the second park.
+task automatic drop_pair_target(input drop_pair_shape_t shape, input bit exact, inout int from);
+  int              index;
+  int              first;
+  int              second;
+  int              target;
+  int              successor;
+  int              mode;
+  bit              again;
+  bit              found;
+  drop_wake_e      next_kind;
+  longint unsigned seen;
+  longint unsigned first_wake;
+  longint unsigned second_wake;
+  longint unsigned second_shown;
+  longint unsigned redirect_at;
+  longint unsigned next_wake;
+  longint unsigned earliest;
+  longint unsigned shown_again;
+  longint unsigned expected;
+  longint unsigned extra_wake;
+  string           label;
+
+  // hold the resolve of the bundle before the wait bundles
+  drop_pair_delivered(shape.resolved, u_core.cycle - 1, seen);
+  found = 1'b0;
+  foreach (u_core.pending[i]) begin
+    if (u_core.pending[i].addr == shape.resolved && !u_core.pending[i].wrong_path) begin
+      u_core.pending[i].resolve_at = u_core.cycle + 1_000_000;
+      found = 1'b1;
+    end
+  end
+  if (!found) tb_fail("wake_drop_pair: the bundle before the wait bundles resolved before it could be held");
+
+  // both wait bundles parked and delivered, the first released, the second as the mode says
+  restart_wait_presented(shape.first_wait, from, first);
+  restart_wake_in(u_core.cycle + 2 + rng_range(0, 2), first_wake);
+  restart_wait_presented(shape.second_wait, first + 1, second);
+  second_shown = u_core.present_log[second].cycle;
+  if (second != first + 1) tb_fail("wake_drop_pair: a bundle presented between the two wait bundles");
+  if (exact && second_shown != first_wake + 3) begin
+    tb_fail($sformatf("wake_drop_pair: second wait bundle presented in cycle %0d, wake in %0d", second_shown, first_wake));
+  end
+  drop_pair_delivered(shape.second_wait, second_shown - 1, seen);
+
+  again = rng_chance(50);
+  index = rng_range(0, 3);
+  mode = (index < 2) ? 0 : index - 1;
+  case (mode)
+    0: begin
+      second_wake = u_core.cycle + 2 + rng_range(0, 2);
+      redirect_at = second_wake + rng_range(1, 4);
+    end
+    1: begin
+      redirect_at = u_core.cycle + 2 + rng_range(0, 2);
+      second_wake = redirect_at;
+    end
+    default: begin
+      redirect_at = u_core.cycle + 2 + rng_range(0, 3);
+      second_wake = 0;
+    end
+  endcase
+  shown_again = redirect_at + 4 + again;
+
+  // The next wake. A wake up to the first wait bundle's first parked cycle finds the latch set
+  // already, before the redirect as well, and one before the second wait bundle's release would
+  // be its own release.
+  earliest = (mode == 0) ? ((second_wake + 1 > redirect_at - 2) ? second_wake + 1 : redirect_at - 2) : redirect_at + 1;
+  index = rng_range(0, 99);
+  next_wake = 0;
+  if (exact) begin
+    if (index < 15) begin
+      next_kind = DROP_WAKE_NONE;
+    end else if (index < 50) begin
+      next_kind = DROP_WAKE_LOST;
+      next_wake = longint'(rng_range(int'(earliest), int'(shown_again)));
+    end else if (index < 75) begin
+      next_kind = DROP_WAKE_LATCHED;
+      next_wake = shown_again + rng_range(1, 2);
+    end else begin
+      next_kind = DROP_WAKE_RELEASE;
+      next_wake = shown_again + rng_range(3, 6);
+    end
+  end else begin
+    if (index < 25) begin
+      next_kind = DROP_WAKE_NONE;
+    end else if (index < 60 && mode == 0) begin
+      next_kind = DROP_WAKE_LOST;
+      next_wake = longint'(rng_range(int'(earliest), int'(redirect_at)));
+    end else begin
+      next_kind = DROP_WAKE_AFTER;
+    end
+  end
+  label = $sformatf("wake_drop_pair (%s, %s, second wait bundle %s, next wake %s)", again ? "re-execute" : "completed",
+                    exact ? "decode ready" : "backpressure",
+                    (mode == 0) ? "released" : (mode == 1) ? "released with the redirect" : "parked",
+                    (next_kind == DROP_WAKE_NONE) ? "none" : (next_kind == DROP_WAKE_AFTER) ? "after it" :
+                    $sformatf("%0d cycles from the redirect", int'(next_wake) - int'(redirect_at)));
+  if (u_core.trace) $display("%s: redirect planned in cycle %0d", label, redirect_at);
+
+  // wakes and the redirect in cycle order
+  if (mode == 0) restart_wake_in(second_wake, second_wake);
+  if (next_wake != 0 && next_wake <= redirect_at) restart_wake_in(next_wake, next_wake);
+  if (mode == 1) restart_wake_in(redirect_at, second_wake);
+  drop_pair_redirect(redirect_at, again, shape.resolved);
+  if (next_wake > redirect_at) restart_wake_in(next_wake, next_wake);
+
+  // the target, then the first wait bundle, which leaves its park on the latch
+  while (present_after(redirect_at) < 0) @(negedge clk);
+  target = present_after(redirect_at);
+  if (u_core.present_log[target].addr != (again ? shape.resolved : shape.first_wait)) begin
+    tb_fail($sformatf("%s: 0x%08h presented first after the redirect", label, u_core.present_log[target].addr));
+  end
+  if (exact && u_core.present_log[target].cycle != redirect_at + 4) begin
+    tb_fail($sformatf("%s: first bundle in cycle %0d after the redirect in %0d, expected %0d", label,
+                      u_core.present_log[target].cycle, redirect_at, redirect_at + 4));
+  end
+  restart_wait_presented(shape.first_wait, target, first);
+  if (first != target + int'(again)) tb_fail($sformatf("%s: first wait bundle not next after the target", label));
+  if (exact && u_core.present_log[first].cycle != shown_again) begin
+    tb_fail($sformatf("%s: first wait bundle in cycle %0d, expected %0d", label, u_core.present_log[first].cycle, shown_again));
+  end
+  restart_wait_presented(shape.second_wait, first + 1, second);
+  second_shown = u_core.present_log[second].cycle;
+  if (second != first + 1) tb_fail($sformatf("%s: a bundle presented between the two wait bundles", label));
+  if (exact && second_shown != u_core.present_log[first].cycle + 3) begin
+    tb_fail($sformatf("%s: first wait bundle in cycle %0d did not leave its park on the latch, second in cycle %0d, expected %0d",
+                      label, u_core.present_log[first].cycle, second_shown, u_core.present_log[first].cycle + 3));
+  end
+
+  // The latch holds one wake, so the second wait bundle waits for a wake of its own unless the
+  // next wake came after the first release.
+  expected = 0;
+  earliest = 0;
+  if (exact && next_kind == DROP_WAKE_LATCHED) begin
+    expected = second_shown + 3;
+  end else if (exact && next_kind == DROP_WAKE_RELEASE) begin
+    expected = next_wake + 3;
+  end else if (next_kind == DROP_WAKE_AFTER) begin
+    restart_wake_in(u_core.cycle + 2 + rng_range(0, 2), next_wake);
+    earliest = next_wake + 3;
+  end else begin
+    restart_wait_until(u_core.cycle + 3 + rng_range(0, 2));
+    if (present_after(second_shown) >= 0) begin
+      tb_fail($sformatf("%s: 0x%08h presented in cycle %0d after the second wait bundle (cycle %0d) without a wake of its own",
+                        label, u_core.present_log[present_after(second_shown)].addr,
+                        u_core.present_log[present_after(second_shown)].cycle, second_shown));
+    end
+    restart_wake_in(u_core.cycle + 2, extra_wake);
+    if (exact) expected = extra_wake + 3;
+    else earliest = extra_wake + 3;
+  end
+  restart_wait_presented(shape.successor, second + 1, successor);
+  if (successor != second + 1) tb_fail($sformatf("%s: a bundle presented between the second wait bundle and its successor", label));
+  if (exact && u_core.present_log[successor].cycle != expected) begin
+    tb_fail($sformatf("%s: successor in cycle %0d, expected %0d (redirect %0d, second wait bundle %0d)", label,
+                      u_core.present_log[successor].cycle, expected, redirect_at, second_shown));
+  end
+  if (!exact && u_core.present_log[successor].cycle < earliest) begin
+    tb_fail($sformatf("%s: successor in cycle %0d, before %0d", label, u_core.present_log[successor].cycle, earliest));
+  end
+  from = successor + 1;
+
+  if (again) drop_pair_agains++;
+  else drop_pair_completes++;
+  drop_pair_modes[mode]++;
+  drop_pair_wakes[int'(next_kind)]++;
+endtask
+
+// One program, a lap to warm up and then laps with one dropped pass each. A buffered loop drops
+// a replayed pass, or now and then its first pass, which is fetched while it is captured.
+task automatic drop_pair_phase(input string label, input bit looped, input bit external, input bit backpressure,
+                               input wait_kind_e first_kind, input wait_kind_e second_kind, input int laps);
+  drop_pair_shape_t shape;
+  int               from;
+  int               target;
+  bit               encrypted;
+  bit               exact;
+  drop_pair_program(looped, external ? XIP_BASE + 32'h200 + 2 * rng_range(0, 15) : TCM_BASE + 32'h2C00 + 2 * rng_range(0, 15),
+                    first_kind, second_kind, shape);
+  use_core_defaults();
+  u_core.auto_wake = 1'b0;
+  u_core.resolve_min = 2;
+  u_core.resolve_max = rng_range(2, 5);
+  u_core.watchdog_limit = 600;
+  if (external) begin
+    encrypted = KEYSTREAM_EN && rng_chance(50);
+    xip_clear_env();
+    xip_set_region(0, XIP_BASE, XIP_BASE + XIP_PAGE - 1, 1'b1, 1'b1, encrypted, 1'b0, rng32());
+    if (encrypted) xip_set_key(0, xip_random_key());
+    xip_ext_images = {prog};
+    u_xmem.latency_min = 4;
+    u_xmem.latency_max = 16;
+    xip_setup(prog, 32'd0);
+    model.loops_enabled = 1'b1;
+    u_core.prog = prog;
+  end else begin
+    loop_bring_up(1'b1, 1'b1, 1'b0);
+  end
+
+  // The program of the previous phase runs on until the reset above, and its bundles can sit at
+  // the addresses of this one, so the logs are cleared again before the boot.
+  u_core.clear_logs();
+  if (external) u_core.redirect(prog.entry);
+  else boot_at(prog.entry);
+  u_core.ready_percent = backpressure ? rng_range(40, 85) : 100;
+  exact = !backpressure;
+  drop_pair_agains = 0;
+  drop_pair_completes = 0;
+  foreach (drop_pair_modes[i]) drop_pair_modes[i] = 0;
+  foreach (drop_pair_wakes[i]) drop_pair_wakes[i] = 0;
+
+  @(negedge clk);
+  from = 0;
+  for (int run = 0; run < shape.runs; run++) drop_pair_serve(shape, exact && !external, from);
+  for (int lap = 0; lap < laps; lap++) begin
+    target = (!looped || rng_chance(20)) ? 0 : rng_range(1, shape.runs - 1);
+    for (int run = 0; run < shape.runs; run++) begin
+      if (run == target) drop_pair_target(shape, exact, from);
+      else drop_pair_serve(shape, exact, from);
+    end
+  end
+
+  u_core.auto_wake = 1'b1;
+  run_until_checked(u_core.checked + 20);
+  check_loop_predictions({"wake_drop_pair_", label});
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+  tb_measure($sformatf("wake_drop_pair_%s_laps", label), $sformatf("%0d", laps));
+  tb_measure($sformatf("wake_drop_pair_%s_reexecuted_completed", label),
+             $sformatf("%0d/%0d", drop_pair_agains, drop_pair_completes));
+  tb_measure($sformatf("wake_drop_pair_%s_second_released_with_redirect_parked", label),
+             $sformatf("%0d/%0d/%0d", drop_pair_modes[0], drop_pair_modes[1], drop_pair_modes[2]));
+  tb_measure($sformatf("wake_drop_pair_%s_next_wake_none_lost_latched_release_after", label),
+             $sformatf("%0d/%0d/%0d/%0d/%0d", drop_pair_wakes[0], drop_pair_wakes[1], drop_pair_wakes[2], drop_pair_wakes[3],
+                       drop_pair_wakes[4]));
+  if (external) tb_measure($sformatf("wake_drop_pair_%s_external_reads", label), $sformatf("%0d", u_xmem.reads));
+endtask
+
+task automatic test_wake_drop_pair();
+  drop_pair_phase("tcm_fetch", 1'b0, 1'b0, 1'b0, WAIT_SLEEP, WAIT_FRAME, 16);
+  drop_pair_phase("tcm_fetch_backpressure", 1'b0, 1'b0, 1'b1, WAIT_FRAME, WAIT_SLEEP, 16);
+  drop_pair_phase("tcm_replay", 1'b1, 1'b0, 1'b0, WAIT_FRAME, WAIT_FRAME, 10);
+  drop_pair_phase("tcm_replay_backpressure", 1'b1, 1'b0, 1'b1, WAIT_SLEEP, WAIT_SLEEP, 10);
+  if (XIP_EN) begin
+    drop_pair_phase("cache_fetch", 1'b0, 1'b1, 1'b0, WAIT_FRAME, WAIT_SLEEP, 12);
+    drop_pair_phase("cache_replay", 1'b1, 1'b1, 1'b0, WAIT_SLEEP, WAIT_FRAME, 8);
+    drop_pair_phase("cache_fetch_backpressure", 1'b0, 1'b1, 1'b1, WAIT_SLEEP, WAIT_SLEEP, 8);
+  end else begin
+    tb_measure("wake_drop_pair_cache_phases", "skipped, the build has no external path");
+  end
 endtask

@@ -108,6 +108,7 @@ module tb_ftg;
       .i_hold             (hold),
       .i_x_move           (x_move),
       .i_x_bundle         (x_bundle),
+      .i_x_seq_next       (x_bundle.pc + pc_t'(x_bundle.len)),
       .o_x_lpred          (x_lpred),
       .i_wake             (wake),
       .i_wake_clear       (wake_clear),
@@ -1792,6 +1793,158 @@ module tb_ftg;
     end
   endtask
 
+  // one idle cycle
+  task automatic idle_cycle();
+    next_edge();
+    idle_inputs();
+    step(0);
+  endtask
+
+  // A wait bundle whose park is released: fetched and released by a wake in a parked cycle
+  // (kind 0), fetched and released by a wake latched before the park (kind 1), or replayed and
+  // released early by the loop unit (kind 2). The wait bundle is not resolved afterwards.
+  task automatic released_wait(int kind, pc_t successor, string what);
+    if (kind == 1) begin
+      next_edge();
+      idle_inputs();
+      wake = 1;
+      step(0);
+    end
+    next_edge();
+    idle_inputs();
+    if (kind == 2) begin
+      loop_park = 1;
+      loop_release = 1;
+    end else begin
+      fix_valid = 1;
+      fix = jump_to(successor);
+      fix.park = 1;
+    end
+    step(0);
+    if (kind == 0) begin
+      next_edge();
+      idle_inputs();
+      step(0);
+      expect_true(parked && !t_valid, {what, ": not parked before its wake"});
+      next_edge();
+      idle_inputs();
+      wake = 1;
+      step(0);
+      expect_true(t_valid, {what, ": not released by its wake"});
+    end else if (kind == 1) begin
+      next_edge();
+      idle_inputs();
+      step(0);
+      expect_true(t_valid, {what, ": not released by the latched wake"});
+    end
+    idle_cycle();
+    expect_true(!parked && !wake_pending, {what, ": park or latch left after the release"});
+  endtask
+
+  // Two wait bundles are released and still unresolved when one execute redirect drops both. The
+  // latch has one bit, so it is set once, also when a wake was latched before the redirect
+  // (latch_before) or the second park is released by a wake in the redirect cycle (late_release).
+  // The two wait bundles then come again: the first one, fetched or replayed (again_replayed), is
+  // released by the latch, and the second, fetched, parks until the next wake.
+  task automatic wake_pair_case(int first_kind, int second_kind, bit latch_before,
+                                bit late_release, bit again_replayed);
+    pc_t   base_pc;
+    string what;
+    base_pc = {WINDOW_PKT + 28'd52, 3'd0};
+    what = $sformatf("wait pair (kinds %0d %0d, latch before %0d, release in redirect %0d, again %s)",
+                     first_kind, second_kind, latch_before, late_release,
+                     again_replayed ? "replayed" : "fetched");
+    do_reset(2);
+    redirect_to(base_pc);
+
+    // two released wait bundles, the second possibly released in the redirect cycle
+    released_wait(first_kind, base_pc + 24, {what, ", first"});
+    if (late_release) begin
+      next_edge();
+      idle_inputs();
+      fix_valid = 1;
+      fix = jump_to(base_pc + 56);
+      fix.park = 1;
+      step(0);
+      idle_cycle();
+      expect_true(parked && !t_valid, {what, ": second not parked before the redirect"});
+    end else begin
+      released_wait(second_kind, base_pc + 56, {what, ", second"});
+    end
+    if (latch_before) begin
+      next_edge();
+      idle_inputs();
+      wake = 1;
+      step(0);
+      idle_cycle();
+      expect_true(wake_pending, {what, ": wake not latched before the redirect"});
+    end
+
+    // one redirect drops both
+    next_edge();
+    idle_inputs();
+    exe_valid = 1;
+    exe_redirect = 1;
+    exe = jump_to(base_pc + 8);
+    wake = late_release;
+    step(0);
+    idle_cycle();
+    expect_true(wake_pending && !parked, {what, ": latch not set by the redirect"});
+
+    // the first comes again and takes the latch
+    next_edge();
+    idle_inputs();
+    if (again_replayed) begin
+      loop_park = 1;
+      loop_release = 1;
+      wake_clear = 1;
+    end else begin
+      fix_valid = 1;
+      fix = jump_to(base_pc + 24);
+      fix.park = 1;
+    end
+    step(0);
+    if (!again_replayed) begin
+      idle_cycle();
+      expect_true(parked && t_valid, {what, ": first again not released by the latch"});
+    end
+    idle_cycle();
+    expect_true(!parked && !wake_pending, {what, ": latch not taken by the first again"});
+
+    // the second comes again and parks until the next wake
+    next_edge();
+    idle_inputs();
+    fix_valid = 1;
+    fix = jump_to(base_pc + 56);
+    fix.park = 1;
+    step(0);
+    repeat (4) begin
+      idle_cycle();
+      expect_true(parked && !t_valid, {what, ": second again released without a wake"});
+    end
+    next_edge();
+    idle_inputs();
+    wake = 1;
+    step(0);
+    expect_true(t_valid, {what, ": second again not released by the next wake"});
+    idle_cycle();
+    expect_true(!parked && !wake_pending, {what, ": park or latch left after the second again"});
+  endtask
+
+  task automatic directed_wake_pair();
+    for (int first_kind = 0; first_kind < 3; first_kind++) begin
+      for (int second_kind = 0; second_kind < 3; second_kind++) begin
+        for (int latch_before = 0; latch_before < 2; latch_before++) begin
+          for (int again_replayed = 0; again_replayed < 2; again_replayed++) begin
+            wake_pair_case(first_kind, second_kind, latch_before[0], 1'b0, again_replayed[0]);
+          end
+        end
+      end
+      wake_pair_case(first_kind, 0, 1'b0, 1'b1, 1'b0);
+      wake_pair_case(first_kind, 0, 1'b0, 1'b1, 1'b1);
+    end
+  endtask
+
   task automatic next_edge();
     @(posedge clk);
     #1;
@@ -2255,6 +2408,7 @@ module tb_ftg;
         "replay_wake": directed_replay_wake();
         "restart_park": directed_restart_park();
         "release_record": directed_release_record();
+        "wake_pair": directed_wake_pair();
         default: expect_true(0, {"unknown test ", test_name});
       endcase
       if (errors == 0) $display("PASSED");
@@ -2269,6 +2423,7 @@ module tb_ftg;
     directed_replay_wake();
     directed_restart_park();
     directed_release_record();
+    directed_wake_pair();
 
     // random traffic in phases with different weights, a reset in mid-traffic between phases
     do_reset(2);
