@@ -29,6 +29,7 @@ module tb_top
   localparam logic [11:0] REG_CACHE_STATUS = 12'h068;
   localparam logic [11:0] REG_KEY_STATUS = 12'h070;
   localparam logic [11:0] REG_KEY_ZEROIZE = 12'h074;
+  localparam logic [11:0] REG_KEY_SIZE = 12'h078;
   localparam logic [11:0] REG_KEY0 = 12'h080;
   localparam logic [11:0] REG_KEY1 = 12'h090;
   localparam logic [11:0] REG_DICT = 12'h400;
@@ -560,6 +561,7 @@ module tb_top
   `include "cover_tests.svh"
   `include "stop_tests.svh"
   `include "wake_tests.svh"
+  `include "key_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", name) && !$value$plusargs("test=%s", name)) name = "smoke";

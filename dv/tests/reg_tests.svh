@@ -161,7 +161,7 @@ task automatic test_regs_access();
 
   // offsets with bits 1:0 set, and unmapped offsets
   misaligned = '{12'h001, 12'h006, 12'h00B, 12'h015, 12'h022, 12'h062, 12'h071, 12'h083, 12'h401, 12'h7FE};
-  unmapped = '{12'h018, 12'h01C, 12'h06C, 12'h078, 12'h07C, 12'h08C, 12'h09C, 12'h0A0, 12'h0F0,
+  unmapped = '{12'h018, 12'h01C, 12'h06C, 12'h07C, 12'h0A0, 12'h0F0,
                12'h200, 12'h3FC, 12'h800, 12'hFFC};
   foreach (misaligned[i]) begin
     u_apb.read_expect(misaligned[i], 32'd0, 1'b1);
@@ -1259,13 +1259,15 @@ task automatic reg_static_boundary_phase(input string label, input int ready_per
     u_core.spurious_wake_permille = 2;
   end
   timing = new(model);
+  timing.start_parked();
   u_core.timing = timing;
   u_core.clear_logs();
   u_core.clear_counts();
   u_core.calls.delete();
 
   // The drain's last redirect can leave a bundle presented and never delivered while the sleep
-  // bundle behind it parks, so the timed run starts with the boot redirect.
+  // bundle behind it parks, so the timed run starts with the boot redirect. The front end is
+  // still parked then, so a wake in the redirect cycle releases that park and is not latched.
   @(negedge clk);
   u_core.timing_from_redirect = 1'b1;
   u_core.timing_check = 1'b1;

@@ -14,7 +14,8 @@ logic [31:0] xip_region_last[4];
 logic [3:0]  xip_region_attr[4];
 logic [31:0] xip_region_nonce[4];
 bit          xip_region_used[4];
-logic [79:0] xip_key[2];
+logic [127:0] xip_key[2];
+bit          xip_key_wide[2];
 bit          xip_key_used[2];
 bit          xip_static_all;
 bit          xip_prefetch;
@@ -166,7 +167,10 @@ function automatic void xip_clear_env();
   xip_ext_images.delete();
   xip_tcm_images.delete();
   foreach (xip_region_used[n]) xip_region_used[n] = 1'b0;
-  foreach (xip_key_used[s]) xip_key_used[s] = 1'b0;
+  foreach (xip_key_used[s]) begin
+    xip_key_used[s] = 1'b0;
+    xip_key_wide[s] = 1'b0;
+  end
   xip_static_all = 1'b0;
   xip_prefetch = 1'b1;
 endfunction
@@ -181,13 +185,19 @@ function automatic void xip_set_region(input int n, input logic [31:0] first, in
   xip_region_used[n] = 1'b1;
 endfunction
 
-function automatic void xip_set_key(input int slot, input logic [79:0] key);
+// a key of 80 bits in key[79:0], or of 128 bits when wide is set
+function automatic void xip_set_key(input int slot, input logic [127:0] key, input bit wide = 1'b0);
   xip_key[slot] = key;
+  xip_key_wide[slot] = wide;
   xip_key_used[slot] = 1'b1;
 endfunction
 
 function automatic logic [79:0] xip_random_key();
   return {16'(rng32()), rng32(), rng32()};
+endfunction
+
+function automatic logic [127:0] xip_random_key128();
+  return {rng32(), rng32(), rng32(), rng32()};
 endfunction
 
 // a read of this address goes on the bus
@@ -207,14 +217,27 @@ task automatic xip_write_region(input int n);
                    xip_region_attr[n][1], xip_region_attr[n][2], xip_region_attr[n][3], xip_region_nonce[n]);
 endtask
 
-// The three key words, W2 last. Removed key registers take writes without an error.
-task automatic xip_write_key(input int slot, input logic [79:0] key);
+// A key register write whose response the model predicts. Removed key registers take writes
+// without an error.
+task automatic xip_key_write(input logic [11:0] offset, input logic [31:0] data);
+  u_apb.write_expect(offset, data, model.key_register_write(offset, data));
+endtask
+
+// The key words in order, the last one loads the slot. The slot's KEY_SIZE bit must be set first
+// for a 128-bit key.
+task automatic xip_write_key(input int slot, input logic [127:0] key, input bit wide = 1'b0);
   logic [11:0] offset;
   offset = (slot == 0) ? REG_KEY0 : REG_KEY1;
-  u_apb.write_expect(offset, key[31:0], 1'b0);
-  u_apb.write_expect(offset + 12'h4, key[63:32], 1'b0);
-  u_apb.write_expect(offset + 12'h8, {16'd0, key[79:64]}, 1'b0);
-  model.set_key(slot, key);
+  xip_key_write(offset, key[31:0]);
+  xip_key_write(offset + 12'h4, key[63:32]);
+  xip_key_write(offset + 12'h8, wide ? key[95:64] : {16'd0, key[79:64]});
+  if (wide) xip_key_write(offset + 12'hC, key[127:96]);
+endtask
+
+// KEY_SIZE when a slot takes 128 bits, then every key of the environment
+task automatic xip_write_keys();
+  if (xip_key_wide[0] || xip_key_wide[1]) xip_key_write(REG_KEY_SIZE, {30'd0, xip_key_wide[1], xip_key_wide[0]});
+  foreach (xip_key_used[s]) if (xip_key_used[s]) xip_write_key(s, xip_key[s], xip_key_wide[s]);
 endtask
 
 task automatic xip_write_ctrl();
@@ -286,7 +309,7 @@ task automatic xip_setup(input code_image p, input int unsigned entry);
   write_dictionary(p);
   xip_write_ctrl();
   foreach (xip_region_used[n]) if (xip_region_used[n]) xip_write_region(n);
-  foreach (xip_key_used[s]) if (xip_key_used[s]) xip_write_key(s, xip_key[s]);
+  xip_write_keys();
   foreach (xip_tcm_images[i]) xip_load_image(xip_tcm_images[i]);
   foreach (xip_ext_images[i]) xip_load_image(xip_ext_images[i]);
   check_apb("external path configuration");
@@ -1172,7 +1195,8 @@ task automatic xip_presentation_offsets(input logic [31:0] entry, input int coun
   xip_park();
 endtask
 
-task automatic test_xip_decrypt_latency();
+// The encrypted copy runs under slot 0 with a key of 80 bits, or of 128 bits when wide is set.
+task automatic xip_decrypt_latency_run(input bit wide);
   gen_cfg      cfg;
   code_image   plain;
   code_image   enc;
@@ -1183,6 +1207,7 @@ task automatic test_xip_decrypt_latency();
   int          differ;
   int          worst_added;
   string       label;
+  string       prefix;
 
   cfg = default_cfg();
   plain = new();
@@ -1190,11 +1215,13 @@ task automatic test_xip_decrypt_latency();
   enc = xip_clone(plain, XIP_PAGE);
   xip_clear_env();
   xip_two_page_regions(1'b0, 1'b0, 1'b0);
+  if (wide) xip_set_key(0, xip_random_key128(), 1'b1);
   xip_ext_images = {plain, enc};
   use_core_defaults();
   u_core.watchdog_limit = 1000;
   xip_setup(plain, 32'd0);
   count = 100;
+  prefix = wide ? "xip_decrypt_latency128" : "xip_decrypt_latency";
   latencies = '{8, 9, 10, 11, 12, 16, 20, 28};
   differ = 0;
 
@@ -1214,9 +1241,9 @@ task automatic test_xip_decrypt_latency();
       label = $sformatf("%s_L%0d", (mode == 0) ? "demand" : ((mode == 1) ? "prefetch" : "reordered"),
                         latencies[i]);
       if (plain_offsets.size() != count || enc_offsets.size() != count) tb_fail({label, ": too few bundles"});
-      tb_measure($sformatf("xip_decrypt_latency_%s_plain_first_last", label),
+      tb_measure($sformatf("%s_%s_plain_first_last", prefix, label),
                  $sformatf("%0d %0d", plain_offsets[0], plain_offsets[count - 1]));
-      tb_measure($sformatf("xip_decrypt_latency_%s_encrypted_first_last", label),
+      tb_measure($sformatf("%s_%s_encrypted_first_last", prefix, label),
                  $sformatf("%0d %0d", enc_offsets[0], enc_offsets[count - 1]));
       if (!XIP_EN || !KEYSTREAM_EN) continue;
       // Without prefetch the two runs see the same bus, so every bundle must match. With prefetch
@@ -1231,23 +1258,27 @@ task automatic test_xip_decrypt_latency();
         end
         if ((mode == 2) && (n != 0)) continue;
         if (enc_offsets[n] > plain_offsets[n] || (mode == 0 && enc_offsets[n] != plain_offsets[n])) begin
-          $display("xip_decrypt_latency %s: bundle %0d presented %0d cycles after the redirect, plaintext %0d",
-                   label, n, enc_offsets[n], plain_offsets[n]);
+          $display("%s %s: bundle %0d presented %0d cycles after the redirect, plaintext %0d",
+                   prefix, label, n, enc_offsets[n], plain_offsets[n]);
           differ++;
           break;
         end
       end
       if (mode == 2) begin
-        tb_measure($sformatf("xip_decrypt_latency_%s_later_bundles_added_cycles_measured_only", label),
+        tb_measure($sformatf("%s_%s_later_bundles_added_cycles_measured_only", prefix, label),
                    $sformatf("%0d", worst_added));
       end else begin
-        tb_measure($sformatf("xip_decrypt_latency_%s_added_cycles_checked", label), $sformatf("%0d", worst_added));
+        tb_measure($sformatf("%s_%s_added_cycles_checked", prefix, label), $sformatf("%0d", worst_added));
       end
     end
   end
   stop_core();
-  tb_measure("xip_decrypt_latency_cases_with_added_cycles", $sformatf("%0d", differ));
+  tb_measure({prefix, "_cases_with_added_cycles"}, $sformatf("%0d", differ));
   if (differ != 0) tb_fail($sformatf("decryption added cycles in %0d cases", differ));
+endtask
+
+task automatic test_xip_decrypt_latency();
+  xip_decrypt_latency_run(1'b0);
 endtask
 
 // Q-Channel: no read outstanding at accept, misses wait while stopped
@@ -1496,8 +1527,9 @@ endfunction
 // Cases 0 to 3: that many beats of the target line accepted, the rest held. Case 4: the line is
 // complete and the stream waits for the next one. Case 5: the read waits for ARREADY, which
 // rises two cycles after the zeroize. Case 6: the read is accepted in the cycle of the zeroize.
-// Case 7: the other slot is zeroized while a fill waits after one beat.
-task automatic xip_zeroize_case(input int kind);
+// Case 7: the other slot is zeroized while a fill waits after one beat. With wide set the
+// zeroized slot holds a 128-bit key and the other slot an 80-bit one.
+task automatic xip_zeroize_case(input int kind, input bit wide = 1'b0);
   gen_cfg          cfg;
   code_image       p;
   logic [31:0]     line;
@@ -1507,7 +1539,7 @@ task automatic xip_zeroize_case(input int kind);
   bit              done;
   string           label;
 
-  label = $sformatf("zeroize case %0d", kind);
+  label = $sformatf("zeroize case %0d%s", kind, wide ? " (128-bit slot)" : "");
   cfg = default_cfg();
   p = new();
   p.build_straight(cfg, XIP_BASE + 32'h200 + 2 * rng_range(0, 3), 80);
@@ -1518,6 +1550,7 @@ task automatic xip_zeroize_case(input int kind);
   xip_set_region(1, XIP_BASE + XIP_PAGE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b1, rng32());
   xip_set_key(0, xip_random_key());
   xip_set_key(1, xip_random_key());
+  if (wide) xip_set_key(zero_slot, xip_random_key128(), 1'b1);
   xip_ext_images = {p};
   xip_prefetch = rng_chance(50);
   use_core_defaults();
@@ -1597,7 +1630,7 @@ task automatic xip_zeroize_case(input int kind);
   xip_park();
   u_q.request(done);
   if (!done) tb_fail({label, ": request after the zeroize not accepted"});
-  xip_check_accept($sformatf("xip_zeroize_case%0d", kind));
+  xip_check_accept($sformatf("xip_zeroize%s_case%0d", wide ? "128" : "", kind));
   xip_exit(label);
 
   // the zeroized slot issues nothing and faults, cached lines included
@@ -1613,6 +1646,10 @@ endtask
 
 task automatic test_xip_zeroize();
   for (int kind = 0; kind < 8; kind++) xip_zeroize_case(kind);
+endtask
+
+task automatic test_xip_zeroize128();
+  for (int kind = 0; kind < 8; kind++) xip_zeroize_case(kind, 1'b1);
 endtask
 
 // key slots through APB: lock, write-only words, zeroize, reset, the paper's keys
@@ -1961,7 +1998,7 @@ task automatic test_xip_reset();
     model.clear_stacks();
     for (int n = 0; n < 4; n++) model.set_region(n, 20'd0, 20'd0, 1'b0, 1'b0, 1'b0, 1'b0, 32'd0);
     foreach (xip_region_used[n]) if (xip_region_used[n]) xip_write_region(n);
-    foreach (xip_key_used[s]) if (xip_key_used[s]) xip_write_key(s, xip_key[s]);
+    xip_write_keys();
     xip_write_ctrl();
     check_apb("after reset");
     u_q.exit(done);
@@ -2312,9 +2349,11 @@ task automatic run_xip_test(input string test, output bit found);
     "xip_prefetch_error": fork test_xip_prefetch_error(); join
     "xip_cache_timing":   fork test_xip_cache_timing(); join
     "xip_decrypt_latency": fork test_xip_decrypt_latency(); join
+    "xip_decrypt_latency128": fork xip_decrypt_latency_run(1'b1); join
     "xip_quiesce":        fork test_xip_quiesce(); join
     "xip_quiesce_wake":   fork test_xip_quiesce_wake(); join
     "xip_zeroize":        fork test_xip_zeroize(); join
+    "xip_zeroize128":     fork test_xip_zeroize128(); join
     "xip_keys":           fork test_xip_keys(); join
     "xip_cache_invalidate": fork test_xip_cache_invalidate(); join
     "xip_region_boundary": fork test_xip_region_boundary(); join
