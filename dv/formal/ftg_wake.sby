@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top ftg_wake -D SYNTHESIS gsi_pkg.sv gsi_lpred_pkg.sv predictor_cut.sv gsi_ftg.sv ftg_wake.sv
+read_slang --top ftg_wake -D SYNTHESIS gsi_pkg.sv gsi_lpred_pkg.sv predictor_cut.sv gsi_ftg_region.sv gsi_ftg_park.sv gsi_ftg.sv ftg_wake.sv
 hierarchy -top ftg_wake
 cutpoint -blackbox
 prep -top ftg_wake
@@ -16,6 +16,8 @@ prep -top ftg_wake
 [files]
 ../../rtl/gsi_pkg.sv
 ../../rtl/gsi_lpred_pkg.sv
+../../rtl/gsi_ftg_region.sv
+../../rtl/gsi_ftg_park.sv
 ../../rtl/gsi_ftg.sv
 ftg_wake.sv
 
@@ -81,6 +83,7 @@ module gsi_lpred
     input  loop_stack_t       i_exe_lpred,
     input  logic              i_x_move,
     input  raw_bundle_t       i_x_bundle,
+    input  pc_t               i_x_seq_next,
     output loop_stack_t       o_x_lpred
 );
 endmodule

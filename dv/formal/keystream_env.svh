@@ -32,6 +32,7 @@
   logic                              rready;
   logic                              beat_valid;
   xbeat_t                            beat;
+  logic [KEY_SLOTS-1:0]              key_started;
   logic [KEY_SLOTS-1:0]              key_loaded;
   logic [KEY_SLOTS-1:0]              key_zeroized;
 
@@ -74,6 +75,8 @@
       .i_key_write_valid(i_key_write_valid),
       .i_key_write      (i_key_write),
       .i_zeroize        (i_zeroize),
+      .i_key_size       (i_key_size),
+      .o_key_started    (key_started),
       .o_key_loaded     (key_loaded),
       .o_key_zeroized   (key_zeroized),
       .i_issue_valid    (ks_issue_valid),
@@ -88,15 +91,36 @@
 
   always_ff @(posedge i_clk) init_r <= 1'b0;
 
-  // key slots as the interface describes them
-  key_t [KEY_SLOTS-1:0]      key_r;
-  logic [KEY_SLOTS-1:0][2:0] words_r;
-  logic [KEY_SLOTS-1:0]      zeroized_r;
-  logic [KEY_SLOTS-1:0]      loaded;
+  // Key slots as the interface describes them, k127..k0 or k79..k0. The size is a free input that
+  // the register block keeps fixed from a slot's first word or zeroize until reset. A size write is
+  // an APB transfer of its own, so the size never changes right after a key write or zeroize.
+  logic [KEY_SLOTS-1:0][127:0] key_r;
+  logic [KEY_SLOTS-1:0][3:0]   words_r;
+  logic [KEY_SLOTS-1:0]        zeroized_r;
+  logic [KEY_SLOTS-1:0]        loaded;
+  logic [KEY_SLOTS-1:0]        size_r;
+  logic [KEY_SLOTS-1:0]        size_fixed_r;
+  logic                        short_word;
+
+  // the engine holds an 80-bit key in its top 80 bits
+  function automatic key_t engine_key(logic [127:0] key, logic size);
+    return size ? key : {key[79:0], 48'd0};
+  endfunction
 
   always_comb begin
     for (int slot = 0; slot < KEY_SLOTS; slot++) begin
-      loaded[slot] = (words_r[slot] == 3'b111) && !zeroized_r[slot];
+      loaded[slot] = !zeroized_r[slot] && (i_key_size[slot] ?
+          (words_r[slot] == 4'b1111) : (words_r[slot][2:0] == 3'b111));
+    end
+  end
+
+  assign short_word = i_key_size[i_key_write.slot] || (i_key_write.word != 2'd3);
+
+  always_ff @(posedge i_clk) begin
+    size_r <= i_key_size;
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      size_fixed_r[slot] <= i_rst_n && ((words_r[slot] != '0) || zeroized_r[slot]
+                                        || i_key_write_valid || (i_zeroize != '0));
     end
   end
 
@@ -106,14 +130,18 @@
       words_r    <= '0;
       zeroized_r <= '0;
     end else begin
-      if (i_key_write_valid && !loaded[i_key_write.slot] && !zeroized_r[i_key_write.slot]) begin
+      if (i_key_write_valid && !loaded[i_key_write.slot] && !zeroized_r[i_key_write.slot]
+          && short_word) begin
         case (i_key_write.word)
           2'd0: key_r[i_key_write.slot][31:0] <= i_key_write.data;
           2'd1: key_r[i_key_write.slot][63:32] <= i_key_write.data;
-          2'd2: key_r[i_key_write.slot][79:64] <= i_key_write.data[15:0];
-          default: ;
+          2'd2: begin
+            if (i_key_size[i_key_write.slot]) key_r[i_key_write.slot][95:64] <= i_key_write.data;
+            else key_r[i_key_write.slot][79:64] <= i_key_write.data[15:0];
+          end
+          default: key_r[i_key_write.slot][127:96] <= i_key_write.data;
         endcase
-        if (i_key_write.word != 2'd3) words_r[i_key_write.slot][i_key_write.word] <= 1'b1;
+        words_r[i_key_write.slot][i_key_write.word] <= 1'b1;
       end
       for (int slot = 0; slot < KEY_SLOTS; slot++) begin
         if (i_zeroize[slot]) begin
@@ -187,6 +215,9 @@
   always_comb begin
     if (init_r) assume (!i_rst_n);
     if (!init_r) assume ((i_track_id == track_id_r) && (i_track_pos == track_pos_r));
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      if (!init_r && size_fixed_r[slot]) assume (i_key_size[slot] == size_r[slot]);
+    end
     if (!i_rst_n) assume (!i_m_rvalid);
     if (i_m_rvalid) begin
       assume (open_r[i_m_rid]);
@@ -204,12 +235,13 @@
     end
   end
 
-  // Labels that travel beside the engine's pipeline: read ID and burst position of every block.
-  // The block at the input must be the counter of its read under the key of its slot.
+  // Labels that travel beside the engine's pipeline: read ID, burst position and key size of every
+  // block. The block at the input must be the counter of its read under the key of its slot.
   typedef struct packed {
     logic valid;
     xid_t id;
     pos_t pos;
+    logic size;
   } label_t;
 
   label_t                      label_in;
@@ -224,6 +256,7 @@
   assign label_in.valid = u_keystream.in_block.valid;
   assign label_in.id    = u_keystream.in_block.id;
   assign label_in.pos   = u_keystream.in_block.pos;
+  assign label_in.size  = i_key_size[in_read.key_slot];
   assign label_last     = label_r[GHOST_STAGES-1];
 
   always_ff @(posedge i_clk) begin

@@ -11,6 +11,7 @@ module keystream_reuse
     input logic                       i_key_write_valid,
     input key_write_t                 i_key_write,
     input logic       [KEY_SLOTS-1:0] i_zeroize,
+    input logic       [KEY_SLOTS-1:0] i_key_size,
     input logic                       i_m_arready,
     input xid_t                       i_m_rid,
     input beat_t                      i_m_rdata,

@@ -1,5 +1,5 @@
 // External port and keystream engine: every beat leaves with the keystream of its own read,
-// burst position and key slot, or with the key fault
+// burst position, key slot and key size, or with the key fault
 module keystream_tags
   import gsi_pkg::*;
 (
@@ -11,6 +11,7 @@ module keystream_tags
     input logic                       i_key_write_valid,
     input key_write_t                 i_key_write,
     input logic       [KEY_SLOTS-1:0] i_zeroize,
+    input logic       [KEY_SLOTS-1:0] i_key_size,
     input logic                       i_m_arready,
     input xid_t                       i_m_rid,
     input beat_t                      i_m_rdata,
@@ -32,13 +33,21 @@ module keystream_tags
       if (label_last.valid) begin
         assert (u_keystream.last.id == label_last.id);
         assert (u_keystream.last.pos == label_last.pos);
+        assert (u_keystream.last.size == label_last.size);
       end
       if (u_keystream.in_block.valid) begin
         assert (u_keystream.in_block.state == counter);
         assert (u_keystream.in_block.slot == in_read.key_slot);
+        assert (u_keystream.in_block.size == i_key_size[in_read.key_slot]);
         if (!u_keystream.in_block.killed) begin
-          assert (u_keystream.in_block.key == key_r[in_read.key_slot]);
+          assert (u_keystream.in_block.key ==
+                  engine_key(key_r[in_read.key_slot], i_key_size[in_read.key_slot]));
         end
+      end
+
+      // a live block leaves with the size its slot still has
+      if (u_keystream.last.valid && !u_keystream.last.killed) begin
+        assert (u_keystream.last.size == i_key_size[u_keystream.last.slot]);
       end
 
       // a dead read's entry holds no keystream while the read is on its ID

@@ -1,5 +1,6 @@
 // External port: a beat leaves as its ciphertext XOR the keystream entry of its own read ID and
-// burst position, or with its fault, in burst order
+// burst position, or with its fault, in burst order. The entries are free inputs, so they stand
+// for blocks of either key size.
 module keystream_xor
   import gsi_pkg::*;
 (

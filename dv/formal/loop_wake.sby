@@ -8,14 +8,18 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top loop_wake -D SYNTHESIS gsi_pkg.sv ram_cut.sv gsi_loop_stack.sv gsi_loop.sv loop_wake.sv
+read_slang --top loop_wake -D SYNTHESIS gsi_pkg.sv gsi_loop_pkg.sv ram_cut.sv gsi_loop_stack.sv gsi_loop_capture.sv gsi_loop_replay.sv gsi_loop_wake.sv gsi_loop.sv loop_wake.sv
 hierarchy -top loop_wake
 cutpoint -blackbox
 prep -top loop_wake
 
 [files]
 ../../rtl/gsi_pkg.sv
+../../rtl/gsi_loop_pkg.sv
 ../../rtl/gsi_loop_stack.sv
+../../rtl/gsi_loop_capture.sv
+../../rtl/gsi_loop_replay.sv
+../../rtl/gsi_loop_wake.sv
 ../../rtl/gsi_loop.sv
 loop_wake.sv
 

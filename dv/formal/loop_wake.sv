@@ -116,7 +116,7 @@ module loop_wake
   logic       wake_release;
   logic       ftg_release;
 
-  assign gate         = 3'(u_dut.gate_r);
+  assign gate         = 3'(u_dut.u_replay.gate_r);
   assign wake_release = (gate == GATE_WAKE) && (i_wake || i_wake_pending);
   assign ftg_release  = (gate == GATE_FTG) && parked_r && !i_parked;
 
@@ -143,8 +143,10 @@ module loop_wake
 
       // Of two replayed wait bundles parked at once, the second is released only behind the
       // first, and a replay waits in its wake gate only while it holds no release for later.
-      if (u_dut.next_rel_r != 2'd0) assert (u_dut.pre_rel_r != 2'd0);
-      if (gate == GATE_WAKE) assert ((u_dut.pre_rel_r == 2'd0) && (u_dut.next_rel_r == 2'd0));
+      if (u_dut.u_wake.next_rel_r != 2'd0) assert (u_dut.u_wake.pre_rel_r != 2'd0);
+      if (gate == GATE_WAKE) begin
+        assert ((u_dut.u_wake.pre_rel_r == 2'd0) && (u_dut.u_wake.next_rel_r == 2'd0));
+      end
     end
   end
 

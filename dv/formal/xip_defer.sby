@@ -10,14 +10,17 @@ depth 40
 abc bmc3
 
 [script]
-read_slang --top xip_defer -D SYNTHESIS gsi_pkg.sv ram_cut.sv gsi_icache.sv xip_defer.sv
+read_slang --top xip_defer -D SYNTHESIS gsi_pkg.sv ram_cut.sv gsi_icache_lookup.sv gsi_icache_fill.sv gsi_icache_writer.sv gsi_icache.sv xip_defer.sv
 hierarchy -top xip_defer
 cutpoint -blackbox
-cutpoint w:u_icache.bank_hit w:u_icache.pf_hit w:u_icache.inv_hit w:u_icache.victim_ok w:u_icache.victim_way
+cutpoint w:u_icache.u_lookup.bank_hit w:u_icache.u_lookup.pf_hit w:u_icache.u_lookup.inv_hit w:u_icache.u_lookup.victim_ok w:u_icache.u_lookup.victim_way
 prep -top xip_defer
 
 [files]
 ../../rtl/gsi_pkg.sv
+../../rtl/gsi_icache_lookup.sv
+../../rtl/gsi_icache_fill.sv
+../../rtl/gsi_icache_writer.sv
 ../../rtl/gsi_icache.sv
 xip_env.svh
 xip_defer.sv

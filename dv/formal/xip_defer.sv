@@ -44,7 +44,7 @@ module xip_defer
   age_t [1:0] age_r;
   logic       waiting;
 
-  assign waiting = (u_icache.defer_valid_r != 2'b00) && !i_restart;
+  assign waiting = (u_icache.u_lookup.defer_valid_r != 2'b00) && !i_restart;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -52,10 +52,10 @@ module xip_defer
       age_r      <= '0;
     end else begin
       for (int id = 0; id < 2; id++) begin
-        if (u_icache.fb_alloc[id]) begin
+        if (u_icache.u_fill.fb_alloc[id]) begin
           released_r[id] <= 1'b0;
           age_r[id]      <= '0;
-        end else if (read_free[id] || u_icache.fb_cancel[id]) begin
+        end else if (read_free[id] || u_icache.u_fill.fb_cancel[id]) begin
           released_r[id] <= 1'b1;
           age_r[id]      <= age_t'(waiting);
         end else if (!waiting) begin

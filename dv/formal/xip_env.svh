@@ -191,8 +191,8 @@
   xread_t     [XREADS-1:0]                 prev_read_r;
   line_addr_t [XREADS-1:0]                 prev_line_r;
 
-  assign alloc   = u_icache.fb_alloc | u_icache.nx_alloc;
-  assign dropped = u_icache.fb_cancel | u_icache.stop_drop;
+  assign alloc   = u_icache.u_fill.fb_alloc | u_icache.u_fill.nx_alloc;
+  assign dropped = u_icache.u_fill.fb_cancel | u_icache.u_fill.stop_drop;
 
   // An invalidate or zeroize written in cycle w covers every read allocated up to cycle w, so it
   // is applied in cycle w+1 to the reads held then, and not to one allocated in that cycle.
@@ -213,20 +213,23 @@
 
   always_comb begin
     for (int entry = 0; entry < 2; entry++) begin
-      defer_dirty_now[entry] = u_icache.defer_valid_r[entry] &&
-                               (defer_dirty_r[entry] || covers(u_icache.defer_read_r[entry]));
-      if (u_icache.lane_defer[entry]) defer_dirty_now[entry] = 1'b0;
+      defer_dirty_now[entry] = u_icache.u_lookup.defer_valid_r[entry] &&
+                               (defer_dirty_r[entry] ||
+                                covers(u_icache.u_lookup.defer_read_r[entry]));
+      if (u_icache.u_lookup.lane_defer[entry]) defer_dirty_now[entry] = 1'b0;
     end
     for (int id = 0; id < XREADS; id++) begin
       read_now[id]       = fresh_r[id] ? req[id] : read_r[id];
       dirty_kept[id]     = dirty_r[id] || covers(read_now[id]);
       dirty_now[id]      = dirty_kept[id];
-      install_now[id]    = u_icache.wr_install && (u_icache.wr_id_r == xid_t'(id));
+      install_now[id]    = u_icache.u_writer.wr_install &&
+                           (u_icache.u_writer.wr_id_r == xid_t'(id));
       prev_dirty_now[id] = prev_dirty_r[id] || covers(prev_read_r[id]);
       if (alloc[id]) begin
         dirty_now[id] = 1'b0;
         for (int entry = 0; entry < 2; entry++) begin
-          if (u_icache.defer_alloc[entry] && (u_icache.defer_alloc_id[entry] == xid_t'(id))) begin
+          if (u_icache.u_lookup.defer_alloc[entry] &&
+              (u_icache.u_lookup.defer_alloc_id[entry] == xid_t'(id))) begin
             dirty_now[id] = defer_dirty_now[entry];
           end
         end
@@ -269,7 +272,7 @@
       // One that follows a dropped next read leaves the earlier allocation where it is, and a
       // read on a free buffer has no earlier allocation.
       for (int id = 0; id < XREADS; id++) begin
-        if (u_icache.nx_alloc[id] && issued_r[id]) begin
+        if (u_icache.u_fill.nx_alloc[id] && issued_r[id]) begin
           prev_valid_r[id]     <= 1'b1;
           prev_installed_r[id] <= installed_r[id] || (install_now[id] && !prev_valid_r[id]);
           prev_dirty_r[id]     <= dirty_kept[id];
@@ -277,7 +280,7 @@
           prev_read_r[id]      <= read_now[id];
           prev_line_r[id]      <= line_r[id];
         end
-        if (u_icache.fb_alloc[id]) prev_valid_r[id] <= 1'b0;
+        if (u_icache.u_fill.fb_alloc[id]) prev_valid_r[id] <= 1'b0;
         if (alloc[id]) begin
           waiting_r[id]   <= 1'b1;
           issued_r[id]    <= 1'b0;

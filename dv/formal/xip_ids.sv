@@ -71,11 +71,11 @@ module xip_ids
       if (beat_valid) begin
         assert (issued_r[beat.id]);
         assert (!got_r[beat.id][beat.beat]);
-        assert (u_icache.fb_busy_r[beat.id]);
-        assert (!u_icache.fb_req_r[beat.id]);
-        assert (!u_icache.nx_valid_r[beat.id]);
-        assert (!u_icache.fb_bvalid_r[beat.id][beat.beat]);
-        assert (u_icache.fb_read_r[beat.id].line == line_r[beat.id]);
+        assert (u_icache.u_fill.fb_busy_r[beat.id]);
+        assert (!u_icache.u_fill.fb_req_r[beat.id]);
+        assert (!u_icache.u_fill.nx_valid_r[beat.id]);
+        assert (!u_icache.u_fill.fb_bvalid_r[beat.id][beat.beat]);
+        assert (u_icache.u_fill.fb_read_r[beat.id].line == line_r[beat.id]);
       end
     end
   end

@@ -8,14 +8,17 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top xip_install -D SYNTHESIS gsi_pkg.sv ram_cut.sv gsi_icache.sv xip_install.sv
+read_slang --top xip_install -D SYNTHESIS gsi_pkg.sv ram_cut.sv gsi_icache_lookup.sv gsi_icache_fill.sv gsi_icache_writer.sv gsi_icache.sv xip_install.sv
 hierarchy -top xip_install
 cutpoint -blackbox
-cutpoint w:u_icache.bank_hit w:u_icache.pf_hit w:u_icache.inv_hit w:u_icache.victim_ok w:u_icache.victim_way
+cutpoint w:u_icache.u_lookup.bank_hit w:u_icache.u_lookup.pf_hit w:u_icache.u_lookup.inv_hit w:u_icache.u_lookup.victim_ok w:u_icache.u_lookup.victim_way
 prep -top xip_install
 
 [files]
 ../../rtl/gsi_pkg.sv
+../../rtl/gsi_icache_lookup.sv
+../../rtl/gsi_icache_fill.sv
+../../rtl/gsi_icache_writer.sv
 ../../rtl/gsi_icache.sv
 xip_env.svh
 xip_install.sv

@@ -36,21 +36,21 @@ module xip_install
   // fetched. While a next read waits, the line in the buffer is that of the allocation before.
   xid_t writer;
 
-  assign writer = u_icache.wr_id_r;
+  assign writer = u_icache.u_writer.wr_id_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !init_r && u_icache.wr_install) begin
+    if (i_rst_n && !init_r && u_icache.u_writer.wr_install) begin
       if (prev_valid_r[writer]) begin
         assert (!prev_installed_r[writer]);
         assert (prev_got_r[writer] == '1);
         assert (!prev_dirty_now[writer]);
-        assert (u_icache.wr_line == prev_line_r[writer]);
+        assert (u_icache.u_writer.wr_line == prev_line_r[writer]);
       end else begin
         assert (issued_r[writer]);
         assert (!installed_r[writer]);
         assert (got_r[writer] == '1);
         assert (!dirty_kept[writer]);
-        assert (u_icache.wr_line == line_r[writer]);
+        assert (u_icache.u_writer.wr_line == line_r[writer]);
       end
     end
   end
