@@ -18,7 +18,9 @@ ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
-COVER_LIST = "dv/coverage/coverage.f"
+COVER_LIST = run_tests.COVER_LIST
+LAYOUT_BUILD = "full8k"
+TOP_SEEDS = 2
 EXCLUSIONS = ROOT / "dv/coverage/exclusions.txt"
 KNOWN_ISSUES = ROOT / "dv/tests/known_issues.txt"
 LINE_TARGET = 90.0
@@ -34,9 +36,21 @@ def coverage_tests():
     'verilator NAME: reason'."""
     known = known_names("verilator")
     tests = []
+    seeds = defaultdict(int)
     for test in run_tests.unit_tests(ROOT) + run_tests.top_tests(ROOT):
         if test.name.startswith("verilator"):
             continue
+        # The layout configuration differs from the full build only in the TCM's size, and a
+        # Verilator build of it takes a quarter of the coverage run on two cores, so its tests run
+        # in make test alone. So do the later seeds of a top-level test and build, which add
+        # almost nothing to the figures and take a third of the run.
+        if test.name.startswith("top/"):
+            if build_of(test) == LAYOUT_BUILD:
+                continue
+            key = test.name.rsplit(".", 1)[0]
+            seeds[key] += 1
+            if seeds[key] > TOP_SEEDS:
+                continue
         test.verilator = True
         test.known = test.known or test.name in known
         if not test.problem:

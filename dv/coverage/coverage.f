@@ -6,4 +6,5 @@ gsi_inflight_cover.sv
 gsi_loop_cover.sv
 gsi_icache_cover.sv
 gsi_keystream_cover.sv
+gsi_regs_cover.sv
 gsi_cover_bind.sv

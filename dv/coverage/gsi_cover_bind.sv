@@ -27,7 +27,7 @@ bind gsi_ifu gsi_ifu_port_cover u_port_cover (
     .i_qreq_n       (i_qreq_n),
     .i_qaccept_n    (o_qaccept_n),
     .i_qactive      (o_qactive),
-    .i_replay       (u_loop.rep_r)
+    .i_replay       (u_loop.u_replay.rep_r)
 );
 
 bind gsi_aligner gsi_aligner_cover u_cover (
@@ -70,13 +70,14 @@ bind gsi_loop gsi_loop_cover u_cover (
     .i_lbuf_en       (i_lbuf_en),
     .i_back          (back_mask),
     .i_pops          (pops),
-    .i_replay        (rep_r),
+    .i_replay        (u_replay.rep_r),
     .i_drop_capture  (drop_capture),
     .i_overflow      (overflow),
     .i_is_transfer   (is_xfer),
     .i_is_setup      (is_setup),
-    .i_capture_valid (cap_valid_r),
-    .i_config_drop   (cfg_drop || (i_cfg_write && !rep_r && (gate_r == GATE_NONE))),
+    .i_capture_valid (u_capture.cap_valid_r),
+    .i_config_drop   (cfg_drop ||
+                      (i_cfg_write && !u_replay.rep_r && (u_replay.gate_r == GATE_NONE))),
     .i_exe_redirect  (i_exe_redirect)
 );
 
@@ -88,9 +89,9 @@ bind gsi_icache gsi_icache_cover u_cover (
     .i_lane_hit          (lane_hit),
     .i_lane_join         (lane_join),
     .i_lane_join_prefetch({lane_join_id[1][1], lane_join_id[0][1]}),
-    .i_lane_new          (lane_new),
+    .i_lane_new          (u_lookup.lane_new),
     .i_lane_alloc        (lane_alloc),
-    .i_lane_defer        (lane_defer),
+    .i_lane_defer        (u_lookup.lane_defer),
     .i_lane_key_missing  ({
       i_lookup_attr[1].hit && i_lookup_attr[1].encrypted && !i_key_loaded[i_lookup_attr[1].key_slot],
       i_lookup_attr[0].hit && i_lookup_attr[0].encrypted && !i_key_loaded[i_lookup_attr[0].key_slot]
@@ -110,6 +111,26 @@ bind gsi_keystream gsi_keystream_cover u_cover (
     .i_loaded     (o_key_loaded),
     .i_zeroized   (o_key_zeroized),
     .i_zeroize    (i_zeroize),
+    .i_size       (i_key_size),
     .i_issue_valid(i_issue_valid && i_issue.encrypted),
-    .i_issue_slot (i_issue.key_slot)
+    .i_issue_slot (i_issue.key_slot),
+    .i_in_valid   (in_block.valid && !in_block.killed),
+    .i_in_size    (in_block.size),
+    .i_first_valid(stage_r[0].valid && !stage_r[0].killed),
+    .i_first_size (stage_r[0].size),
+    .i_in_flight  (slot_in_flight)
+);
+
+bind gsi_regs gsi_regs_cover u_cover (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_size_write     (access && write_r && (select_r == SEL_KEY_SIZE) && full_strobe_r
+                       && !removed_r),
+    .i_size_change    (key_size_change_r),
+    .i_started        (i_key_started),
+    .i_zeroized       (i_key_zeroized),
+    .i_long_word_write(access && write_r && (select_r == SEL_KEY_WORD) && key_long_word_r
+                       && full_strobe_r && !removed_r && !key_locked[key_slot_r]),
+    .i_word_slot      (key_slot_r),
+    .i_size           (key_size_r)
 );

@@ -217,8 +217,11 @@ module gsi_ifu_port_cover (
       bins cache_status = {12'h068};
       bins key_status = {12'h070};
       bins key_zeroize = {12'h074};
+      bins key_size = {12'h078};
       bins key0_w0 = {12'h080}; bins key0_w1 = {12'h084}; bins key0_w2 = {12'h088};
+      bins key0_w3 = {12'h08C};
       bins key1_w0 = {12'h090}; bins key1_w1 = {12'h094}; bins key1_w2 = {12'h098};
+      bins key1_w3 = {12'h09C};
       bins dict = {[12'h400 : 12'h7FC]};
     }
   endgroup
