@@ -110,8 +110,25 @@ def write_table(path, rows):
     path.write_text("\n".join(lines) + "\n")
 
 
-def candidates(root, taken, units=None):
-    """Lines of the units where some operator applies, split into control and other."""
+def changed_lines(root, revision):
+    """Numbers of the RTL lines added or changed since revision, for each file. A line that only
+    changed its spacing (realigned by the formatter) does not count."""
+    result = subprocess.run(["git", "diff", "-U0", "-w", revision, "--", "rtl"], cwd=root, check=True,
+                            capture_output=True, text=True)
+    changed, current = {}, None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            current = line[len("+++ b/"):] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and current:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            start, count = int(match.group(1)), int(match.group(2) or "1")
+            changed.setdefault(current, set()).update(range(start, start + count))
+    return changed
+
+
+def candidates(root, taken, units=None, changed=None):
+    """Lines of the units where some operator applies, split into control and other. With changed,
+    only the lines it lists."""
     control, other = [], []
     for source in sorted(root.glob("rtl/gsi_*.sv")):
         if source.name in WRAPPERS:
@@ -129,6 +146,8 @@ def candidates(root, taken, units=None):
             if in_checks or not code.strip() or SKIP.search(code) or "\t" in text:
                 continue
             if (relative, str(number)) in taken:
+                continue
+            if changed is not None and number not in changed.get(relative, ()):
                 continue
             if not any(apply(code) for _, apply in OPERATORS):
                 continue
@@ -166,7 +185,8 @@ def draw(args):
     table = Path(args.table)
     rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
-    control, other = candidates(ROOT, taken, args.units)
+    changed = changed_lines(ROOT, args.since) if args.since else None
+    control, other = candidates(ROOT, taken, args.units, changed)
     half = args.count if args.control_only else args.count // 2
     picked = [(key, "control") for key in shuffle(control, half)]
     picked += [(key, "other") for key in shuffle(other, args.count - len(picked))]
@@ -362,6 +382,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--table", default=str(TABLE))
     draw_parser.add_argument("--units", nargs="*", help="draw only from these units (file names without gsi_)")
+    draw_parser.add_argument("--since", metavar="REV",
+                             help="draw only lines added or changed since this git revision")
     draw_parser.add_argument("--control-only", action="store_true",
                              help="draw only control lines, to bring a table back to half control")
     run_parser = commands.add_parser("run")
