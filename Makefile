@@ -143,7 +143,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUDGET_DIR)/%.sdc
 	$(call PNR_LEC,$*)
 
 clean:
-	rm -rf $(addprefix $(OUT)/,elab sim mutants formal coverage synth model pnr gls)
+	rm -rf $(addprefix $(OUT)/,elab sim verilator mutants formal coverage synth model pnr gls)
 
 # Gate-level simulation of the synthesized full build, outside CI. GLS_NETLIST and GLS_BUILD can
 # name another netlist and the build list that it was synthesized from.

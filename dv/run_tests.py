@@ -18,9 +18,10 @@ ROOT = Path(__file__).resolve().parent.parent
 TOP_TB = "tb_top"
 TOP_TB_LIST = "dv/tb/tb.f"
 TOP_TESTS = "dv/tests/tests.list"
+COVER_LIST = "dv/coverage/coverage.f"
 BUILDS = ("full", "nokeystream", "nodecomp", "tcmonly", "full8k")
 TIMEOUT = 300
-VERILATOR_TIMEOUT = 900
+VERILATOR_TIMEOUT = 1800  # the first Verilator test of a build compiles it, about 10 minutes on two cores
 PASS_LINE = re.compile(r"^(TEST \S+ )?PASSED$")
 
 
@@ -34,6 +35,7 @@ class Test:
     known: bool = False
     random_init: bool = True
     verilator: bool = False
+    coverage: bool = False
     problem: str = ""
 
     @property
@@ -123,14 +125,16 @@ def top_tests(root, listing=None):
     if not tests:
         tests.append(Test("top", TOP_TB, [], problem=f"{listing} lists no test"))
 
-    # one test again on Verilator, which will measure coverage
+    # One test again on Verilator, built as make coverage builds it, so that the two share the
+    # build of the full configuration.
     first = next((test for test in tests if test.name.endswith(".full." + str(test.seed))
                   and not test.known and not test.problem), None)
     if first is None:
         tests.append(Test("verilator", TOP_TB, [], problem="no top-level test of the full build"))
     else:
         tests.append(Test("verilator/" + first.name.removeprefix("top/"), first.top,
-                          first.compile_args, first.seed, first.plusargs, verilator=True))
+                          first.compile_args + list_args(root / COVER_LIST), first.seed,
+                          first.plusargs, verilator=True, coverage=True))
     return tests
 
 
@@ -139,6 +143,11 @@ def all_tests(root, top_list=None):
     if top_list:
         return [test for test in top_tests(root, top_list) if not test.name.startswith("verilator")]
     return model_tests(root) + unit_tests(root) + top_tests(root)
+
+
+def verilator_cache():
+    """Verilator builds are shared by make test and make coverage."""
+    return Path(os.environ.get("SIM_VERILATOR_CACHE", ROOT / "build/verilator"))
 
 
 def run(test, sim, out, cwd, timeout=None, compile_only=False):
@@ -155,13 +164,16 @@ def run(test, sim, out, cwd, timeout=None, compile_only=False):
     elif test.random_init:
         for module in rtl_modules(cwd):
             command += ["--random-init", module]
+    if test.coverage:
+        command.append("--coverage")
     command += test.compile_args + test.plusargs
     limit = timeout or (VERILATOR_TIMEOUT if test.verilator else TIMEOUT)
     log_path = work / ("compile.log" if compile_only else "sim.log")
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        environment = dict(os.environ, SIM_CACHE=str(out / "cache"))
+        cache = verilator_cache() if test.verilator else out / "cache"
+        environment = dict(os.environ, SIM_CACHE=str(cache))
         process = subprocess.Popen(command, cwd=cwd, env=environment, stdout=log,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                    start_new_session=True)
