@@ -682,3 +682,64 @@ Review of loops, the cache and the external path
        It goes on the bus as the specification keeps it, so the data is
        right, and ``a_park_stop_has_no_join`` now leaves such a read out
        (``unit/icache/park_release_held``).
+
+Review of release 1.0
+=====================
+
+A review of release 1.0 read it as a design review would and reported these points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R5-1
+     - One redirect drops two wait bundles whose parks were both released.
+       The one-bit wake latch is set only once, so if a park were then
+       never released although a wake arrives, the core would hang.
+     - high
+     - The specification states that the latch is set once, that the first
+       wait bundle is released by it when delivered again and that the
+       second waits for the next wake. The design already did this, so no
+       RTL changed. ``ftg_wake`` now proves the latch set and kept after
+       such a redirect, the first park released by it and the next only by
+       a wake.
+     - ``wake_drop_pair``, ``unit/ftg/wake_pair``, ``formal ftg_wake``,
+       ``formal ftg_wake_pair``
+     - Pass.
+   * - R5-2
+     - A loop restart drops a fall-through wait bundle whose park was
+       released. The specification implied, but did not state, that the
+       wake is given back as after a redirect.
+     - low
+     - Stated in the specification. The design and the timing model
+       already followed it.
+     - ``wake_restart_fall_through``, the directed case in ``tb_model``
+     - Pass.
+   * - R5-3
+     - The cache, loop control and FTG modules were past the size at which
+       the requirements split a module.
+     - low
+     - Each is split along its own seams, with the unit's top and ports
+       unchanged. The splits moved synthesis to -9.5 ps, and five RTL
+       changes on the worst paths brought it to +42.7 ps.
+     - The whole suite, every formal job, ``make synth``, ``make pnr``
+     - Pass.
+   * - R5-4
+     - On a two-core machine ``.ci/run`` took more than 106 minutes and was
+       stopped, against CI's limit of 120.
+     - medium
+     - The Verilator test of ``make test`` is built as the coverage build of
+       the full configuration, so the two targets share it, and the layout
+       build's tests are left out of coverage.
+     - ``.ci/run`` under ``taskset -c 0,1``
+     - See ``doc/verification.rst``.
+
+A review of the plan for the later work, by a reviewer who had no part in it, found no
+fault in its section on 128-bit PRESENT key slots. Its findings on ECC and scrubbing
+come with that feature. The tests of the key slots are listed in the test plan.

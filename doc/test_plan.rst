@@ -197,7 +197,8 @@ Features
        kind. The presentation cycle of every bundle is compared with the model.
        The page-boundary runs follow a dynamic warm-up that can leave a bundle
        presented, so their comparison starts in the cycle after the boot
-       redirect.
+       redirect. The model starts parked there, because the warm-up ends in a
+       park, and a wake in the cycle of the boot redirect releases that park.
      - written
    * - Loader writes to the bank not fetched from
      - ``loader_other_bank``
@@ -429,6 +430,17 @@ Unit testbenches
        18 and 1,006 to 1,023 parcels at every corner address and parcel.
      - written
 
+   * - ``unit/ftg/wake_pair``
+     - Two wait bundles released and not yet resolved, each fetched and
+       released by a wake in a parked cycle, fetched and released by a
+       latched wake, or replayed and released early, are dropped by one
+       redirect, with and without a wake latched before it and with the
+       second park released in the redirect cycle. The latch must be set
+       once. The first wait bundle to come again (fetched, or replayed and
+       released by the loop unit) takes the latch, and the second parks until
+       the next wake.
+     - written
+
 Gate-level simulation
 =====================
 
@@ -566,12 +578,33 @@ tags against the harness model, which is what makes their properties inductive.
    * - The wake gate of a parked replay opens within 3 cycles of a wake or a
        latched wake, and a gate that follows the parked FTG opens within 2
        cycles of the FTG leaving its park (``loop_wake``)
-     - ``gsi_loop``
+     - ``gsi_loop``, ``gsi_loop_replay``, ``gsi_loop_wake``
      - Loop buffer macro cut, so every replayed bundle is free; all other
        inputs free
      - abc pdr
      - unbounded
      - ``a_wake_gate_leaves``, ``a_ftg_gate_leaves``
+   * - Every release marks the record of its own park, the FTG never holds
+       for a wait bundle whose park has been released, and after a redirect
+       that drops two released wait bundles the latch is set, the first wait
+       bundle to park again is released by the latch and the next one only
+       by the next wake (``ftg_wake``)
+     - ``gsi_ftg``
+     - BTB, gshare, return stack and loop predictor cut; loop unit, in-flight
+       queue and decode free within the assumptions listed in the README
+     - abc pdr
+     - unbounded
+     - ``a_release_recorded``, ``a_loop_release_recorded``,
+       ``a_held_park_unreleased``, ``a_released_redirect_returns``,
+       ``a_latch_kept``; the order of the releases after the redirect only in
+       the harness and in ``unit/ftg/wake_pair``
+   * - Reachability of the redirect above and of both releases after it
+       (``ftg_wake_pair``, cover mode)
+     - ``gsi_ftg``
+     - As above
+     - smtbmc (bitwuzla)
+     - 24 cycles
+     - none
    * - Each block enters the engine with the counter block of its read and
        position and the key of its slot, and leaves it with its own read ID and
        position. Every beat of a read whose slot was empty at its issue or
@@ -709,7 +742,14 @@ Coverage
 ``make coverage`` runs every unit testbench and every top-level test of
 ``dv/tests/tests.list`` on Verilator, one build per testbench and build list, and
 merges the coverage of each test. The model self-test holds no RTL and is not run
-there. The figures count ``rtl/*.sv`` only, for each build list (the unit
+there, and neither are the tests of the layout build (``full8k``), which differs from
+the full build only in the TCM's size and whose Verilator build would take about a
+quarter of the coverage run on two cores. A top-level test runs there on the first two
+seeds that the test list gives it for each build, and its later seeds run in
+``make test`` only. On the data of a run of every test, the figures over all builds and
+the cover points hit were the same with and without those later seeds. The Verilator test of ``make test`` is built
+as the coverage build of the full configuration, in the same cache, so the two targets
+compile it once. The figures count ``rtl/*.sv`` only, for each build list (the unit
 testbenches together count as ``unit``) and over all of them together. The target is
 90% of the lines and 90% of the branches over all builds together, and the target
 fails below either figure. It also fails on a failing test that is not marked
@@ -841,6 +881,22 @@ design's own assertion on the same count held.
      - Each key slot is loaded, zeroized while loaded and while empty, and
        serves an encrypted read.
      - keystream cover
+   * - ``c_slot0_loaded_128``, ``c_slot1_loaded_128``
+     - Each key slot is loaded with a 128-bit key.
+     - keystream cover
+   * - ``c_block_128_after_80``, ``c_block_80_after_128``
+     - Blocks of the two key sizes enter the engine in adjacent cycles, in
+       both orders.
+     - keystream cover
+   * - ``c_zeroize_128_in_flight``
+     - A 128-bit slot is zeroized with its blocks in the engine.
+     - keystream cover
+   * - ``c_key_size_changed``, ``c_key_size_refused_started``,
+       ``c_key_size_refused_zeroized``, ``c_key0_w3_refused``,
+       ``c_key1_w3_refused``
+     - ``KEY_SIZE`` is changed while allowed and refused after a key word and
+       after a zeroize, and a ``KEYn_W3`` write to an 80-bit slot is refused.
+     - register cover
    * - ``cg_register_write.cp_offset``
      - Every register is written, read-only ones included, and a dictionary
        word.
@@ -987,6 +1043,29 @@ Wake stress
        test fails if the limit never held the wait bundle after the replay.
        The timing model checks every bundle's cycle.
      - written
+   * - A redirect that drops two released wait bundles sets the one-bit latch
+       once, so the first re-executed wait bundle leaves its park on the latch
+       and the second waits for the next wake
+     - ``wake_drop_pair``
+     - Two wait bundles of either kind, each delivered, parked and released by
+       a wake in a parked cycle, with the bundle before them held unresolved.
+       The core then resolves that bundle with a re-execute or as completed,
+       and the redirect drops both. The second wait bundle is released before
+       the redirect, in its cycle or not at all. The next wake comes from two
+       cycles before the redirect up to the first parked cycle of the first
+       re-executed wait bundle, where it adds nothing to the latch, between the
+       first release and the second park (latched), in a parked cycle of the
+       second, or not until the second is presented again. Straight code and a
+       buffered loop whose pass is replayed, or fetched while it is captured,
+       in the TCM in static mode and in the cache, with decode always ready and
+       with random backpressure. With decode ready the test checks the target
+       four cycles after the redirect, the second wait bundle three cycles after
+       the first and the bundle after it three cycles after its wake, and that
+       nothing follows the second wait bundle without a wake of its own. In the
+       TCM the timing model checks every bundle's cycle as well. Under
+       backpressure in the cache only the order and the earliest cycle of the
+       bundle after the second wait bundle are checked.
+     - written
 
 Release bound
 -------------
@@ -1007,3 +1086,93 @@ because the core does not know the front end's loop levels there. Each phase rep
 releases met each bound (``release_bounds_tight``, ``release_bounds_tight_exact`` for those checked
 to the cycle, ``release_bounds_loose``) and how many were skipped because 16 bundles were
 unresolved, and it fails when no release was checked to the cycle.
+
+PRESENT-128 key slots
+=====================
+
+Each key slot takes an 80-bit or a 128-bit key, as its ``KEY_SIZE`` bit says. The model
+implements both key schedules and the key registers with their error rules, so the tests take
+every APB response, every ``KEY_STATUS`` value and every decrypted beat from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 40 12
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - PRESENT-128 in the model
+     - ``tb_model``
+     - The three 128-bit known answers of the specification, an 80-bit key
+       whose unused upper key bits are set, the counter block with a 128-bit
+       key. The key registers: sizes before and after the first word, the
+       same value, a refused write that would also change the other slot, W3
+       of an 80-bit slot, words in any order with a rewrite, a zeroized empty
+       slot, and a build without the keystream engine.
+     - written
+   * - Blocks of the two sizes in adjacent cycles
+     - ``unit/keystream/mixed``, ``unit/keystream/mixed_zeroize``,
+       ``unit/keystream/vectors128``
+     - Random keys of both sizes in the two slots, new sizes after each
+       reset, encrypted reads that take the two slots in turn at the closest
+       spacing, so the last block of one read and the first of the next have
+       different sizes. Every entry is compared with the model in every cycle.
+       The run must keep a block out in almost every cycle and must see more
+       than 1,000 blocks that follow a block of the other size. The 128-bit
+       answer for plaintext and key zero goes through the ports, and the same
+       key in both sizes back to back. The two all-ones plaintexts are not
+       counter blocks, so only ``tb_model`` checks those.
+     - written
+   * - Key loading of both sizes
+     - ``unit/keystream/keyload``
+     - Every size pair and then random ones, words in random order with
+       words written twice, the two slots interleaved with idle cycles. The
+       loaded flag is checked in every cycle, so each slot must load in
+       exactly the cycle after its last word. Writes to a loaded slot change
+       nothing, and a read under each slot checks its key.
+     - written
+   * - Zeroize of a 128-bit slot with blocks in flight
+     - ``unit/keystream/zeroize128``
+     - The 128-bit slot zeroized at every cycle offset 0 to 13 from one of its
+       read issues, either slot, with the other slot at either size. Killed
+       entries hold no keystream, and the other slot's blocks go on.
+     - written
+   * - An 80-bit and a 128-bit region interleaved
+     - ``xip_key_sizes``
+     - Two encrypted regions, one under each slot, in a ring of segments that
+       switch region with a taken transfer every one to six bundles, some
+       segments running straight over several lines. A cold lap with demand
+       misses and prefetches in both regions, three warm laps that must read
+       fewer lines, then random latency, reordering across IDs, gaps,
+       ``ARREADY`` and decode backpressure with background invalidates. Then
+       the same with the sizes swapped between the slots. The decode model
+       compares every delivered bundle with the model.
+     - written
+   * - Decryption adds no cycle with a 128-bit slot
+     - ``xip_decrypt_latency128``
+     - The ``xip_decrypt_latency`` run with a 128-bit key in the encrypted
+       region: first-beat latencies 8 to 28, prefetch off and on, responses
+       in order and youngest first.
+     - written
+   * - Zeroize of a 128-bit slot with a fill in flight
+     - ``xip_zeroize128``
+     - The eight cases of ``xip_zeroize`` (zero to three beats accepted, line
+       complete, read waiting for ``ARREADY``, read issued in the zeroize
+       cycle, the other slot) with the zeroized slot at 128 bits and the
+       other at 80 bits.
+     - written
+   * - Key register access rules
+     - ``key_access``
+     - ``KEY_SIZE`` written with its own value, with reserved bits, with a
+       partial strobe, after a key word, after a zeroize, after a zeroize of
+       an empty slot, and a write that would change both slots when one is
+       fixed. ``KEYn_W3`` of an 80-bit slot and the size change that it does
+       not block. Words in any order with one written twice before the last,
+       words of a loaded and of a zeroized slot. A reset in the middle of a
+       128-bit load, with a write in the first cycle after it, after which
+       W3 is refused and earlier words do not count. ``KEY_STATUS`` and
+       ``KEY_SIZE`` after every write. In the ``nokeystream`` and
+       ``tcmonly`` builds the same writes get no error and every key
+       register reads zero.
+     - written

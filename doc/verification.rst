@@ -1,0 +1,323 @@
+============
+Verification
+============
+
+The test plan lists every test, cover point and proof. This page records what was run on
+the final tree, how the units are laid out and checked, and where the checks stop. The
+README gives the measured figures.
+
+What was run
+============
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what is missing and runs ``make lint test elab mutants formal
+coverage``. The runs below were made on clean clones with an empty HOME on one
+eight-core machine, each held to its own cores with ``taskset``, and all of them on the
+final RTL.
+
+- Two cores (``taskset -c 0,1``), on the tree before the fix of ``wake_drop_pair``, its
+  two listed seeds and the coverage seed limit: passed in 81 minutes (4,886 s).
+  ``make test`` took 16 minutes, with the Verilator build of the full configuration beside
+  the simulator's tests, elaboration and planted faults 7, the formal jobs 5 (293 s), and
+  coverage 58 (3,489 s), of which 23 went to building the Verilator testbenches.
+- Six cores (``taskset -c 2-7``), at the same time as the two-core run, on the tree before
+  the coverage seed limit: passed in 30 minutes (1,822 s), with 424 tests passed and the
+  one known failure (``model/strict_walsh``), 70 planted faults (63 killed, 5 proved
+  equivalent, 2 waived), 16 of 16 formal jobs in 126 s, and coverage over 402 tests in
+  1,216 s with every cover point hit.
+- The final tree, with the coverage seed limit, was not timed to the end on two cores.
+- Release 1.0's ``.ci/run`` on two cores was stopped at 106 minutes, still in its coverage
+  step with 223 of its 392 coverage tests run, on a machine loaded by other work (a load
+  of 25 to 50 on eight cores). The figure is not a clean one, but it showed that the
+  release could pass the 90-minute mark. Since then ``make test``'s Verilator test is built
+  as the coverage build of the full configuration in a cache it shares with
+  ``make coverage``, the layout build's tests are left out of coverage, and coverage runs
+  a top-level test on its first two seeds of each build. On the data of the six-core run,
+  the later seeds took 31% of the coverage run's test time, and the figures over all
+  builds and the cover points hit were the same without them.
+- The eight-core time of this tree was not measured. Release 1.0 took 24 minutes there.
+
+Seed sweep of the random tests
+------------------------------
+
+Eighteen top-level tests whose stimulus is drawn from the seed (``random_dynamic``,
+``random_mixed``, ``xip_random``, ``loop_random``, ``loop_static``, ``static_timing``,
+``interrupt_returns``, ``wake_stress``, ``wake_stress_body``, ``throughput``,
+``reset_mid_traffic``, ``xip_fetch``, ``xip_quiesce``, ``xip_keystream``,
+``wake_replay_pairs``, ``lbuf_en_live``, ``xip_key_sizes`` and ``wake_drop_pair``) were run
+on new seeds with ``run_tests.py --top-list``, half of each test's seeds on the full build
+and the rest spread over the other builds it is listed for.
+
+- 1,800 runs, 100 seeds a test, on the tree with the module splits and the 128-bit key
+  slots, before the five timing changes of the RTL. Two failed, both in the testbench.
+  ``static_timing`` seed 505088 started its page-boundary timing model unparked while the
+  front end was still parked, and a wake in the cycle of the boot redirect then released
+  the sleep bundle two cycles early in the model. The seed fails the same way on release
+  1.0. ``wake_drop_pair`` seed 517053 (TCM-only) matched a bundle that the previous phase's
+  program had left in the decode log. Both tests are fixed and both seeds are listed.
+- 540 runs, 30 further seeds a test, on the final RTL. One failed: ``wake_drop_pair`` seed
+  517221, the same stale log entry, run before the test's fix reached that tree. It passes
+  with the fix and is listed.
+- The 130 sweep seeds of ``wake_drop_pair`` were run again with the fix: 130 of 130 passed.
+
+No sweep run found a fault of the design.
+
+Layout and netlist checks
+-------------------------
+
+- ``make pnr-budgets`` was run on the final RTL. Its port timing gave a worst setup slack
+  of +226.6 ps against +268.2 ps from the synthesis it times, 41.6 ps apart, where
+  ``scripts/pnr_budgets.py`` allows 25 ps, so the target failed. The worst path of the port
+  timing ends in the FTG's checkpoint (``t_ckpt_r``) behind nets of fan-out above 100,
+  where the wire load of the two timers differs most. The budget files were then written
+  by the same script with ``--tolerance 45``. The port timing is the more pessimistic of
+  the two, so the budgets are, if anything, tighter than the synthesis would give. The
+  tolerance in the script and in ``make pnr-budgets`` is unchanged, so the target fails on
+  this tree until the two timers agree again.
+- ``make -j3 pnr`` laid out all 13 units from these budgets on the final RTL, then ran
+  ``scripts/check_layout.py`` over them and ``make gls`` on the netlist of the final
+  synthesis (the ``make synth`` run inside ``make synth-lec``). Every unit has all nets routed, no router DRC violation and no negative
+  setup or hold slack at either corner, and each routed netlist is equal to its RTL.
+
+- Synthesis results move by 100 to 300 ps between runs of nearly the same text. Release
+  1.0 had +120.1 ps on the full build. After the module splits and the 128-bit key
+  register the full build was at -9.5 ps, on the cache's half select into the aligner.
+  Five RTL changes then took logic off the worst paths: the cache's data selects of L are
+  registered one-hot, the aligner reads its stop parcel from a table of length codes, the
+  FTG picks the front-end restart in its last mux levels, the wait records find a free
+  slot without a carry chain, and the loop predictor takes the aligner's registered
+  address after the bundle. Texts in between gave -43.4 to +163.2 ps, each on another
+  path. The front-end correction into the FTG (``t_ckpt_r``, ``t_second_r``, ``ras_r``),
+  the loop predictor in X and the FTG's late execute paths (``parked_r``) are the ones to
+  watch. On the final text the logic that feeds the FTG's checkpoint passes three poorly
+  buffered stages of fan-out 127, 125 and 28.
+- The port budgets come from a synthesis that keeps each laid-out unit as its own module,
+  so its netlist places its worst paths differently from the flat synthesis of the same
+  build. Both are timed before layout, with ideal clocks.
+- The equivalence runs leave registers free (not paired one to one). KLayout DRC, LVS and
+  IR drop were not run. The glue logic of the top level is checked by ``make synth-lec``
+  only, before layout.
+- ``make model`` runs two protocol models written by hand from the specification. They do
+  not read the RTL, did not change, and were not run again on this tree.
+
+Layout
+======
+
+``make pnr`` takes the 8 KiB-bank build (``TCM_BANK_BYTES`` = 8,192) through synthesis,
+place and route on ASAP7 at 400 MHz at the slow (WC) and fast (BC) corners, and proves
+each routed netlist equal to its RTL. The full build is about 255,000 cells, so each unit
+is laid out alone from one configuration (``syn/pnr/config.mk``) and one constraint file
+(``syn/pnr/gsi_unit.sdc``). The external path is laid out as its four units. The FTG is
+laid out with 16 BTB sets a bank instead of 64, the BTB alone with 32, and the
+decompressor with a 128-word dictionary instead of 256, to stay near 40,000 cells a
+unit. These sizes are layout parameters whose defaults are the full sizes. Full-size
+timing is the ``make synth`` figure. A unit that is split into modules of its own (the
+cache, loop control and the FTG) is laid out whole, with its submodules.
+
+A unit laid out alone must meet the timing it has inside the whole design, so every port
+bit has its own budget: the latest and earliest arrival at an input pin, and the longest
+and shortest path beyond an output pin, taken from the synthesized 8 KiB-bank design
+with each laid-out unit kept as its own module. Maximum delays come from the slow corner
+and minimum delays from the fast corner, in 5 ps steps. ``make pnr-budgets`` writes them
+into ``syn/pnr/budgets/``, and the SDC reads the unit's file and fails on a port without
+a budget. A bit that the full design does not time (a constant input, an output that
+nothing reads) has no path outside the unit and takes 0 ps. The glue logic of the top
+level is in no unit layout. ``make synth-lec`` proves the whole synthesized netlist equal
+to the RTL, which covers that logic before layout. The flow's own steps run in order
+(``-j1``), because its makefile stops with no rule for the floorplan SDC under a parallel
+make, so ``make -j3 pnr`` lays out three units side by side.
+
+The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-budgets``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - regs
+     - 2,205
+     - 271.9
+     - +517.6
+     - +38.7
+     - +610.0
+     - +38.1
+   * - ftg (BTB 16 sets a bank)
+     - 41,180
+     - 5,515.1
+     - +78.5
+     - +42.0
+     - +292.2
+     - +17.0
+   * - btb (32 sets a bank)
+     - 30,682
+     - 4,371.6
+     - +1071.7
+     - +90.8
+     - +1236.8
+     - +42.1
+   * - fetch
+     - 35,806
+     - 4,481.6
+     - +107.0
+     - +43.3
+     - +363.7
+     - +30.8
+   * - tcm
+     - 6,732
+     - 6,401.4
+     - +583.5
+     - +55.8
+     - +758.3
+     - +34.5
+   * - loop
+     - 17,185
+     - 3,313.7
+     - +170.6
+     - +54.3
+     - +442.4
+     - +22.6
+   * - decomp (128 words)
+     - 31,762
+     - 4,150.6
+     - +225.3
+     - +38.0
+     - +256.0
+     - +23.3
+   * - inflight
+     - 42,657
+     - 5,975.3
+     - +463.0
+     - +36.7
+     - +599.0
+     - +28.1
+   * - icache
+     - 47,102
+     - 11,835.1
+     - +151.1
+     - +70.6
+     - +519.0
+     - +38.5
+   * - prefetch
+     - 1,711
+     - 203.7
+     - +578.9
+     - +13.1
+     - +606.8
+     - +27.9
+   * - xfetch
+     - 7,607
+     - 949.3
+     - +253.2
+     - +32.5
+     - +356.7
+     - +27.1
+   * - keystream
+     - 23,642
+     - 2,869.5
+     - +789.9
+     - +52.5
+     - +978.2
+     - +21.6
+   * - qchannel
+     - 22
+     - 2.2
+     - +660.8
+     - +74.5
+     - +756.9
+     - +42.4
+
+Cells are counted after the flow's buffering, so the FTG, in-flight queue and cache end
+above 40,000 although each is under 40,000 when synthesized. The one timing exception is
+the false path from ``i_qreq_n``, the asynchronous Q-Channel request, which enters only
+through its two-flop synchronizer.
+
+Limits of the checks
+====================
+
+Formal proofs
+-------------
+
+- The aligner proofs are bounded (8 and 7 cycles), and so are ``keystream_reuse`` (24),
+  ``xip_defer`` (40) and the cover job ``ftg_wake_pair`` (24). No proof contains the
+  PRESENT rounds, and the release of a held read's beats is checked only in simulation.
+- ``ftg_wake`` assumes that only a wait bundle with a record completes, that the record
+  queue never overflows, that the loop unit never releases a park the FTG holds after a
+  restart, that the loop unit clears the wake latch only when it releases a park, and
+  that a wake it releases with does not reach the FTG. The last two are read from the
+  loop unit's logic, not proved against it. That the youngest record belongs to the
+  delivered bundle is a property of the whole subsystem, checked only in simulation.
+- The FTG orders of ``unit/ftg/release_record`` and ``unit/ftg/wake_pair`` are driven at
+  the FTG's ports. Whether the whole subsystem can produce each of them was argued, not
+  proved. A deferred park that has not begun keeps a wake without releasing it; that it
+  always begins once the loop unit's replay hold drops depends on the loop unit and was
+  not proved.
+- ``xip_install`` and ``keystream_tags`` need about 2 and 3 minutes of CPU, close to the
+  300 s limit of a job on a loaded machine. The harnesses read internal signals of the
+  units, so a rename makes a job fail, never pass.
+
+Simulation
+----------
+
+- The page-boundary phases of ``static_timing`` start their timing model at the boot
+  redirect, so the cycle of that redirect itself is not compared. ``static_timing``
+  crosses only from static pages into dynamic ones, because the timing model has no rule
+  for dynamic code.
+- ``interrupt_returns`` checks the return stack only, so a wrong restore of the global
+  history would not show there. Its replay of the BTB counts an entry as gone if it was
+  missing at any time between the last redirect and the delivery, about a cycle wider than
+  the rule.
+- In the dynamic phases of ``wake_stress`` a release is checked at the specification's
+  cycle, except for a wait bundle that loops back on a level the loop buffer can take,
+  where the core cannot see whether a loop restart follows and the bound is four cycles
+  after the wait bundle is accepted (704 of 19,842 releases over the listed seeds). A
+  release by a latched wake is checked only for its latest cycle.
+- ``wake_drop_pair`` checks under backpressure in the cache only the order and the
+  earliest cycle of the bundle after the second wait bundle. Decode holding the first
+  wait bundle so that the second parks behind it before delivery happens only by chance,
+  and a first wait bundle released by a wake latched before its park is not a variant.
+- ``wake_replay_pairs`` has not been seen to fail, but each of its three runs clears the
+  decode logs before the bring-up while the previous run's program keeps presenting until
+  the reset, and the programs share one small placement window, so its search for the held
+  wait bundle from the start of the log could match a stale presentation.
+  ``wake_drop_pair`` had this fault on seed 517053 and now clears the logs after the reset.
+- The predecode unit tests drive the late-prediction inputs low, so a BTB exit reaches
+  predecode only as found at the cut.
+- The two 128-bit known answers with the all-ones plaintext cannot be driven through the
+  keystream engine's ports, because bits 31:29 of a counter block's index are zero.
+  ``tb_model`` checks them against the model, and the engine is compared with the model
+  on random counter blocks of both sizes. The 80-bit all-ones vectors of
+  ``unit/keystream/vectors`` force the engine's internal counter block, so a rename of
+  that signal stops the keystream testbench from compiling.
+- The external memory model can only check at the ports that a line is not read twice
+  while its read is in flight, and any invalidate since the last redirect excuses a
+  second read.
+- Every model of the testbench draws from one random source, so one seed gives different
+  stimulus in the simulator and in Verilator wherever two models draw at the same clock
+  edge. Two test tasks in ``dv/tests/stop_tests.svh`` read the cycle count right after a
+  clock edge and can place the end of a 40-cycle window one cycle apart between the two
+  simulators.
+- The RTL assertions run from unknown values without the random two-state start only in
+  runs made by hand (``unit/loop``, ``loop_restart_wake``). CI always uses the random
+  start, which is a trial feature of the simulator.
+- One fault in about 250 full-build ``loop_random`` runs (design review R4-19) shows that
+  the listed seeds alone would be unlikely to catch a return of such a fault, which is
+  why ``unit/icache/park_release`` tests it directly.
+
+Other
+-----
+
+- Planted faults M20 and M45 are waived with their reasons in the table. M67 and M68 are
+  reset values of setup-phase flags of the register block that no transfer reads before
+  it sets them, proved equivalent.
+- In the loop control top, the wires that carry the registers of its capture, replay and
+  wake modules keep the registers' old names (``rep_r``, ``gate_r``, ``cap_valid_r``), so
+  that the planted-fault rows on those lines keep their text.
+- The Verilator builds compile the design at ``-O1`` and the testbench code that waits at
+  ``-O0``.
