@@ -6,7 +6,8 @@ The architecture was reviewed before design work began by reviewers who had no p
 in it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second review covered the loop, interrupt and sleep rules
 that the specification adds, and a third covered the built main fetch path. Each
-fault below is fixed in the specification.
+fault of these reviews is fixed in the specification. The review of release 1.0 at the
+end also found points in the code and the flow, each fixed where it was found.
 
 The covering column names the test in the test list. The status column records what
 was run with ``make test``, ``make elab`` and ``make synth``.
@@ -722,8 +723,8 @@ A review of release 1.0 read it as a design review would and reported these poin
      - ``wake_restart_fall_through``, the directed case in ``tb_model``
      - Pass.
    * - R5-3
-     - The cache, loop control and FTG modules were past the size at which
-       the requirements split a module.
+     - The cache, loop control and FTG modules were well past about 600
+       lines of logic, the size at which a module is split.
      - low
      - Each is split along its own seams, with the unit's top and ports
        unchanged. The splits moved synthesis to -9.5 ps, and five RTL
@@ -732,7 +733,7 @@ A review of release 1.0 read it as a design review would and reported these poin
      - Pass.
    * - R5-4
      - On a two-core machine ``.ci/run`` took more than 106 minutes and was
-       stopped, against CI's limit of 120.
+       stopped, close to the 120 minutes that a CI run is given.
      - medium
      - The Verilator test of ``make test`` is built as the coverage build of
        the full configuration, so the two targets share it, and the layout

@@ -1043,8 +1043,8 @@ its run state) does not hold ``INV_BUSY``. A write to ``CACHE_INV`` while ``INV_
 is set is accepted and applied in the same way. Locked lines still hit and are still
 invalidated.
 
-KEY_STATUS, KEY_ZEROIZE and the key words
------------------------------------------
+KEY_STATUS, KEY_ZEROIZE, KEY_SIZE and the key words
+---------------------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -1070,6 +1070,16 @@ KEY_STATUS, KEY_ZEROIZE and the key words
      - WO
      - -
      - Writing 1 to bit n zeroizes slot n.
+   * - ``KEY_SIZE`` 1:0
+     - ``SIZE``
+     - RW
+     - 0
+     - Bit n set when slot n takes a 128-bit key, clear for an 80-bit key.
+   * - ``KEY_SIZE`` 31:2
+     - reserved
+     - RO
+     - 0
+     -
    * - ``KEYn_W0`` 31:0
      - ``K31_0``
      - WO
@@ -1080,11 +1090,6 @@ KEY_STATUS, KEY_ZEROIZE and the key words
      - WO
      - -
      - Key bits k63 to k32.
-   * - ``KEY_SIZE`` 1:0
-     - ``SIZE``
-     - RW
-     - 0
-     - Bit n set when slot n takes a 128-bit key, clear for an 80-bit key.
    * - ``KEYn_W2`` 31:0
      - ``K95_64``
      - WO
@@ -1099,14 +1104,15 @@ KEY_STATUS, KEY_ZEROIZE and the key words
 
 A slot's size is fixed before its first key word. ``KEY_SIZE`` can be written at any
 time, but a write that changes the bit of a slot that has had a key word written since
-reset, or that is zeroized, gets ``o_pslverr`` and changes neither bit. Writing a bit
-with its current value is always allowed. After reset both slots are 80-bit slots, so
-firmware that never writes ``KEY_SIZE`` sees the released behaviour.
+reset, or that is zeroized, gets ``o_pslverr`` and changes neither bit. A bit written
+with its current value is never refused for the slot's state. A zeroize leaves the slot's
+``KEY_SIZE`` bit as it is. After reset both slots are 80-bit slots, so firmware that
+never writes ``KEY_SIZE`` sees the released behaviour.
 
 A slot becomes loaded, and locked until reset, in the cycle after the last of its
 words has been written since reset: three words (``W0`` to ``W2``) for an 80-bit slot
-and four (``W0`` to ``W3``) for a 128-bit slot, in any order. Before that a word can be written again,
-and the last write counts. A zeroize clears the key and any words written so far, sets
+and four (``W0`` to ``W3``) for a 128-bit slot, in any order. Before that a word can be
+written again, and the last write counts. A zeroize clears the key and any words written so far, sets
 ``ZEROIZED`` and clears ``LOADED``, and the slot stays locked until reset. A zeroize of
 a slot that is already zeroized changes nothing. The key cannot be read back. The
 keystream engine sees a zeroize in the cycle of the write, and the cache clears the

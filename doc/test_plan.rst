@@ -561,7 +561,7 @@ tags against the harness model, which is what makes their properties inductive.
    * - A loaded or zeroized key slot stays locked until reset, a loaded key never
        changes, and a zeroized slot holds zero and is never loaded again
        (``keystream_slots``)
-     - ``gsi_keystream``
+     - ``gsi_keystream``, ``gsi_regs``
      - Both slots, any writes, zeroizes and issues
      - abc pdr
      - unbounded
@@ -591,7 +591,8 @@ tags against the harness model, which is what makes their properties inductive.
        by the next wake (``ftg_wake``)
      - ``gsi_ftg``
      - BTB, gshare, return stack and loop predictor cut; loop unit, in-flight
-       queue and decode free within the assumptions listed in the README
+       queue and decode free within the assumptions listed under the limits
+       of the checks in ``doc/verification.rst``
      - abc pdr
      - unbounded
      - ``a_release_recorded``, ``a_loop_release_recorded``,
@@ -1173,6 +1174,6 @@ every APB response, every ``KEY_STATUS`` value and every decrypted beat from it.
        128-bit load, with a write in the first cycle after it, after which
        W3 is refused and earlier words do not count. ``KEY_STATUS`` and
        ``KEY_SIZE`` after every write. In the ``nokeystream`` and
-       ``tcmonly`` builds the same writes get no error and every key
-       register reads zero.
+       ``tcmonly`` builds the same full-strobe writes get no error and every
+       key register reads zero.
      - written

@@ -303,9 +303,10 @@ Simulation
   edge. Two test tasks in ``dv/tests/stop_tests.svh`` read the cycle count right after a
   clock edge and can place the end of a 40-cycle window one cycle apart between the two
   simulators.
-- The RTL assertions run from unknown values without the random two-state start only in
-  runs made by hand (``unit/loop``, ``loop_restart_wake``). CI always uses the random
-  start, which is a trial feature of the simulator.
+- The RTL assertions were run from unknown values without the random two-state start
+  only outside the flow (``unit/loop``, ``loop_restart_wake``), because ``run_tests.py``
+  has no option for it. CI always uses the random start, which is a trial feature of the
+  simulator.
 - One fault in about 250 full-build ``loop_random`` runs (design review R4-19) shows that
   the listed seeds alone would be unlikely to catch a return of such a fault, which is
   why ``unit/icache/park_release`` tests it directly.

@@ -49,8 +49,9 @@ SystemVerilog, and the specification is in `doc/`.
 - Fetch target generator with a 256-entry two-way BTB banked by packet parity, a 1,024-entry gshare,
   an 8-entry return stack with checkpoints and a resolved copy, per-packet regions, static mode, a
   loop predictor for loops run from fetch, and park and wake on sleep and wait-for-frame bundles.
-- Fetch target queue of eight 32-byte blocks; TCM controller with two banks of even and odd 128-bit
-  rows and a 64-bit AXI4 loader slave that stalls only on the half that fetch reads.
+- Fetch target queue of eight 32-byte blocks.
+- TCM controller with two banks of even and odd 128-bit rows and a 64-bit AXI4 loader slave that
+  stalls only on the half that fetch reads.
 - Fetch buffer and aligner that cut one bundle a cycle at any parcel alignment, and a dictionary
   decompressor with four read ports.
 - Loop control with a three-level loop stack, a 64-bundle loop buffer captured on the first
@@ -137,7 +138,8 @@ elaboration, planted faults, formal proofs, coverage, `make synth`, `make synth-
 with its equivalence runs and `make gls` pass, and `make pnr-budgets` fails its agreement check
 (see the known issues). No data corruption or hang is known. The other known issues are
 performance notes and one check of the reference documents that their own S-box does not meet.
-ECC with scrubbing and the other later features of the requirements are not built.
+ECC with scrubbing on the TCM and the cache, the two-bundle mode, integrity tags on encrypted
+lines, branch trace and a dictionary swap in operation are not built.
 
 What was run, and the limits of the checks, are in `doc/verification.rst`.
 
@@ -162,10 +164,10 @@ lists the tests that fail and do not fail CI.
 - With prefetch on and a memory that answers the youngest read first, later bundles of an
   encrypted run were seen up to 5 cycles after a plaintext run (not measured again since the
   prefetch changes). The first bundle of the demand miss is never later.
-- Cache: the second packet of a block waits about a cycle when the first takes the only free fill
-  buffer; a demand read that a redirect orphans while the Q-Channel is stopped keeps `o_qactive`
-  high until the exit; a line write has no time bound while fetch reads both data halves in every
-  cycle, and the waiting bundles are served from its line buffer meanwhile.
+- In the cache the second packet of a block waits about a cycle when the first takes the only free
+  fill buffer. A demand read that a redirect orphans while the Q-Channel is stopped keeps
+  `o_qactive` high until the exit. A line write has no time bound while fetch reads both data
+  halves in every cycle, and the waiting bundles are served from its line buffer meanwhile.
 - Fixed costs given in the specification: the setup of a loop run from fetch with a count above one
   costs 2 bubbles, and in dynamic mode a BTB-predicted transfer that leaves loop levels costs 2.
 - Front-end corrections and loop restarts restore only the return stack's pointer and top entry. A
