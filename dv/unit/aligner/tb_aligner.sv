@@ -10,6 +10,13 @@ module tb_aligner;
   localparam int TCM_PACKETS = TCM_PARCELS / 8;
   localparam int WATCHDOG_IDLE = 400;
 
+  // refetch of a false hit that straddles into a faulted packet
+  localparam int REFETCH_BLOCK = 312;
+  localparam int REFETCH_PC = 325;
+  localparam int REFETCH_EXIT = 326;
+  localparam int REFETCH_TARGET = TCM_PARCELS + 800;
+  localparam int REFETCH_BOUND = 24;
+
   // test knobs, set from +test=NAME
   string test_name;
   int    target_bundles;
@@ -25,6 +32,8 @@ module tb_aligner;
   int    static_percent;
   int    reset_per_10k;
   bit    check_timing;
+  bit    directed;  // fixed program from first_pc, no alignment sweep
+  int    first_pc;
 
   // clock, reset, cycle count
   logic  clk;
@@ -235,6 +244,40 @@ module tb_aligner;
         end
       end
     end
+  endtask
+
+  // bundle of full slots and no transfer
+  function automatic int put_bundle(int pc, int slots);
+    logic [15:0] header;
+    header = 16'($urandom());
+    header[13:0] = 14'(slots - 1);
+    mem[pc] = header;
+    starts[pc] = 1'b1;
+    start_list.push_back(pc);
+    return 1 + 2 * slots;
+  endfunction
+
+  // The block starts a packet before the bundle, so the false exit lies in the block's second
+  // packet and the next packet fetched is the target's, outside the TCM.
+  task automatic build_refetch_program();
+    int pc;
+    for (int parcel = 0; parcel < TCM_PARCELS; parcel++) begin
+      mem[parcel]    = 16'($urandom());
+      starts[parcel] = 1'b0;
+    end
+    start_list.delete();
+    btb.delete();
+
+    pc = REFETCH_BLOCK;
+    pc += put_bundle(pc, 1);
+    pc += put_bundle(pc, 2);
+    pc += put_bundle(pc, 2);
+    if (pc != REFETCH_PC) $fatal(1, "refetch bundle placed at %0d", pc);
+    pc += put_bundle(pc, 2);
+    while (pc < REFETCH_BLOCK + 200) pc += put_bundle(pc, 1);
+
+    btb[REFETCH_EXIT] = '{kind: 2, target: REFETCH_TARGET, way: 1'b0, is_false: 1'b1};
+    first_pc = REFETCH_BLOCK;
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -621,7 +664,7 @@ module tb_aligner;
         // released with a redirect in the first cycle after the reset
         rst_n <= 1'b1;
         reset_seen = 1'b0;
-        redirect(pick_start(), chance(static_percent));
+        redirect((first_pc >= 0) ? first_pc : pick_start(), chance(static_percent));
       end
     end else begin
       if (!flush) begin
@@ -663,6 +706,36 @@ module tb_aligner;
     end
   end
 
+  // The false hit is dropped with its straddle fault, refetched from its own address, and then
+  // handed on clean within the bound.
+  int refetch_cycle;
+  bit refetch_done;
+
+  always @(posedge clk) begin
+    if (rst_n && !flush && (test_name == "refetch_fault")) begin
+      if (fix_valid) begin
+        if (refetch_cycle >= 0 || int'(fix.target) != REFETCH_PC || fix.apply || raw_valid ||
+            u_dut.u_aligner.raw_r.fault == FAULT_NONE) begin
+          $error("cycle %0d: fix to %0h apply %0d, bundle valid %0d fault %0d", cycle, fix.target,
+                 fix.apply, raw_valid, u_dut.u_aligner.raw_r.fault);
+          errors++;
+        end
+        refetch_cycle = cycle;
+      end
+      if (raw_valid && raw_ready && (int'(raw.pc) == REFETCH_PC)) begin
+        if (refetch_cycle < 0) begin
+          $error("cycle %0d: bundle %0h handed on without a refetch", cycle, raw.pc);
+          errors++;
+        end
+        refetch_done = 1'b1;
+      end
+      if (refetch_cycle >= 0 && !refetch_done && (cycle > refetch_cycle + REFETCH_BOUND)) begin
+        $fatal(1, "cycle %0d: bundle %0h not handed on within %0d cycles of its refetch", cycle,
+               REFETCH_PC, REFETCH_BOUND);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // tests
 
@@ -681,6 +754,7 @@ module tb_aligner;
     static_percent      = 30;
     check_timing        = 1'b0;
     reset_per_10k       = 0;
+    directed            = 1'b0;
     case (test_name)
       "random": reset_per_10k = 5;
       "reset": begin
@@ -720,6 +794,13 @@ module tb_aligner;
         ready_percent   = 40;
         flush_per_mille = 4;
       end
+      "refetch_fault": begin
+        directed = 1'b1;
+        target_bundles = 12;
+        ready_percent = 100;
+        flush_per_mille = 0;
+        static_percent = 0;
+      end
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -747,9 +828,13 @@ module tb_aligner;
     foreach (cover_alignment[index]) cover_alignment[index] = 0;
     foreach (cover_fault[index]) cover_fault[index] = 0;
     foreach (cover_exit_alignment[index]) cover_exit_alignment[index] = 0;
+    refetch_cycle = -1;
+    refetch_done = 1'b0;
+    first_pc = -1;
     trace = $test$plusargs("trace");
     set_test();
-    build_program();
+    if (test_name == "refetch_fault") build_refetch_program();
+    else build_program();
     flush = 1'b0;
     raw_ready = 1'b0;
     reset_cycles = 3;
@@ -765,10 +850,14 @@ module tb_aligner;
     $display("  exits found late %0d, found at the cut %0d, refetches %0d, resets %0d",
              cover_late_exit, cover_known_exit, cover_refetch, cover_reset);
     foreach (cover_alignment[index]) begin
-      if (cover_alignment[index] == 0) begin
+      if (!directed && cover_alignment[index] == 0) begin
         $error("no bundle started at parcel %0d of a packet", index);
         errors++;
       end
+    end
+    if (test_name == "refetch_fault" && !refetch_done) begin
+      $error("bundle %0h never refetched and handed on", REFETCH_PC);
+      errors++;
     end
     if (errors != 0) $fatal(1, "%s: FAILED with %0d errors", test_name, errors);
     $display("TEST %s PASSED", test_name);
