@@ -351,7 +351,7 @@ module gsi_aligner
 
   always_comb begin
     stop_nxt = stop_r;
-    if (i_flush) begin
+    if (i_flush || x_drop) begin
       stop_nxt = 1'b0;
     end else if ((cut && cut_fault) || x_stop) begin
       stop_nxt = 1'b1;
