@@ -429,6 +429,13 @@ Unit testbenches
        the loop start, which carries the new buffered level. Bodies of 1 to
        18 and 1,006 to 1,023 parcels at every corner address and parcel.
      - written
+   * - ``unit/aligner/refetch_fault``
+     - A false BTB exit inside a bundle that straddles into the predicted
+       target's packet, which lies outside the TCM and lands with a region
+       fault. The bundle must be dropped and refetched from its own address,
+       then handed on with its own parcels and no fault within 24 cycles of
+       the refetch.
+     - written
 
    * - ``unit/ftg/wake_pair``
      - Two wait bundles released and not yet resolved, each fetched and
@@ -809,6 +816,10 @@ design's own assertion on the same count held.
      - A bundle is cut across two packets, and the second packet came from the
        TCM, from a cache hit (both beats present on arrival), from a line buffer
        that a fill is still filling, or from a miss that waited for a buffer.
+     - aligner cover
+   * - ``c_refetch_drop_stopped``
+     - A false hit is dropped for a refetch while the stop flag is set, because
+       its straddle beat came from a faulted packet.
      - aligner cover
    * - ``cg_ftq_at_flush``, ``cg_ftq_at_fix``, ``c_flush_ftq_full``
      - The FTQ is empty, partly filled and full at a full flush (execute redirect

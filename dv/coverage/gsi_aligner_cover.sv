@@ -10,7 +10,9 @@ module gsi_aligner_cover (
     input logic      [1:0] i_live,
     input logic      [1:0] i_req_in_tcm,
     input logic [1:0][1:0] i_l_beat_valid,
-    input logic      [1:0] i_l_defer
+    input logic      [1:0] i_l_defer,
+    input logic            i_drop,
+    input logic            i_stop
 );
 
   typedef enum logic [1:0] {
@@ -65,5 +67,9 @@ module gsi_aligner_cover (
       i_cut && i_straddle && (second == SOURCE_FILL));
   c_straddle_deferred_miss : cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cut && i_straddle && (second == SOURCE_DEFERRED));
+
+  // refetch of a bundle whose straddle beat faulted
+  c_refetch_drop_stopped : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drop && i_stop);
 
 endmodule

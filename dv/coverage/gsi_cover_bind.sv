@@ -40,7 +40,9 @@ bind gsi_aligner gsi_aligner_cover u_cover (
     .i_live        (live_r),
     .i_req_in_tcm  ({i_req_attr[1].in_tcm, i_req_attr[0].in_tcm}),
     .i_l_beat_valid(i_l_beat_valid),
-    .i_l_defer     (i_l_defer)
+    .i_l_defer     (i_l_defer),
+    .i_drop        (x_drop),
+    .i_stop        (stop_r)
 );
 
 bind gsi_ftq gsi_ftq_cover u_cover (
