@@ -1495,6 +1495,71 @@ module tb_icache;
     expect_reads(third, 1, "queued prefetch installed");
   endtask
 
+  // An invalidate covers the queued read after it has issued. INV_BUSY holds while its beats wait
+  // in the port and drops once the read has moved into its buffer and taken its last beat.
+  task automatic test_inv_next(logic all, int tag);
+    line_addr_t first;
+    line_addr_t second;
+    line_addr_t third;
+    logic       issued;
+    first  = pool_line(60, tag);
+    second = pool_line(61, tag);
+    third  = pool_line(62, tag);
+    issue_percent = 100;
+    latency_min = 30;
+    latency_max = 30;
+    blocker_on = 1'b1;
+    blocker_pkt = {pool_line(70, 0), 1'b0};
+    blocker_region = -1;
+    fork
+      blocker();
+    join_none
+    offer(first);
+    offer(second);
+    while ((reads[2].state != READ_IDLE) || (reads[3].state != READ_IDLE)) @(negedge clk);
+    idle(3);
+    if (u_dut.u_fill.fb_busy_r[3:2] != 2'b11) begin
+      errors++;
+      $error("cycle %0d: prefetched lines not held by the busy writer", cycle);
+    end
+    offer(third);
+    idle(4);
+    issued = 1'b0;
+    for (int id = 2; id < XREADS; id++) begin
+      if ((reads[id].state == READ_ISSUED) && (reads[id].read.line == third) &&
+          u_dut.u_fill.nx_valid_r[id]) begin
+        issued = 1'b1;
+      end
+    end
+    if (!issued) begin
+      errors++;
+      $error("cycle %0d: line %h not issued as a queued read", cycle, third);
+    end
+
+    invalidate(all, third);
+    #1;
+    if (!inv_busy) begin
+      errors++;
+      $error("cycle %0d: INV_BUSY low while the covered queued read is on the bus", cycle);
+    end
+
+    // the line ahead installs, the read moves and completes
+    blocker_on = 1'b0;
+    wait_quiet();
+    idle(50);
+    #1;
+    if (inv_busy) begin
+      errors++;
+      $error("cycle %0d: INV_BUSY still set after the covered read completed", cycle);
+    end
+    expect_reads(third, 1, "covered queued prefetch");
+
+    // never installed, so a lookup reads it again
+    do_lookup({third, 1'b0}, 1'b1);
+    wait_quiet();
+    expect_reads(third, 2, "lookup after the invalidate");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // test sequence
 
@@ -1543,6 +1608,11 @@ module tb_icache;
       "park_release": test_park_release();
       "park_release_held": test_park_release_held();
       "prefetch_next": test_prefetch_next();
+      "inv_next": begin
+        test_inv_next(1'b0, 0);
+        start_reset();
+        test_inv_next(1'b1, 1);
+      end
       "random": test_random(20000);
       "random_restart": test_random(20000, 3);
       "reset": begin
