@@ -289,7 +289,7 @@ module gsi_icache_fill
         fb_busy_nxt[id]     = 1'b1;
         fb_covered_nxt[id]  = nx_covered_nxt[id];
         fb_killed_nxt[id]   = nx_killed_nxt[id];
-        fb_inv_wait_nxt[id] = nx_inv_wait_nxt[id];
+        fb_inv_wait_nxt[id] = nx_inv_wait_r[id] || (nx_cover_now[id] && !fb_req_kept[id]);
         fb_bvalid_nxt[id]   = '0;
       end
       if (stop_drop[id]) begin
@@ -362,12 +362,12 @@ module gsi_icache_fill
     nx_valid_nxt    = nx_valid_r;
     nx_covered_nxt  = nx_covered_r | nx_cover_now;
     nx_killed_nxt   = nx_killed_r | nx_kill_now;
-    nx_inv_wait_nxt = nx_inv_wait_r | (nx_cover_now & ~(fb_req_r & ~i_req_issued));
+    nx_inv_wait_nxt = nx_inv_wait_r | (nx_cover_now & ~fb_req_kept);
     for (int id = 0; id < XREADS; id++) begin
       if (nx_move[id] || stop_drop[id]) begin
-        nx_valid_nxt[id] = 1'b0;
+        nx_valid_nxt[id]    = 1'b0;
+        nx_inv_wait_nxt[id] = 1'b0;
       end
-      if (stop_drop[id]) nx_inv_wait_nxt[id] = 1'b0;
       if (nx_alloc[id]) begin
         nx_valid_nxt[id]    = 1'b1;
         nx_covered_nxt[id]  = 1'b0;
@@ -583,6 +583,8 @@ module gsi_icache_fill
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_issued[id] |-> o_req_valid[id]);
     a_alloc_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) fb_alloc[id] |-> fb_free[id]);
+    a_inv_wait_has_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) nx_inv_wait_r[id] |-> nx_valid_r[id]);
     a_read_kept_on_id :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (fb_id_busy_r[id] && fb_id_busy_nxt[id]) |=> $stable(
