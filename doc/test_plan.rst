@@ -161,6 +161,30 @@ Corner cases
      - Request and accept during replay, exit during replay, replay count
        unchanged, a miss after the loop while stopped.
      - written
+   * - A BTB false hit on a bundle that runs past the exit packet into the
+       predicted target
+     - ``false_hit_plain``
+     - A taken transfer in TCM code is trained, then the loader rewrites its
+       block so that a plain bundle of 2 to 9 parcels covers the exit parcel
+       and ends in the packet after the block, where the fetch places the
+       target's packet instead. Targets in the TCM, in a cache hit and in a
+       clean miss. The bundle must be delivered with its own bytes. After a
+       miss it is presented seven cycles after the target beat that its first
+       cut waited for, and after a hit in the same cycle as with a TCM
+       target. The correction removes the entry, so a second run of the block
+       goes straight. Builds ``full``, ``nokeystream``, ``nodecomp`` and
+       ``tcmonly``.
+     - written
+   * - The same false hit with a fetch fault in the target packet
+     - ``false_hit_fault``, ``false_hit_region``, ``false_hit_key``
+     - The cases of ``false_hit_plain`` with every beat of the target line
+       answering with a bus error, with the target in no region, and with
+       the target in an encrypted region whose key slot is empty. The fault
+       of the wrongly cut bytes must be ignored. The bundle is delivered
+       without a fault, the stream follows the architectural path, and the
+       watchdog must not fire. The bus-error case has the timing of the
+       clean miss.
+     - written
 
 Features
 ========
