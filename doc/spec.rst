@@ -465,6 +465,13 @@ the end of a bundle, which also removes the entry. A correction drops every youn
 block from the FTQ and restarts the FTG at the correct address with the state after
 the bundle.
 
+A BTB hit inside a bundle whose bytes run into a packet that does not follow the
+bundle's first packet means that the bundle was cut from the wrong bytes. Predecode then
+drops the bundle instead of handing it on and raises a correction to the bundle's own
+address with the state before it. The faults that the wrong bytes carried are ignored,
+and the aligner cuts again after the restart. The bundle is in X again three cycles
+after its first cycle there, as the target of any correction is.
+
 Restore on redirect
 -------------------
 
