@@ -6,8 +6,9 @@ The architecture was reviewed before design work began by reviewers who had no p
 in it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second review covered the loop, interrupt and sleep rules
 that the specification adds, and a third covered the built main fetch path. Each
-fault of these reviews is fixed in the specification. The review of release 1.0 at the
-end also found points in the code and the flow, each fixed where it was found.
+fault of these reviews is fixed in the specification. The review of release 1.0 also found
+points in the code and the flow, and a reading of the RTL found two faults of the RTL.
+Each is fixed where it was found.
 
 The covering column names the test in the test list. The status column records what
 was run with ``make test``, ``make elab`` and ``make synth``.
@@ -744,3 +745,44 @@ A review of release 1.0 read it as a design review would and reported these poin
 A review of the plan for the later work, by a reviewer who had no part in it, found no
 fault in its section on 128-bit PRESENT key slots. Its findings on ECC and scrubbing
 come with that feature. The tests of the key slots are listed in the test plan.
+
+Faults found by reading the RTL
+===============================
+
+A later reading of the fetch path and the cache found two faults that no test had
+reached. Each is fixed in the RTL, and each test below failed
+before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R6-1
+     - A BTB false hit whose bundle runs into the predicted target's packet,
+       and that packet carries a fault (bus error, no region, empty key
+       slot). The aligner's stop flag is set by the faulted cut, the bundle
+       is refetched instead of delivered, and only an execute redirect
+       cleared the flag, so nothing was cut again.
+     - hang
+     - The refetch drop clears the stop flag as a redirect does. The
+       specification now states the refetch and its cost.
+     - ``unit/aligner/refetch_fault``, ``false_hit_fault``,
+       ``false_hit_region``, ``false_hit_key``, ``false_hit_plain``
+     - Pass.
+   * - R6-2
+     - An invalidate covers a prefetch read that waits behind a full line
+       buffer and has been issued. When the read moves into its buffer,
+       its wait bit was copied but never cleared, so ``INV_BUSY`` stayed
+       set after the read's last beat, and software polling it could wait
+       forever.
+     - hang
+     - The move clears the queued read's wait bit, and an assertion ties
+       the bit to a queued read.
+     - ``unit/icache/inv_next``, ``inv_busy_clears``
+     - Pass.

@@ -460,7 +460,13 @@ Unit testbenches
        then handed on with its own parcels and no fault within 24 cycles of
        the refetch.
      - written
-
+   * - ``unit/icache/inv_next``
+     - A prefetch read queued behind a full line buffer and issued on the bus
+       is covered by ``INV_LINE``, and in a second run by ``INV_ALL``. Once
+       the read has moved into its buffer and its last beat has come,
+       ``INV_BUSY`` must be low, and the line must be read again by a later
+       lookup.
+     - written
    * - ``unit/ftg/wake_pair``
      - Two wait bundles released and not yet resolved, each fetched and
        released by a wake in a parked cycle, fetched and released by a
