@@ -995,6 +995,24 @@ Prefetch stops, wake after replay and live loop buffer enable
        ID's latest read. Demand reads per line, bundles and bytes per cycle are
        measured beside the rate that the bus limit of 8 bytes a cycle allows.
      - written
+   * - ``CACHE_STATUS.INV_BUSY`` falls once the covered reads that had issued
+       have their last beats
+     - ``inv_busy_clears``
+     - Cold passes through straight plaintext code with prefetch on, at a
+       first-beat latency of 16 cycles with ``ARREADY`` always high and high in
+       40% of the cycles, and at 8 cycles. A ``CACHE_INV`` write by line, for
+       the newest line on AR or one or two lines after it, or all, at 64
+       offsets into each pass, while the fetch runs on or is sent to the TCM at
+       the write. ``CACHE_STATUS`` is polled from the cycle after the write. It
+       must be set while a covered read issued before the write still waits for
+       its last beat, and low from 16 cycles after the last beat of every
+       covered read issued by the cycle after the write. The write meets
+       covered reads allocated, presented, issued with beats to come, and
+       issued while their prefetch buffer still held the line before them (a
+       prefetch read issued by three cycles after the last beat of its ID's
+       previous read). The test fails if one of these states is never met. The
+       stream then runs through the invalidated lines.
+     - written
    * - A wait bundle after a replay keeps its wake across a redirect
      - ``wake_after_replay``
      - A buffered loop whose fall-through is a wait bundle, in static TCM code.

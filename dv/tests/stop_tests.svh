@@ -1,4 +1,5 @@
-// Prefetch stop, wake after replay, live loop buffer enable and prefetch distance tests
+// Prefetch stop, wake after replay, live loop buffer enable, prefetch distance and invalidate
+// status tests
 
 // AR and R monitor
 // Every read presented on the external port, with the first cycle it was presented and the cycle of
@@ -21,6 +22,17 @@ stop_ar_t        stop_ar_log[$];
 stop_rlast_t     stop_rlast_log[$];
 bit              stop_ar_open;
 
+// CACHE_STATUS reads by the cycle of their setup phase, which is the cycle whose value a read
+// returns, and the access cycle of the last CACHE_INV write
+typedef struct {
+  longint unsigned setup;
+  bit              busy;
+} inv_poll_t;
+
+inv_poll_t       inv_polls[$];
+longint unsigned inv_status_setup;
+longint unsigned inv_write_cycle;
+
 // Both channels are sampled in the block that advances the count. A second block at the same edge
 // would read the count before or after this one's increment, as the simulator happens to order
 // them, and its cycles would be one off in one simulator.
@@ -41,6 +53,15 @@ always @(posedge clk) begin
     end
     if (m_rvalid === 1'b1 && m_rready === 1'b1 && m_rlast === 1'b1) begin
       stop_rlast_log.push_back('{id: 32'(m_rid), cycle: stop_cycle});
+    end
+
+    // APB status reads and invalidate writes
+    if (psel === 1'b1 && pwrite === 1'b0 && paddr == REG_CACHE_STATUS) begin
+      if (penable !== 1'b1) inv_status_setup = stop_cycle;
+      else if (pready === 1'b1) inv_polls.push_back('{setup: inv_status_setup, busy: prdata[0] === 1'b1});
+    end
+    if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 && paddr == REG_CACHE_INV) begin
+      inv_write_cycle = stop_cycle;
     end
   end
 end
@@ -1149,6 +1170,359 @@ task automatic test_lbuf_en_live_random();
   end
 endtask
 
+// invalidate status
+
+// A trial writes CACHE_INV INV_LEAD cycles plus its offset after the first read of a cold pass, so
+// the sweep of offsets meets every phase of the steady state of straight code.
+localparam int INV_LEAD = 40;
+localparam int INV_OFFSETS = 64;
+localparam int INV_POLL_CYCLES = 100;
+
+// INV_BUSY must read low from INV_SLACK cycles after the last R beat of every covered read that
+// had issued by the cycle after the write. A beat reaches the cache a cycle after it is accepted,
+// later when its read waits behind the line before it in its buffer or its beats lose to a lower
+// ID, and the status bit falls a cycle after that.
+localparam int INV_SLACK = 16;
+
+typedef enum int {
+  INV_ALLOCATED,  // presented in the cycle after the write, so allocated by the write
+  INV_PRESENTED,  // presented by the write and held there by ARREADY low
+  INV_ISSUED,     // issued by the write with beats still to come
+  INV_QUEUED      // a prefetch read issued while its buffer still held the line before it
+} inv_state_e;
+
+typedef struct {
+  int unsigned latency;  // first-beat latency
+  int unsigned ready;    // chance of ARREADY high in a cycle, in percent
+  bit          park;     // send the fetch to the TCM at the write
+} inv_setting_t;
+
+int unsigned inv_trials[2];
+int unsigned inv_violations[2];
+int unsigned inv_reached[2][4];
+int unsigned inv_queued_at_write[2];
+int          inv_latest_fall[2];
+string       inv_first_case;
+bit          inv_parked;
+
+function automatic string inv_kind_name(input bit all);
+  return all ? "all" : "line";
+endfunction
+
+function automatic string inv_state_name(input inv_state_e state);
+  case (state)
+    INV_ALLOCATED: return "allocated";
+    INV_PRESENTED: return "presented";
+    INV_ISSUED:    return "issued";
+    default:       return "queued";
+  endcase
+endfunction
+
+function automatic bit inv_covers(input bit all, input logic [31:0] line, input stop_ar_t read);
+  return all || xip_line(read.addr) == line;
+endfunction
+
+// Cycle of the last beat of read i of the AR log, or zero while it is outstanding. Reads of one ID
+// follow each other, so the first last beat of the ID after the handshake is this read's.
+function automatic longint unsigned inv_last_beat(input int i, input int from_r);
+  if (stop_ar_log[i].issued == 0) return 0;
+  for (int k = from_r; k < stop_rlast_log.size(); k++) begin
+    if (stop_rlast_log[k].id == stop_ar_log[i].id && stop_rlast_log[k].cycle > stop_ar_log[i].issued) begin
+      return stop_rlast_log[k].cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// last beat of the read before read i on its ID in this pass, or zero
+function automatic longint unsigned inv_previous_beat(input int i, input int from, input int from_r);
+  for (int k = i - 1; k >= from; k--) begin
+    if (stop_ar_log[k].id == stop_ar_log[i].id && stop_ar_log[k].issued != 0) return inv_last_beat(k, from_r);
+  end
+  return 0;
+endfunction
+
+// A line is installed three cycles after its last beat at the earliest, so a prefetch read issued by
+// then was issued while its buffer still held the line of the read before it. No read of the pass
+// is covered before the trial's write, so that line is not dropped early.
+function automatic bit inv_issued_full(input int i, input int from, input int from_r);
+  longint unsigned previous;
+  if (!stop_is_prefetch(stop_ar_log[i]) || stop_ar_log[i].issued == 0) return 1'b0;
+  previous = inv_previous_beat(i, from, from_r);
+  return previous != 0 && stop_ar_log[i].issued <= previous + 3;
+endfunction
+
+// Bound for a write in cycle w over the covered reads issued by w+1, their latest last beat (zero
+// for none), and whether any of them still waits for its last beat
+function automatic void inv_bound(input bit all, input logic [31:0] line, input longint unsigned write,
+                                  input int from, input int from_r, output longint unsigned deadline,
+                                  output longint unsigned latest, output bit pending);
+  longint unsigned last;
+  latest = 0;
+  pending = 1'b0;
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (!inv_covers(all, line, stop_ar_log[i])) continue;
+    if (stop_ar_log[i].issued == 0 || stop_ar_log[i].issued > write + 1) continue;
+    last = inv_last_beat(i, from_r);
+    if (last == 0) pending = 1'b1;
+    else if (last > latest) latest = last;
+  end
+  deadline = write + 2;
+  if (latest + INV_SLACK > deadline) deadline = latest + INV_SLACK;
+endfunction
+
+// states of the covered reads at the write
+function automatic void inv_states(input bit all, input logic [31:0] line, input longint unsigned write,
+                                   input int from, input int from_r, output bit reached[4],
+                                   output bit queued_at_write);
+  longint unsigned last;
+  reached = '{4{1'b0}};
+  queued_at_write = 1'b0;
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (!inv_covers(all, line, stop_ar_log[i])) continue;
+    if (stop_ar_log[i].presented == write + 1) reached[INV_ALLOCATED] = 1'b1;
+    if (stop_ar_log[i].presented > write) continue;
+    if (stop_ar_log[i].issued == 0 || stop_ar_log[i].issued > write) begin
+      reached[INV_PRESENTED] = 1'b1;
+      continue;
+    end
+    last = inv_last_beat(i, from_r);
+    if (last == 0 || last > write) reached[INV_ISSUED] = 1'b1;
+    if (inv_issued_full(i, from, from_r)) begin
+      reached[INV_QUEUED] = 1'b1;
+      if (write <= inv_previous_beat(i, from, from_r) + 3) queued_at_write = 1'b1;
+    end
+  end
+endfunction
+
+// the covered reads still in flight a few cycles before the write, one line each
+function automatic string inv_describe(input bit all, input logic [31:0] line, input longint unsigned write,
+                                       input int from, input int from_r);
+  string           text;
+  longint unsigned last;
+  text = "";
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (!inv_covers(all, line, stop_ar_log[i]) || stop_ar_log[i].presented > write + 1) continue;
+    last = inv_last_beat(i, from_r);
+    if (last != 0 && last + 8 < write) continue;
+    text = {text, $sformatf("\n    read ID %0d at 0x%08h presented %0d issued %0d last beat %0d%s",
+                            stop_ar_log[i].id, stop_ar_log[i].addr, stop_ar_log[i].presented,
+                            stop_ar_log[i].issued, last,
+                            stop_ar_log[i].issued <= write && inv_issued_full(i, from, from_r)
+                            ? $sformatf(" (issued with its buffer full, previous last beat %0d)",
+                                        inv_previous_beat(i, from, from_r)) : "")};
+  end
+  return text;
+endfunction
+
+// Reset and the registers again, after a trial that may have left INV_BUSY set. The TCM, the
+// dictionary and the memory model keep their contents.
+task automatic inv_recover();
+  bit done;
+  stop_core();
+  u_q.set_request(1'b0);
+  u_xmem.release_all();
+  reset_dut(8);
+  xip_write_ctrl();
+  foreach (xip_region_used[n]) if (xip_region_used[n]) xip_write_region(n);
+  check_apb("configuration after a reset");
+  u_q.exit(done);
+  if (!done) tb_fail("Q-Channel exit not acknowledged");
+  boot_at(XIP_PARK);
+endtask
+
+task automatic inv_trial(input bit all, input int offset, input inv_setting_t setting);
+  string           label;
+  int              from;
+  int              from_r;
+  int              from_poll;
+  int              polls;
+  longint unsigned write;
+  longint unsigned deadline;
+  longint unsigned last;
+  longint unsigned newest;
+  longint unsigned fall;
+  longint unsigned latest;
+  logic [31:0]     line;
+  logic [31:0]     data;
+  bit              slverr;
+  bit              pending;
+  bit              reached[4];
+  bit              queued_at_write;
+  string           problem;
+  int              resume;
+
+  label = $sformatf("inv_busy_clears %s offset %0d latency %0d ARREADY %0d%%%s", inv_kind_name(all), offset,
+                    setting.latency, setting.ready, setting.park ? " parked" : "");
+  u_xmem.latency_min = setting.latency;
+  u_xmem.latency_max = setting.latency;
+  u_xmem.arready_percent = setting.ready;
+  xip_invalidate_all();
+  u_core.prog = xip_ext_images[0];
+  from = stop_ar_log.size();
+  from_r = stop_rlast_log.size();
+  xip_redirect(xip_ext_images[0].entry);
+  do @(negedge clk); while (stop_ar_log.size() == from);
+  write = stop_ar_log[from].presented + INV_LEAD + offset;
+
+  // A transfer started at a falling edge has its access phase two cycles on. A line ahead of the
+  // fetch is the newest line on AR, or one or two lines after it.
+  while (stop_cycle + 3 < write) @(negedge clk);
+  newest = 0;
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (xip_line(stop_ar_log[i].addr) > newest) newest = xip_line(stop_ar_log[i].addr);
+  end
+  line = 32'(newest) + 32'(32 * (offset % 3));
+  from_poll = inv_polls.size();
+  u_apb.write_expect(REG_CACHE_INV, all ? 32'h2 : {line[31:5], 5'b00001}, 1'b0);
+  inv_parked = 1'b0;
+  if (setting.park) begin
+    fork
+      begin
+        xip_redirect(XIP_PARK);
+        inv_parked = 1'b1;
+      end
+    join_none
+  end
+
+  // poll until low, or past the bound once every covered read is done
+  polls = 0;
+  do begin
+    u_apb.read(REG_CACHE_STATUS, data, slverr);
+    polls++;
+    inv_bound(all, line, write, from, from_r, deadline, latest, pending);
+  end while (data[0] === 1'b1 && (pending || stop_cycle < deadline + INV_POLL_CYCLES) && polls < 1000);
+  if (inv_write_cycle != write) begin
+    tb_fail($sformatf("%s: CACHE_INV written in cycle %0d, not %0d", label, inv_write_cycle, write));
+  end
+
+  // The stream goes on through the invalidated lines, or after a park resumes at the first bundle
+  // from the line ahead of the fetch on.
+  if (setting.park) begin
+    wait (inv_parked);
+    xip_park();
+    resume = 0;
+    while (resume + 1 < xip_ext_images[0].bundles.size() && xip_ext_images[0].bundles[resume].addr < line) resume++;
+    xip_redirect(xip_ext_images[0].bundles[resume].addr);
+  end
+  xip_run(24);
+  xip_park();
+  inv_bound(all, line, write, from, from_r, deadline, latest, pending);
+  if (pending) tb_fail({label, ": a covered read has no last beat after the park"});
+
+  // INV_BUSY is set while a covered read issued before the write still waits for its last beat,
+  // and low from the bound on
+  problem = "";
+  fall = 0;
+  for (int k = from_poll; k < inv_polls.size(); k++) begin
+    if (inv_polls[k].setup <= write) continue;
+    if (!inv_polls[k].busy && fall == 0) fall = inv_polls[k].setup;
+    if (inv_polls[k].busy && inv_polls[k].setup >= deadline && problem == "") begin
+      problem = $sformatf("INV_BUSY still set in cycle %0d, bound %0d", inv_polls[k].setup, deadline);
+    end
+    if (inv_polls[k].busy) continue;
+    for (int i = from; i < stop_ar_log.size(); i++) begin
+      if (!inv_covers(all, line, stop_ar_log[i]) || stop_ar_log[i].issued == 0 || stop_ar_log[i].issued >= write) begin
+        continue;
+      end
+      last = inv_last_beat(i, from_r);
+      if (last > inv_polls[k].setup && problem == "") begin
+        problem = $sformatf("INV_BUSY low in cycle %0d before the last beat of the read at 0x%08h in cycle %0d",
+                            inv_polls[k].setup, stop_ar_log[i].addr, last);
+      end
+    end
+  end
+  if (fall == 0 && problem == "") problem = "INV_BUSY never read low";
+
+  inv_states(all, line, write, from, from_r, reached, queued_at_write);
+  inv_trials[all]++;
+  foreach (reached[s]) if (reached[s]) inv_reached[all][s]++;
+  if (queued_at_write) inv_queued_at_write[all]++;
+  if (problem == "" && latest != 0 && int'(fall) - int'(latest) > inv_latest_fall[all]) begin
+    inv_latest_fall[all] = int'(fall) - int'(latest);
+  end
+
+  if (problem != "") begin
+    inv_violations[all]++;
+    if (u_core.trace || inv_violations[0] + inv_violations[1] <= 4) begin
+      $display("%s: CACHE_INV 0x%08h written in cycle %0d: %s; %s%s", label,
+               all ? 32'h2 : {line[31:5], 5'b00001}, write, problem,
+               (fall != 0) ? $sformatf("first low read in cycle %0d", fall)
+                           : $sformatf("still set in the last read, setup in cycle %0d", inv_polls[$].setup),
+               inv_describe(all, line, write, from, from_r));
+    end
+    else begin
+      $display("%s: %s", label, problem);
+    end
+    if (inv_first_case == "") begin
+      inv_first_case = $sformatf("%s, CACHE_INV written in cycle %0d: %s", label, write, problem);
+    end
+    inv_recover();
+  end
+endtask
+
+// Straight plaintext code from a cold cache, prefetch on. Each trial writes CACHE_INV at its own
+// offset into the pass, by line for a line ahead of the fetch or all, and polls CACHE_STATUS. The
+// fetch either runs on or is sent to the TCM spin loop at the write, so that no later read of the
+// pass can clear INV_BUSY on the way. The decode model checks the stream.
+task automatic test_inv_busy_clears();
+  gen_cfg       cfg;
+  code_image    p;
+  inv_setting_t settings[4];
+  int unsigned  reached[4];
+
+  if (!XIP_EN) tb_fail("inv_busy_clears needs the external path");
+  cfg = default_cfg();
+  p = new();
+  p.build_straight(cfg, XIP_BASE + 32'h100 + 2 * rng_range(0, 15), 400);
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b0, 1'b0, 32'd0);
+  xip_ext_images = {p};
+  use_core_defaults();
+  u_core.watchdog_limit = 2000;
+  xip_setup(p, 32'd0);
+
+  inv_trials = '{0, 0};
+  inv_violations = '{0, 0};
+  inv_queued_at_write = '{0, 0};
+  inv_latest_fall = '{-1000, -1000};
+  inv_first_case = "";
+  foreach (inv_reached[k, s]) inv_reached[k][s] = 0;
+  settings = '{'{latency: 16, ready: 100, park: 1'b0}, '{latency: 16, ready: 100, park: 1'b1},
+               '{latency: 16, ready: 40, park: 1'b1}, '{latency: 8, ready: 100, park: 1'b1}};
+  for (int all = 0; all < 2; all++) begin
+    foreach (settings[k]) begin
+      for (int offset = 0; offset < INV_OFFSETS; offset++) inv_trial(all[0], offset, settings[k]);
+    end
+  end
+  u_xmem.arready_percent = 100;
+  stop_core();
+
+  reached = '{0, 0, 0, 0};
+  for (int all = 0; all < 2; all++) begin
+    tb_measure($sformatf("inv_busy_clears_%s_trials", inv_kind_name(all[0])), $sformatf("%0d", inv_trials[all]));
+    for (int s = 0; s < 4; s++) begin
+      tb_measure($sformatf("inv_busy_clears_%s_%s", inv_kind_name(all[0]), inv_state_name(inv_state_e'(s))),
+                 $sformatf("%0d", inv_reached[all][s]));
+    end
+    tb_measure($sformatf("inv_busy_clears_%s_queued_at_write", inv_kind_name(all[0])),
+               $sformatf("%0d", inv_queued_at_write[all]));
+    tb_measure($sformatf("inv_busy_clears_%s_latest_low_after_last_beat", inv_kind_name(all[0])),
+               $sformatf("%0d", inv_latest_fall[all]));
+    tb_measure($sformatf("inv_busy_clears_%s_violations", inv_kind_name(all[0])),
+               $sformatf("%0d", inv_violations[all]));
+    foreach (reached[s]) reached[s] += inv_reached[all][s];
+  end
+  if (inv_violations[0] + inv_violations[1] != 0) begin
+    tb_fail($sformatf("%0d of %0d trials broke the INV_BUSY rule, the first: %s",
+                      inv_violations[0] + inv_violations[1], inv_trials[0] + inv_trials[1], inv_first_case));
+  end
+  if (reached[INV_QUEUED] == 0) tb_fail("no trial met a covered prefetch read issued while its buffer was full");
+  foreach (reached[s]) begin
+    if (reached[s] == 0) tb_fail($sformatf("no trial met a covered read in the %s state", inv_state_name(inv_state_e'(s))));
+  end
+endtask
+
 // dispatch
 task automatic run_stop_test(input string test, output bit found);
   found = 1'b1;
@@ -1162,6 +1536,7 @@ task automatic run_stop_test(input string test, output bit found);
     "lbuf_en_live":           fork test_lbuf_en_live(1'b0); join
     "lbuf_en_live_backpressure": fork test_lbuf_en_live(1'b1); join
     "lbuf_en_live_random":    fork test_lbuf_en_live_random(); join
+    "inv_busy_clears":        fork test_inv_busy_clears(); join
     default: found = 1'b0;
   endcase
 endtask
