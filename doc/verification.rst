@@ -67,7 +67,9 @@ No sweep run found a fault of the design.
 Layout and netlist checks
 -------------------------
 
-- ``make pnr-budgets`` was run on the final RTL. Its port timing gave a worst setup slack
+- ``make pnr-budgets`` was run on the RTL before the fixes of the aligner's stop flag and
+  the cache's invalidate wait, and was not run again after them, because neither changed
+  a port. Its port timing gave a worst setup slack
   of +226.6 ps against +268.2 ps from the synthesis it times, 41.6 ps apart, where
   ``scripts/pnr_budgets.py`` allows 25 ps, so the target failed. The worst path of the port
   timing ends in the FTG's checkpoint (``t_ckpt_r``) behind nets of fan-out above 100,
@@ -76,10 +78,13 @@ Layout and netlist checks
   the two, so the budgets are, if anything, tighter than the synthesis would give. The
   tolerance in the script and in ``make pnr-budgets`` is unchanged, so the target fails on
   this tree until the two timers agree again.
-- ``make -j3 pnr`` laid out all 13 units from these budgets on the final RTL, then ran
-  ``scripts/check_layout.py`` over them and ``make gls`` on the netlist of the final
-  synthesis (the ``make synth`` run inside ``make synth-lec``). Every unit has all nets routed, no router DRC violation and no negative
-  setup or hold slack at either corner, and each routed netlist is equal to its RTL.
+- ``make -j3 pnr`` laid out all 13 units from these budgets on the RTL before the two
+  fixes, then ran ``scripts/check_layout.py`` over them. After the fixes the fetch unit
+  and the cache were laid out again (``make pnr-fetch pnr-icache``, then the same check),
+  and ``make gls`` ran on the netlist of the final synthesis (the ``make synth`` run
+  inside ``make synth-lec``). The other units' RTL did not change. Every unit has all nets
+  routed, no router DRC violation and no negative setup or hold slack at either corner,
+  and each routed netlist is equal to its RTL.
 
 - Synthesis results move by 100 to 300 ps between runs of nearly the same text. Release
   1.0 had +120.1 ps on the full build. After the module splits and the 128-bit key
@@ -91,8 +96,11 @@ Layout and netlist checks
   address after the bundle. Texts in between gave -43.4 to +163.2 ps, each on another
   path. The front-end correction into the FTG (``t_ckpt_r``, ``t_second_r``, ``ras_r``),
   the loop predictor in X and the FTG's late execute paths (``parked_r``) are the ones to
-  watch. On the final text the logic that feeds the FTG's checkpoint passes three poorly
-  buffered stages of fan-out 127, 125 and 28.
+  watch. On the text before the two fixes the logic that feeds the FTG's checkpoint
+  passed three poorly buffered stages of fan-out 127, 125 and 28 (+42.7 ps). The one-line
+  fix of the aligner's stop flag alone gave -11.9 ps, from ``i_exe_valid`` into the return
+  stack's entries (``u_ftg.u_ras.ras_r``) through the same kind of poorly buffered nets,
+  and with the fix of the cache added the final text gives +94.5 ps.
 - The port budgets come from a synthesis that keeps each laid-out unit as its own module,
   so its netlist places its worst paths differently from the flat synthesis of the same
   build. Both are timed before layout, with ideal clocks.
@@ -163,12 +171,12 @@ The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-bu
      - +1236.8
      - +42.1
    * - fetch
-     - 35,806
-     - 4,481.6
-     - +107.0
-     - +43.3
-     - +363.7
-     - +30.8
+     - 35,522
+     - 4,455.1
+     - +126.5
+     - +44.1
+     - +311.2
+     - +33.1
    * - tcm
      - 6,732
      - 6,401.4
@@ -198,11 +206,11 @@ The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-bu
      - +599.0
      - +28.1
    * - icache
-     - 47,102
-     - 11,835.1
-     - +151.1
-     - +70.6
-     - +519.0
+     - 46,479
+     - 11,784.0
+     - +128.3
+     - +79.1
+     - +509.4
      - +38.5
    * - prefetch
      - 1,711
@@ -282,6 +290,18 @@ Simulation
   earliest cycle of the bundle after the second wait bundle. Decode holding the first
   wait bundle so that the second parks behind it before delivery happens only by chance,
   and a first wait bundle released by a wake latched before its park is not a variant.
+- ``inv_busy_clears`` requires ``INV_BUSY`` low 16 cycles after the last beat of every
+  covered read, an allowance that the specification does not give, because a queued
+  read's beats reach the cache only after the line before it is installed. On the RTL
+  before the fix, memories with first-beat latencies of 2 to 4 cycles or that reorder and
+  interleave replies were seen to leave ``INV_BUSY`` set up to about 30 cycles after the
+  last beat. Those settings are not in the test and were not run after the fix.
+- ``false_hit_fault``, ``false_hit_region`` and ``false_hit_key`` check the cycle of the
+  refetched bundle only when its target packet missed in the cache. For TCM and
+  cache-hit targets the cycle is measured, not checked.
+- The aligner proofs drive no beat faults and no block predictions, so they do not reach
+  the refetch that clears the stop flag. ``unit/aligner/refetch_fault`` and the
+  ``false_hit`` tests check it in simulation.
 - ``wake_replay_pairs`` has not been seen to fail, but each of its three runs clears the
   decode logs before the bring-up while the previous run's program keeps presenting until
   the reset, and the programs share one small placement window, so its search for the held
