@@ -232,17 +232,30 @@ endtask
 
 // The words of a slot in random order, with one word written with another value first, so that it
 // is written twice before the last word. KEY_STATUS is checked after every write, and the slot
-// must load with the last word of its size.
-task automatic key_rule_load(input string rule, input int slot, input logic [127:0] key, input bit wide);
+// must load with the write that completes its words, counting those written before the task.
+task automatic key_rule_load(input string rule, input int slot, input logic [127:0] key, input bit wide,
+                             input logic [3:0] written_before = 4'b0000);
   int          order[$];
   int          word;
   int          twice;
+  int          pick;
+  logic [3:0]  written;
+  logic [3:0]  needed;
   logic [11:0] base;
   logic [31:0] data;
   logic [31:0] status;
   base = (slot == 0) ? REG_KEY0 : REG_KEY1;
+  needed = wide ? 4'b1111 : 4'b0111;
+  written = written_before;
   for (int w = 0; w < (wide ? 4 : 3); w++) order.push_back(w);
-  order.shuffle();
+
+  // shuffled from the testbench's own random source, so the order follows the seed alone
+  for (int i = order.size() - 1; i > 0; i--) begin
+    pick = rng_range(0, i);
+    word = order[i];
+    order[i] = order[pick];
+    order[pick] = word;
+  end
   twice = rng_range(0, order.size() - 2);
   order.insert(rng_range(0, twice), -1 - order[twice]);
   foreach (order[i]) begin
@@ -251,8 +264,9 @@ task automatic key_rule_load(input string rule, input int slot, input logic [127
     if (order[i] < 0) data = ~data;
     if (word == 2 && !wide) data[31:16] = 16'(rng32());
     key_rule_write($sformatf("%s, word %0d", rule, word), base + 12'(4 * word), data, 1'b0);
+    written[word] = 1'b1;
     status = model.key_status();
-    if (KEYSTREAM_EN && status[slot] != (i == order.size() - 1)) begin
+    if (KEYSTREAM_EN && status[slot] != ((written & needed) == needed)) begin
       tb_fail($sformatf("%s: the model has slot %0d loaded %0b after %0d writes", rule, slot, status[slot],
                         i + 1));
     end
@@ -306,7 +320,7 @@ task automatic test_key_access();
   key_rule_write("KEY_SIZE changing both slots after a key word", REG_KEY_SIZE, 32'h2, 1'b1);
   key_rule_check("KEY_SIZE unchanged after refused writes");
   key_rule_write("KEY_SIZE with the same value after a key word", REG_KEY_SIZE, 32'h1, 1'b0);
-  key_rule_load("slot 0 at 128 bits", 0, key0, 1'b1);
+  key_rule_load("slot 0 at 128 bits", 0, key0, 1'b1, 4'b0010);
   for (int w = 0; w < 4; w++) key_rule_write("word of a loaded slot", REG_KEY0 + 12'(4 * w), rng32(), 1'b1);
   key_rule_write("KEY_SIZE of a loaded slot", REG_KEY_SIZE, 32'h0, 1'b1);
   key_rule_check("slot 0 loaded", 1'b1);
