@@ -1438,15 +1438,8 @@ module tb_icache;
     lookup = '0;
   endtask
 
-  task automatic test_prefetch_next();
-    line_addr_t first;
-    line_addr_t second;
-    line_addr_t third;
-    int         held_cycles;
-    first  = pool_line(60, 0);
-    second = pool_line(61, 0);
-    third  = pool_line(62, 0);
-    issue_percent = 100;
+  // Two prefetched lines fill IDs 2 and 3 and wait while the blocker keeps the line writer busy.
+  task automatic prefetch_two_held(line_addr_t first, line_addr_t second);
     blocker_on = 1'b1;
     blocker_pkt = {pool_line(70, 0), 1'b0};
     blocker_region = -1;
@@ -1461,6 +1454,18 @@ module tb_icache;
       errors++;
       $error("cycle %0d: prefetched lines not held by the busy writer", cycle);
     end
+  endtask
+
+  task automatic test_prefetch_next();
+    line_addr_t first;
+    line_addr_t second;
+    line_addr_t third;
+    int         held_cycles;
+    first  = pool_line(60, 0);
+    second = pool_line(61, 0);
+    third  = pool_line(62, 0);
+    issue_percent = 100;
+    prefetch_two_held(first, second);
     offer(third);
     held_cycles = 0;
     repeat (12) begin
@@ -1508,20 +1513,7 @@ module tb_icache;
     issue_percent = 100;
     latency_min = 30;
     latency_max = 30;
-    blocker_on = 1'b1;
-    blocker_pkt = {pool_line(70, 0), 1'b0};
-    blocker_region = -1;
-    fork
-      blocker();
-    join_none
-    offer(first);
-    offer(second);
-    while ((reads[2].state != READ_IDLE) || (reads[3].state != READ_IDLE)) @(negedge clk);
-    idle(3);
-    if (u_dut.u_fill.fb_busy_r[3:2] != 2'b11) begin
-      errors++;
-      $error("cycle %0d: prefetched lines not held by the busy writer", cycle);
-    end
+    prefetch_two_held(first, second);
     offer(third);
     idle(4);
     issued = 1'b0;
