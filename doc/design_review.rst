@@ -740,7 +740,8 @@ A review of release 1.0 read it as a design review would and reported these poin
        the full configuration, so the two targets share it, and the layout
        build's tests are left out of coverage.
      - ``.ci/run`` under ``taskset -c 0,1``
-     - See ``doc/verification.rst``.
+     - Passed in 92 minutes on the final tree, above the aim of 90
+       (``doc/verification.rst``).
 
 A review of the plan for the later work, by a reviewer who had no part in it, found no
 fault in its section on 128-bit PRESENT key slots. Its findings on ECC and scrubbing

@@ -13,31 +13,39 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what is missing and runs ``make lint test elab mutants formal
-coverage``. The runs below were made on clean clones with an empty HOME on one
-eight-core machine, each held to its own cores with ``taskset``, and all of them on the
-final RTL.
+coverage``. A CI run is given 120 minutes on a machine that may have only two cores, and
+aims at half an hour on eight and at most 90 minutes on two. The runs below were made on
+clean clones with an empty HOME on one eight-core machine, each held to its own cores
+with ``taskset``.
 
-- Two cores (``taskset -c 0,1``), on the tree before the fix of ``wake_drop_pair``, its
-  two listed seeds and the coverage seed limit: passed in 81 minutes (4,886 s).
-  ``make test`` took 16 minutes, with the Verilator build of the full configuration beside
-  the simulator's tests, elaboration and planted faults 7, the formal jobs 5 (293 s), and
-  coverage 58 (3,489 s), of which 23 went to building the Verilator testbenches.
-- Six cores (``taskset -c 2-7``), at the same time as the two-core run, on the tree before
-  the coverage seed limit: passed in 30 minutes (1,822 s), with 424 tests passed and the
-  one known failure (``model/strict_walsh``), 70 planted faults (63 killed, 5 proved
-  equivalent, 2 waived), 16 of 16 formal jobs in 126 s, and coverage over 402 tests in
-  1,216 s with every cover point hit.
-- The final tree, with the coverage seed limit, was not timed to the end on two cores.
+- Two cores (``taskset -c 0,1``), on the final RTL and tests: passed in 92 minutes
+  (5,542 s). Lint and ``make test`` took 25 minutes (440 tests passed and the one known
+  failure, ``model/strict_walsh``), elaboration and the planted faults 3, the formal jobs
+  6 (381 s), and coverage 58, of which 20 went to building the Verilator testbenches.
+  For its first 45 minutes the other six cores ran ``make test``, the formal jobs and
+  coverage of the same tree, so part of the figure may come from the shared memory.
+  The figure is above the 90-minute aim. The sum of the test times in the coverage step
+  is 3,810 s in this run and in the six-core run below.
+- Two cores, on the tree before the fix of ``wake_drop_pair``, its two listed seeds, the
+  coverage seed limit, the two RTL fixes and their tests: passed in 81 minutes (4,886 s),
+  with ``make test`` 16 minutes and coverage 58 (3,489 s), of which 23 went to building.
+- Eight cores, on the tree before the two RTL fixes and their tests, with other runs on
+  the machine at the same time: passed in 38 minutes (2,281 s), 424 tests passed, 70
+  planted faults, 16 formal jobs in 230 s, coverage over 336 tests.
+- Six cores (``taskset -c 2-7``), on the final tree: ``make test`` 440 passed, the formal
+  jobs 16 of 16 in 192 s, and coverage over 352 tests with the same figures as the
+  two-core run.
 - Release 1.0's ``.ci/run`` on two cores was stopped at 106 minutes, still in its coverage
-  step with 223 of its 392 coverage tests run, on a machine loaded by other work (a load
-  of 25 to 50 on eight cores). The figure is not a clean one, but it showed that the
-  release could pass the 90-minute mark. Since then ``make test``'s Verilator test is built
-  as the coverage build of the full configuration in a cache it shares with
+  step, on a machine loaded by other work. Since then ``make test``'s Verilator test is
+  built as the coverage build of the full configuration in a cache it shares with
   ``make coverage``, the layout build's tests are left out of coverage, and coverage runs
-  a top-level test on its first two seeds of each build. On the data of the six-core run,
-  the later seeds took 31% of the coverage run's test time, and the figures over all
-  builds and the cover points hit were the same without them.
-- The eight-core time of this tree was not measured. Release 1.0 took 24 minutes there.
+  a top-level test on its first two seeds of each build. On the data of a run of every
+  seed, the later seeds took 31% of the coverage run's test time, and the figures over
+  all builds and the cover points hit were the same without them.
+- The simulator's tests and coverage on Verilator take most of the two-core time.
+  Filling the TCM through the testbench's backdoor instead of the loader in the bring-up
+  of most tests, and a single seed per test and build in coverage, are the next ways to
+  cut it. Neither was tried.
 
 Seed sweep of the random tests
 ------------------------------

@@ -74,9 +74,10 @@ SystemVerilog, and the specification is in `doc/`.
 The test command is `make lint test elab mutants formal coverage`, which `.ci/run` calls after
 installing what is missing. `make synth`, `make synth-lec`, `make gls`, `make pnr-budgets`,
 `make pnr` and `make model` run outside CI. The tools, their versions and the tool behind each step
-are listed in `tools/README.rst`. On the final RTL `.ci/run` passed in 81 minutes on two cores
-and in 30 minutes on six (`doc/verification.rst`); the eight-core time of this tree was not
-measured, and release 1.0 took 24 minutes there.
+are listed in `tools/README.rst`. On the final RTL `.ci/run` passed in 92 minutes on two cores,
+with other runs on the remaining cores for its first 45 minutes, which is above the 90-minute
+aim and inside the 120 minutes that a CI run is given. On eight cores it took 38 minutes, on the
+tree before the last two RTL fixes and with other runs on the machine (`doc/verification.rst`).
 
 | Target | What it does |
 | --- | --- |
@@ -120,10 +121,10 @@ report their own figures.
 | Worst setup slack, 8 KiB-bank build | 0 ps or more | +73.1 ps, from the FTG's second packet (`u_ftg.t_second_r`) into the loop predictor (`u_ftg.u_lpred.loop_after_r`) | `make synth SYNTH_BUILD=full8k` |
 | Cells, area and memories of the full build | | 254,209 cells, 86,512 um2, 32 x fakeram_256x128 for the TCM, 4 x fakeram_256x128 for the cache data and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, dictionary, cache tags and BTB stay in flops | `make synth` |
 | Synthesized full design against its RTL | equal | equal, 254,209 cells with the 37 macros compared at their pins, on the netlist of the final RTL | `make synth-lec` |
-| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.93% of lines and 99.78% of branches over 402 tests; by build, full 99.57% and 98.99%, nodecomp 98.92% and 97.54%, nokeystream 97.36% and 96.29%, tcmonly 98.47% and 97.98%, unit testbenches 98.85% and 98.31%; the layout build's tests are not run there; 31 exclusions with reasons; 1,216 s with 6 cores | `make coverage` |
-| Cover points of the test plan | every point hit | all 229 cover points hit, those of both key sizes included | `make coverage` |
-| Formal proofs | every job passes | 16 of 16 pass in 126 s with 6 cores: 11 unbounded (k-induction or PDR), 4 bounded (aligner 8 and 7 cycles, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
-| Planted faults (70 rows of `dv/mutants/mutants.tsv`) | every row killed or proved equivalent, at most two waived | 63 killed, 5 proved equivalent (M24 and M57 with eqy, M47, M67 and M68 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
+| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.93% of lines and 99.78% of branches over 352 tests, by build full 99.64% and 99.10%, nodecomp 98.99% and 97.64%, nokeystream 97.51% and 96.52%, tcmonly 98.57% and 97.98%, unit testbenches 98.85% and 98.31%. The layout build's tests are not run there. 31 exclusions with reasons. 58 minutes on two cores | `make coverage` |
+| Cover points of the test plan | every point hit | all 230 cover points hit, those of both key sizes included | `make coverage` |
+| Formal proofs | every job passes | 16 of 16 pass in 381 s on two cores: 11 unbounded (k-induction or PDR), 4 bounded (aligner 8 and 7 cycles, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
+| Planted faults (72 rows of `dv/mutants/mutants.tsv`) | every row killed or proved equivalent, at most two waived | 65 killed, 5 proved equivalent (M24 and M57 with eqy, M47, M67 and M68 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
 | Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | every control output known and idle from the first reset edge, and smoke passes against the reference model, on the netlist of the final RTL | `make gls` |
 | Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | all 13 units pass, worst setup +78.5 ps (FTG, WC), worst hold +13.1 ps (prefetcher, WC), 14 minutes with `make -j3 pnr`; the fetch unit and the cache were laid out again after their last RTL change, the other units' RTL did not change after their layout; the port budgets were written past a failed agreement check of the two timers (`doc/verification.rst`) | `make pnr` |
 | Protocol models | each under 5 minutes | 902,907 and 15,284 states, no error, 36 s and 12 s, run on release 1.0; the models read no RTL, did not change and were not run again | `make model` |
@@ -151,6 +152,9 @@ lists the tests that fail and do not fail CI.
 - Synthesis results move by 100 to 300 ps between runs of nearly the same text, before layout with
   ideal clocks, so the +94.5 ps of the full build is no margin for the next change. The paths to
   watch and the history of the figure are in `doc/verification.rst`.
+- On two cores `.ci/run` took 92 minutes, above the aim of 90, with the simulator's tests
+  (25 minutes) and coverage on Verilator (58 minutes, 20 of them building) taking most of it
+  (`doc/verification.rst`).
 - `make pnr-budgets` fails on this tree, because its port timing and the synthesis it times differ
   by 41.6 ps, past the script's 25 ps (`doc/verification.rst`). Every layout passes with the
   committed budgets.
