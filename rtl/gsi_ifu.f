@@ -1,8 +1,10 @@
 gsi_pkg.sv
+gsi_ecc_pkg.sv
 gsi_lpred_pkg.sv
 gsi_loop_pkg.sv
 gsi_sync.sv
 gsi_ram_sp.sv
+gsi_ram_ecc.sv
 gsi_ram_1r1w.sv
 gsi_btb.sv
 gsi_gshare.sv

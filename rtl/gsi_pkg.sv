@@ -117,7 +117,8 @@ package gsi_pkg;
     FAULT_KEY     = 3'd2,
     FAULT_REGION  = 3'd3,
     FAULT_LOOP    = 3'd4,
-    FAULT_ILLEGAL = 3'd5
+    FAULT_ILLEGAL = 3'd5,
+    FAULT_ECC     = 3'd6
   } fault_e;
 
   // region configuration as programmed
