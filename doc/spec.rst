@@ -324,6 +324,8 @@ The earliest cut cycle depends on how the bundle was reached:
      - x+2
    * - Successor of a wait bundle, released by a wake in cycle w
      - w+1
+   * - Bundle retried for a correctable error, first in X in cycle x
+     - x+2
 
 With decode always ready these rules give the fixed costs below, the same for every
 bundle length, alignment and compression.
@@ -1255,9 +1257,13 @@ Faults
    * - 5
      - illegal encoding
      - see `Illegal encodings`_
+   * - 6
+     - ECC
+     - a word of the bundle read from the TCM holds an uncorrectable error, or a
+       cache line again after its refetch (see `Fetch path`_)
 
 A bundle's parcels are those its header's slot count and compressed mask give. A fetch
-fault (bus error, key or region) on any of them wins over the illegal-encoding and loop
+fault (bus error, key, region or ECC) on any of them wins over the illegal-encoding and loop
 faults, and the fault of the first faulted parcel in address order is delivered. An
 illegal encoding wins over a loop fault. For a faulted bundle only its address and
 fault code are defined. When the header parcel itself is faulted, the bundle address
@@ -1266,6 +1272,200 @@ is that of the header parcel.
 A faulted bundle is the last one delivered until the next redirect, and it changes no
 loop, history or return-stack state. The address and code of the last delivered fault
 are kept in ``FAULT_ADDR`` and ``FAULT_INFO``.
+
+
+ECC and scrubbing
+=================
+
+Every aligned 8-byte word of the TCM and of the cache data array carries eight check
+bits of a (72,64) SECDED code. A 128-bit row holds two words and 16 check bits, kept in a
+second macro beside each data macro and read and written with the data. Cache tags,
+valid, lock and LRU bits, the loop buffer, the dictionary, the BTB and all flops are not
+protected. A single-bit error is corrected, and a double-bit error is detected. Every
+build has ECC, the TCM-only build in its TCM.
+
+Errors change no delivered bundle except through fault 6, no fixed cost of the
+released design holds fewer cycles without errors, and a correctable error costs one
+retry of the bundle that uses it (see `Fetch path`_).
+
+Code
+----
+
+Check bit i of a word covers the data bits whose column has bit i set, and its own
+column is ``1 << i``. Data bits 0 to 55 take the 56 bytes of weight three in increasing
+order (0x07, 0x0B, 0x0D, 0x0E, 0x13 and so on up to 0xE0). Data bits 56 to 63 take 0x1F
+rotated left by 0 to 7 (0x1F, 0x3E, 0x7C, 0xF8, 0xF1, 0xE3, 0xC7, 0x8F). Every column has
+odd weight, and every check bit covers 26 data bits. Check bits 7:0 of a row belong to
+data bits 63:0, and check bits 15:8 to data bits 127:64.
+
+The syndrome is the check bits computed from the data XOR the stored ones. A zero
+syndrome is clean. A syndrome equal to a column is a correctable error of that bit, of
+a data or a check bit. Any other syndrome is uncorrectable. Zero data has zero check
+bits, so an initialized row is all zeros. Some known answers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Data
+     - Check bits
+   * - 0x0000_0000_0000_0001
+     - 0x07
+   * - 0x8000_0000_0000_0000
+     - 0x8F
+   * - 0xFFFF_FFFF_FFFF_FFFF
+     - 0x00
+   * - 0x0123_4567_89AB_CDEF
+     - 0x42
+   * - 0xDEAD_BEEF_CAFE_F00D
+     - 0xD7
+
+``ECC_CTRL.CHECK`` (reset 1) turns checking off. Then every word reads as clean, nothing
+is corrected, retried, refused or recorded, and the data is used as read. Writes always
+encode.
+
+Loader writes and reads
+-----------------------
+
+A word that a write sets in full gets fresh check bits. The loader gathers the beats of a
+burst that fall on one row as before, and treats each of the row's two words on its own:
+
+* A word with all eight byte strobes set is encoded afresh.
+* A word with no strobe set is copied with its stored data and check bits, so a latent
+  error there stays visible instead of being sealed under new check bits.
+* A word with some strobes set is read, corrected, merged with the new bytes and
+  encoded. If it holds an uncorrectable error, it is left as it is, the burst answers
+  ``SLVERR`` and the error is recorded. The other word of the row is still written.
+
+A row with both words set in full is written without a read, and any other row is read,
+merged and written, as before. The loader's cycle costs do not change.
+
+Loader reads are corrected in the read pipeline with the same latency. A beat whose word
+is uncorrectable answers ``SLVERR`` with zero data, and a corrected word answers ``OKAY``
+and is counted.
+
+``ECC_INJECT`` holds a 16-bit mask that is XORed into the check bits of the next row
+that the loader writes, after which the register reads zero. It lets firmware test its
+error handlers.
+
+Initialization
+--------------
+
+Rows that were never written hold random check bits, and most random words decode as
+uncorrectable, so a partial-strobe write into them would be refused. The TCM is
+therefore written with zeros and valid check bits by hardware after every reset, one
+row of all four halves a cycle. With cycle 0 the first cycle with ``i_rst_n`` high, the
+rows are written in cycles 0 to R-1, where R is 2,048 with 64 KiB banks and 256 with
+8 KiB banks. ``ECC_STATUS.INIT_BUSY`` is set in those cycles. The loader slave accepts
+no address before cycle R, and no TCM read is made before cycle R, so the first bundle
+after a redirect sampled in cycle t is cut no earlier than cycle R+1.
+
+A write of 1 to ``ECC_CTRL.INIT`` starts the initialization again. It begins in the
+first cycle in which no loader row operation is pending, and from the write on the
+loader takes no new address. Beats of a burst already accepted complete after it, on the
+zeroed rows. Fetch from the TCM waits while it runs. A write to ``INIT`` while it is
+pending or running is ignored.
+
+Fetch path
+----------
+
+The syndromes of the words read in L are computed beside the aligner and registered
+with the packets, and nothing in L waits for them. A word's error matters only when a
+bundle that would be delivered uses one of its bytes, and the decision is taken when the
+bundle is first in X:
+
+#. The header's word is uncorrectable. From the TCM, the bundle is delivered with fault
+   6. From the cache, the line is invalidated and the bundle is retried.
+#. A word that the bundle uses holds a correctable error, or holds any error and is
+   stale (see below). The bundle is retried.
+#. A word that the bundle uses is uncorrectable. From the TCM the bundle is delivered
+   with fault 6, following the first-faulted-parcel rule of `Faults`_ together with the
+   other fetch faults. From the cache the line is invalidated and the bundle is retried.
+
+A retried bundle is not delivered. It and everything younger is dropped, and the front
+end restarts at the bundle's own address with the prediction and loop state from before
+it, as for the refetch of a BTB false hit. The retry is a front-end correction raised by
+the bundle in its first X cycle x, so the bundle is cut again in x+2, is in X in x+3 and
+is presented in x+4 instead of x+1. **A retry costs exactly 3 cycles** when the
+packets hit again, for the TCM and for a cache hit. For example, a redirect in cycle 10
+into a TCM row with a flipped bit presents its first bundle in cycle 17 instead of 14.
+A bundle with errors in both of its rows is retried once. A retried bundle changes no
+loop, park, history or return-stack state, raises no correction of its own and does not
+train or remove a BTB entry. A bundle that a redirect, a correction or a park drops
+before its decision raises nothing, and neither does a word that no bundle uses.
+
+The row of every correctable word that a retried bundle uses is entered into the
+correction buffer, unless the packet is stale. A later fetch of a row that has an entry
+takes the entry's data, which decodes clean, so the retry delivers correct data even
+with a stuck bit, and every later fetch of that row costs nothing.
+
+Stale reads
+~~~~~~~~~~~
+
+A packet can wait in A, L, X or the fetch buffer for many cycles while the loader, a
+fill or the scrubber writes its row. Every row write and every line invalidation is
+compared with the rows of the packets held there, and a match marks the packet stale
+from the next cycle on. A stale packet never creates a correction-buffer entry, and a
+bundle that uses a stale word with an error is retried, so the retry reads the row
+afresh. A stale word without an error is used as read.
+
+Correction buffer
+-----------------
+
+The correction buffer holds four entries. An entry is a whole row: its place in its
+array, both words, each corrected where correctable and as read otherwise, and their
+16 check bits, fresh for a corrected word and as read for the other. The fetch address
+of each packet is compared with the entries in A, and a packet whose row has an entry
+takes the entry's row in L. New entries replace the oldest. An entry is written back
+into its macro as one full row in a cycle that fetch, the loader and fills leave that
+macro free, and it stays after its write-back. It leaves only when it is replaced, when
+another unit writes its row (loader, fill, scrubber, initialization) or when its line is
+invalidated, in the cycle of that event. An entry replaced before its write-back loses
+only the write-back, and the error is found again later.
+
+Cache
+-----
+
+A fill encodes every beat as the line writer installs it. Only valid lines are read, so
+the cache needs no initialization. An uncorrectable error in a line that a bundle uses
+invalidates the line, and the retry misses and reads the line again from the external
+memory. A line of a locked way that is invalidated this way is refilled into the same
+way. If the retried bundle finds an uncorrectable error again in a line before it is
+delivered, it is delivered with fault 6, so a double stuck bit cannot hold the front end.
+
+Scrubber
+--------
+
+The scrubber reads every TCM row of both banks and halves and then every valid cache
+line, in a fixed order, one row every 2^(n+1) cycles, where n is ``ECC_CTRL.INTERVAL``.
+It has the lowest priority at every macro and never delays fetch, the loader, a fill or
+a write-back, so every fixed cost holds while it runs. It holds while the loop buffer
+replays, because the TCM and the cache stay idle then, and during initialization, and
+goes on from the same row after. A scrubbed row is checked in the next cycle. A
+correctable error is written back corrected as a full row in a later free cycle, unless
+another write reached the row after the scrub read or the row has a correction-buffer
+entry, in which case the write-back is dropped. An uncorrectable error in the TCM is
+recorded and the row is left as it is. In the cache an uncorrectable line is invalidated
+and a correctable one is corrected in place. A completed pass sets
+``ECC_STATUS.SCRUB_PASS`` and counts in ``ECC_STATUS.PASSES``.
+
+Registers and interrupt
+-----------------------
+
+``ECC_CTRL`` holds the check and scrub enables, the scrub interval and the
+initialization start. ``ECC_STATUS`` holds sticky bits for corrected and uncorrectable
+errors in the TCM and the cache and for a completed scrub pass, cleared by writing 1,
+and the read-only initialization busy bit and pass count. ``ECC_CE_COUNT`` counts
+corrected words and saturates. ``ECC_UE_ADDR`` holds the array and word address of the
+first uncorrectable error after both uncorrectable status bits were clear.
+``IRQ_ENABLE`` selects status bits, and ``o_irq`` is high while a selected bit is set.
+The interface document gives the fields.
+
+A corrected word is counted once where it is corrected: by a fetch retry when its row
+is entered into the correction buffer, by a loader merge or read, and by the scrubber.
+An uncorrectable TCM word found by fetch is recorded when its bundle is delivered with
+fault 6, with the bundle's address rounded down to eight bytes. An uncorrectable cache
+word found by fetch is recorded when its line is invalidated.
 
 
 Sleep and wake
@@ -1344,7 +1544,8 @@ IFU. ``i_rst_n`` is synchronous and active low. Reset clears every control state
 FTQ, fetch buffer, in-flight queue, loop stack and loop buffer valid state, BTB valid
 bits, gshare counters, the return stack pointer, cache valid bits, fill buffers,
 keystream entries, both key slots (empty and unlocked), the wake latch and the
-registers. RAM contents are kept. The TCM keeps its code, the dictionary keeps its
+registers. The TCM is written with zeros after every reset (see `Initialization`_), so
+its code must be loaded again. Other RAM contents are kept. The dictionary keeps its
 words (undefined after power-up), and the data macros of the cache and the loop
 buffer keep their data, which is not used until it is valid again.
 
@@ -1352,7 +1553,8 @@ While ``i_rst_n`` is low, every valid and ready output is low, so no port accept
 offers a transfer. The other outputs take their idle values (listed in the interface
 document) from the first clock edge with ``i_rst_n`` low. The masters and slaves
 connected to the IFU must be reset with it, as AXI and APB require. In the first cycle
-with ``i_rst_n`` high every port works. After reset the IFU fetches nothing until the
+with ``i_rst_n`` high every port works, except that the loader slave accepts no address
+until the TCM initialization is done. After reset the IFU fetches nothing until the
 first redirect, which gives the boot address. The Q-Channel leaves reset in the
 stopped state and then follows ``i_qreq_n``.
 
