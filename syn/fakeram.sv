@@ -18,3 +18,13 @@ module fakeram7_64x256 (
   input  logic [255:0] wd_in
 );
 endmodule
+
+module fakeram7_256x32 (
+  input  logic        clk,
+  output logic [31:0] rd_out,
+  input  logic        we_in,
+  input  logic        ce_in,
+  input  logic [7:0]  addr_in,
+  input  logic [31:0] wd_in
+);
+endmodule
