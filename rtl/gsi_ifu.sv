@@ -402,6 +402,23 @@ module gsi_ifu
   );
 
   // tightly coupled memory and loader port
+  // TCM ECC ports, tied until the registers, correction buffer and scrubber drive them
+  gsi_ecc_pkg::ecc_row_check_t [1:0] tcm_check;
+  gsi_ecc_pkg::ecc_event_t           tcm_event_write;
+  gsi_ecc_pkg::ecc_event_t           tcm_event_read;
+  gsi_ecc_pkg::ecc_row_t             tcm_scrub_rdata;
+  gsi_ecc_pkg::ecc_loc_t             tcm_write_loc;
+  logic                              tcm_init_busy;
+  logic                              tcm_inject_taken;
+  logic                              tcm_cbuf_grant;
+  logic                              tcm_scrub_grant;
+  logic                              tcm_write_valid;
+  logic                              unused_tcm_ecc;
+
+  assign unused_tcm_ecc = ^{tcm_check, tcm_event_write, tcm_event_read, tcm_scrub_rdata,
+      tcm_write_loc, tcm_init_busy, tcm_inject_taken, tcm_cbuf_grant, tcm_scrub_grant,
+      tcm_write_valid};
+
   gsi_tcm #(
     .TCM_BANK_BYTES(TCM_BANK_BYTES),
     .TCM_BASE      (TCM_BASE)
@@ -440,7 +457,28 @@ module gsi_ifu
     .o_rresp     (o_s_rresp),
     .o_rlast     (o_s_rlast),
     .o_rvalid    (o_s_rvalid),
-    .i_rready    (i_s_rready)
+    .i_rready    (i_s_rready),
+    .o_fetch_check(tcm_check),
+    .i_ecc_check (1'b1),
+    .i_init_start(1'b0),
+    .o_init_busy (tcm_init_busy),
+    .i_inject_valid(1'b0),
+    .i_inject_mask('0),
+    .o_inject_taken(tcm_inject_taken),
+    .o_event_write(tcm_event_write),
+    .o_event_read(tcm_event_read),
+    .i_cbuf_wb_valid(1'b0),
+    .i_cbuf_wb_loc('0),
+    .i_cbuf_wb_row('0),
+    .o_cbuf_wb_grant(tcm_cbuf_grant),
+    .i_scrub_valid(1'b0),
+    .i_scrub_write(1'b0),
+    .i_scrub_loc('0),
+    .i_scrub_row('0),
+    .o_scrub_grant(tcm_scrub_grant),
+    .o_scrub_rdata(tcm_scrub_rdata),
+    .o_write_valid(tcm_write_valid),
+    .o_write_loc (tcm_write_loc)
   );
 
   // loop: loop stack, loop buffer and replay

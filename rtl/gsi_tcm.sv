@@ -1,11 +1,13 @@
 // TCM controller with the loader AXI4 slave
-// Each bank is split into an even-packet and an odd-packet half of 128-bit rows, so fetch reads
-// any two consecutive packets in one cycle, also across the bank boundary. The loader gathers the
-// write beats of a burst that fall on one row. A row with all 16 byte strobes set is written once,
-// and any other row is read, merged and written back. Fetch always wins a half, and a loader access
-// waits only while fetch reads that same half.
+// Each bank is split into an even-packet and an odd-packet half of 128-bit rows with 16 check bits,
+// so fetch reads any two consecutive packets in one cycle, also across the bank boundary. The loader
+// gathers the write beats of a burst that fall on one row. A row with all 16 byte strobes set is
+// written once with fresh check bits, and any other row is read, corrected, merged and written back
+// word by word. Fetch always wins a half, the loader comes next, and correction write-backs and the
+// scrubber take what is left. After every reset and on request all rows are cleared to zero.
 module gsi_tcm
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 #(
     parameter int unsigned        TCM_BANK_BYTES = 65536,
     parameter logic        [31:0] TCM_BASE       = 32'h0000_0000
@@ -16,6 +18,7 @@ module gsi_tcm
     input  pkt_addr_t                    i_fetch_pkt,
     input  logic                         i_fetch_two,
     output packet_t   [             1:0] o_fetch_data,
+    output ecc_row_check_t [1:0] o_fetch_check,
     input  logic      [AXI_SLV_ID_W-1:0] i_awid,
     input  logic      [            31:0] i_awaddr,
     input  logic      [             7:0] i_awlen,
@@ -44,7 +47,27 @@ module gsi_tcm
     output logic      [             1:0] o_rresp,
     output logic                         o_rlast,
     output logic                         o_rvalid,
-    input  logic                         i_rready
+    input  logic                         i_rready,
+    input  logic                         i_ecc_check,
+    input  logic                         i_init_start,
+    output logic                         o_init_busy,
+    input  logic                         i_inject_valid,
+    input  ecc_row_check_t               i_inject_mask,
+    output logic                         o_inject_taken,
+    output ecc_event_t                   o_event_write,
+    output ecc_event_t                   o_event_read,
+    input  logic                         i_cbuf_wb_valid,
+    input  ecc_loc_t                     i_cbuf_wb_loc,
+    input  ecc_row_t                     i_cbuf_wb_row,
+    output logic                         o_cbuf_wb_grant,
+    input  logic                         i_scrub_valid,
+    input  logic                         i_scrub_write,
+    input  ecc_loc_t                     i_scrub_loc,
+    input  ecc_row_t                     i_scrub_row,
+    output logic                         o_scrub_grant,
+    output ecc_row_t                     o_scrub_rdata,
+    output logic                         o_write_valid,
+    output ecc_loc_t                     o_write_loc
 );
   localparam int unsigned BANK_BIT = $clog2(TCM_BANK_BYTES);
   localparam int unsigned TCM_W = BANK_BIT + 1;
@@ -153,18 +176,31 @@ module gsi_tcm
     return loc;
   endfunction
 
+  function automatic ecc_loc_t loc_to(loc_t loc);
+    ecc_loc_t result;
+    result.cache = 1'b0;
+    result.unit  = loc.bank;
+    result.half  = loc.half;
+    result.row   = ECC_ROW_W'(loc.row);
+    return result;
+  endfunction
+
+  // byte address bits 31:3 of one word of a row
+  function automatic logic [28:0] word_of(loc_t loc, logic word);
+    return {TCM_BASE[31:TCM_W], loc.bank, loc.row, loc.half, word};
+  endfunction
+
   // SRAM halves, [bank][half]
-  logic    [1:0][1:0] ram_en;
-  logic    [1:0][1:0] ram_we;
-  row_t    [1:0][1:0] ram_addr;
-  packet_t            ram_wdata;
-  packet_t [1:0][1:0] ram_rdata;
+  logic     [1:0][1:0] ram_en;
+  logic     [1:0][1:0] ram_we;
+  row_t     [1:0][1:0] ram_addr;
+  ecc_row_t            ram_wdata;
+  ecc_row_t [1:0][1:0] ram_rdata;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar half = 0; half < 2; half++) begin : g_half
-      gsi_ram_sp #(
-          .DEPTH(ROWS),
-          .WIDTH(PACKET_BITS)
+      gsi_ram_ecc #(
+          .DEPTH(ROWS)
       ) u_ram (
           .i_clk  (i_clk),
           .i_en   (ram_en[bank][half]),
@@ -175,6 +211,15 @@ module gsi_tcm
       );
     end
   end
+
+  // initialization
+  // Rows are cleared one a cycle in all four halves at once. A request waits for a pending row
+  // operation, which therefore lands before the clear, and the loader takes no new transfer.
+  logic init_busy_r;
+  logic init_busy_nxt;
+  row_t init_row_r;
+  row_t init_row_nxt;
+  logic init_write;
 
   // fetch side
   logic            fetch_odd;
@@ -214,8 +259,15 @@ module gsi_tcm
     end
   end
 
-  assign o_fetch_data[0] = fetch_odd_r ? ram_rdata[fetch_bank_r][1] : ram_rdata[fetch_bank_r][0];
-  assign o_fetch_data[1] = fetch_odd_r ? ram_rdata[next_bank_r][0] : ram_rdata[fetch_bank_r][1];
+  ecc_row_t [1:0] fetch_rows;
+
+  assign fetch_rows[0] = fetch_odd_r ? ram_rdata[fetch_bank_r][1] : ram_rdata[fetch_bank_r][0];
+  assign fetch_rows[1] = fetch_odd_r ? ram_rdata[next_bank_r][0] : ram_rdata[fetch_bank_r][1];
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_fetch_out
+    assign o_fetch_data[lane]  = fetch_rows[lane].data;
+    assign o_fetch_check[lane] = fetch_rows[lane].check;
+  end
 
   // write burst
   burst_t                       wb_r;
@@ -251,6 +303,10 @@ module gsi_tcm
   packet_t                      op_data_nxt;
   row_mask_t                    op_mask_r;
   row_mask_t                    op_mask_nxt;
+  logic      [             1:0] op_fresh_r;
+  logic      [             1:0] op_fresh_nxt;
+  ecc_row_check_t               op_check_r;
+  ecc_row_check_t               op_check_nxt;
   logic                         op_last_r;
   logic                         op_last_nxt;
   logic                         op_err_r;
@@ -259,9 +315,21 @@ module gsi_tcm
   logic      [AXI_SLV_ID_W-1:0] op_id_nxt;
   logic                         op_b_free;
   logic                         op_wants;
+  logic                         op_write_wants;
   logic                         op_grant;
   logic                         op_done;
-  packet_t                      op_rdata;
+  ecc_row_t                     op_rdata;
+  ecc_row_check_t               op_wcheck;
+
+  // merge of a read-modify-write, per word
+  ecc_word_t [1:0]              merge_word;
+  logic      [1:0]              merge_partial;
+  logic      [1:0]              merge_keep;
+  logic      [1:0]              merge_ce;
+  logic      [1:0]              merge_ue;
+  logic                         merge_refused;
+  ecc_event_t                   event_write_r;
+  ecc_event_t                   event_write_nxt;
 
   // write response
   logic                         bvalid_r;
@@ -272,7 +340,7 @@ module gsi_tcm
   logic      [             1:0] bresp_nxt;
   logic                         b_post;
 
-  assign o_awready = i_rst_n && !wb_active_r;
+  assign o_awready = i_rst_n && !wb_active_r && !init_busy_r;
   assign aw_fire = i_awvalid && o_awready;
 
   assign w_ok = !wb_r.bad && in_tcm(wb_r.addr[31:TCM_W]);
@@ -281,7 +349,7 @@ module gsi_tcm
 
   // A beat that closes its row needs the operation register, which is checked from registered
   // state only to keep the fetch address out of WREADY.
-  assign o_wready = i_rst_n && wb_active_r && (!w_row_end || !op_valid_r);
+  assign o_wready = i_rst_n && wb_active_r && !init_busy_r && (!w_row_end || !op_valid_r);
   assign w_fire = i_wvalid && o_wready;
 
   // The burst ends on its own beat count, and WLAST is only checked.
@@ -319,6 +387,12 @@ module gsi_tcm
       gather_data_nxt = merged_data;
       gather_mask_nxt = w_row_end ? '0 : merged_mask;
     end
+
+    // A refused word of an earlier row fails the burst. The burst is still open then, because
+    // its last beat needs the operation register.
+    if (merge_refused && !op_last_r) begin
+      wb_err_nxt = 1'b1;
+    end
   end
 
   // The write of a burst's last row waits for a free B register, so B is raised in the cycle
@@ -326,10 +400,27 @@ module gsi_tcm
   assign op_b_free = !op_last_r || !bvalid_r;
   assign op_wants = op_valid_r &&
       ((op_state_r == OP_READ) || ((op_state_r == OP_WRITE) && op_b_free));
+  assign op_write_wants = op_wants && (op_state_r == OP_WRITE);
   assign op_grant = op_wants && !fetch_use[op_loc_r.bank][op_loc_r.half];
   assign op_done = op_valid_r &&
       (((op_state_r == OP_WRITE) && op_grant) || ((op_state_r == OP_NONE) && op_b_free));
   assign op_rdata = ram_rdata[op_loc_r.bank][op_loc_r.half];
+
+  // Each word of the row read is either written in full (fresh check bits), untouched (copied
+  // with its stored check bits, so a latent error stays visible), or partly written. A partial
+  // word is corrected and merged, unless it is uncorrectable, in which case it stays as read and
+  // the burst gets SLVERR.
+  for (genvar word = 0; word < 2; word++) begin : g_merge
+    logic [7:0] strobes;
+    assign strobes = op_mask_r[8*word+:8];
+    assign merge_word[word] = ecc_correct(op_rdata.data[64*word+:64], op_rdata.check[8*word+:8]);
+    assign merge_partial[word] = (strobes != 8'h00) && (strobes != 8'hFF);
+    assign merge_ce[word] = i_ecc_check && merge_partial[word] && merge_word[word].ce;
+    assign merge_ue[word] = i_ecc_check && merge_partial[word] && merge_word[word].ue;
+    assign merge_keep[word] = (strobes == 8'h00) || merge_ue[word];
+  end
+
+  assign merge_refused = op_valid_r && (op_state_r == OP_MERGE) && (merge_ue != 2'b00);
 
   always_comb begin
     op_valid_nxt = op_valid_r;
@@ -337,6 +428,8 @@ module gsi_tcm
     op_loc_nxt = op_loc_r;
     op_data_nxt = op_data_r;
     op_mask_nxt = op_mask_r;
+    op_fresh_nxt = op_fresh_r;
+    op_check_nxt = op_check_r;
     op_last_nxt = op_last_r;
     op_err_nxt = op_err_r;
     op_id_nxt = op_id_r;
@@ -349,10 +442,24 @@ module gsi_tcm
         end
       end
       OP_MERGE: begin
-        for (int i = 0; i < ROW_BYTES; i++) begin
-          if (!op_mask_r[i]) begin
-            op_data_nxt[8*i+:8] = op_rdata[8*i+:8];
+        for (int word = 0; word < 2; word++) begin
+          logic [63:0] read_word;
+          read_word = i_ecc_check ? merge_word[word].data : op_rdata.data[64*word+:64];
+          if (merge_keep[word]) begin
+            op_data_nxt[64*word+:64] = op_rdata.data[64*word+:64];
+            op_check_nxt[8*word+:8] = op_rdata.check[8*word+:8];
+            op_fresh_nxt[word] = 1'b0;
+          end else begin
+            for (int i = 0; i < 8; i++) begin
+              if (!op_mask_r[8*word+i]) begin
+                op_data_nxt[64*word+8*i+:8] = read_word[8*i+:8];
+              end
+            end
+            op_fresh_nxt[word] = 1'b1;
           end
+        end
+        if (merge_ue != 2'b00) begin
+          op_err_nxt = 1'b1;
         end
         op_state_nxt = OP_WRITE;
       end
@@ -369,6 +476,7 @@ module gsi_tcm
       op_loc_nxt = loc_of(wb_r.addr);
       op_data_nxt = merged_data;
       op_mask_nxt = merged_mask;
+      op_fresh_nxt = {&merged_mask[15:8], &merged_mask[7:0]};
       op_last_nxt = w_last;
       op_err_nxt = wb_err_r || !w_ok;
       op_id_nxt = wb_r.id;
@@ -381,6 +489,27 @@ module gsi_tcm
       end
     end
   end
+
+  // write-side check bits, with a pending injection mask on top
+  for (genvar word = 0; word < 2; word++) begin : g_wcheck
+    ecc_check_t check;
+    assign check = op_fresh_r[word] ? ecc_encode(op_data_r[64*word+:64]) : op_check_r[8*word+:8];
+    assign op_wcheck[8*word+:8] = check ^ (i_inject_valid ? i_inject_mask[8*word+:8] : 8'h00);
+  end
+
+  assign o_inject_taken = op_grant && (op_state_r == OP_WRITE) && i_inject_valid;
+
+  // merge errors, counted once in the merge cycle
+  always_comb begin
+    event_write_nxt = '0;
+    if (op_valid_r && (op_state_r == OP_MERGE)) begin
+      event_write_nxt.ce = 2'(merge_ce[0]) + 2'(merge_ce[1]);
+      event_write_nxt.ue = merge_ue != 2'b00;
+      event_write_nxt.word = word_of(op_loc_r, !merge_ue[0]);
+    end
+  end
+
+  assign o_event_write = event_write_r;
 
   assign b_post = op_done && op_last_r;
 
@@ -422,7 +551,14 @@ module gsi_tcm
   logic                       rq_lane_r;
   logic                       rq_last_r;
   logic    [AXI_SLV_ID_W-1:0] rq_id_r;
-  packet_t                    rq_row;
+  logic    [            28:0] rq_word_r;
+  ecc_row_t                   rq_row;
+  logic    [            63:0] rq_raw;
+  ecc_word_t                  rq_decoded;
+  logic                       rq_ce;
+  logic                       rq_ue;
+  ecc_event_t                 event_read_r;
+  ecc_event_t                 event_read_nxt;
 
   // R beat queue
   logic    [     R_PTR_W-1:0] r_wptr_r;
@@ -433,7 +569,7 @@ module gsi_tcm
   r_beat_t                    r_push_beat;
   r_beat_t                    r_head;
 
-  assign o_arready = i_rst_n && !ra_active_r;
+  assign o_arready = i_rst_n && !ra_active_r && !init_busy_r;
   assign ar_fire = i_arvalid && o_arready;
 
   assign r_ok = !ra_r.bad && in_tcm(ra_r.addr[31:TCM_W]);
@@ -442,10 +578,10 @@ module gsi_tcm
   // Issue only when the queue has room for every beat already in flight, so R backpressure
   // never holds an SRAM output.
   assign r_credit = (r_count_r + (R_PTR_W + 1)'(rq_valid_r)) < (R_PTR_W + 1)'(R_DEPTH);
-  assign r_wants = ra_active_r && r_credit && r_ok;
+  assign r_wants = ra_active_r && r_credit && r_ok && !init_busy_r;
   assign r_grant = r_wants && !fetch_use[r_loc.bank][r_loc.half] &&
       !(op_wants && (op_loc_r.bank == r_loc.bank) && (op_loc_r.half == r_loc.half));
-  assign r_issue = ra_active_r && r_credit && (r_ok ? r_grant : 1'b1);
+  assign r_issue = ra_active_r && r_credit && !init_busy_r && (r_ok ? r_grant : 1'b1);
 
   always_comb begin
     ra_nxt = ra_r;
@@ -470,15 +606,35 @@ module gsi_tcm
       rq_lane_r <= ra_r.addr[3];
       rq_last_r <= ra_r.count == 8'd0;
       rq_id_r   <= ra_r.id;
+      rq_word_r <= ra_r.addr[31:3];
     end
   end
 
+  // beat correction, in the cycle the row arrives
   assign rq_row = ram_rdata[rq_bank_r][rq_half_r];
+  assign rq_raw = rq_lane_r ? rq_row.data[127:64] : rq_row.data[63:0];
+  assign rq_decoded = ecc_correct(rq_raw, rq_lane_r ? rq_row.check[15:8] : rq_row.check[7:0]);
+  assign rq_ce = rq_valid_r && rq_ok_r && i_ecc_check && rq_decoded.ce;
+  assign rq_ue = rq_valid_r && rq_ok_r && i_ecc_check && rq_decoded.ue;
+
   assign r_push = rq_valid_r;
   assign r_push_beat.id = rq_id_r;
-  assign r_push_beat.data = !rq_ok_r ? '0 : rq_lane_r ? rq_row[127:64] : rq_row[63:0];
-  assign r_push_beat.resp = rq_ok_r ? RESP_OKAY : RESP_SLVERR;
+  assign r_push_beat.data = (!rq_ok_r || rq_ue) ? '0 : i_ecc_check ? rq_decoded.data : rq_raw;
+  assign r_push_beat.resp = (rq_ok_r && !rq_ue) ? RESP_OKAY : RESP_SLVERR;
   assign r_push_beat.last = rq_last_r;
+
+  always_comb begin
+    event_read_nxt = '0;
+    event_read_nxt.ce = {1'b0, rq_ce};
+    event_read_nxt.ue = rq_ue;
+    event_read_nxt.word = rq_word_r;
+  end
+
+  assign o_event_read = event_read_r;
+
+  // A corrected beat has no use for its check bits.
+  logic unused_rq_check;
+  assign unused_rq_check = ^rq_decoded.check;
 
   assign o_rvalid = i_rst_n && (r_count_r != '0);
   assign r_pop = o_rvalid && i_rready;
@@ -502,26 +658,121 @@ module gsi_tcm
   assign o_rresp = r_head.resp;
   assign o_rlast = r_head.last;
 
-  // SRAM ports, fetch first, then the row operation, then the read burst
-  assign ram_wdata = op_data_r;
+  // initialization
+  assign init_write = i_rst_n && init_busy_r && !op_valid_r;
+  assign o_init_busy = init_busy_r;
+
+  always_comb begin
+    init_busy_nxt = init_busy_r;
+    init_row_nxt  = init_row_r;
+    if (init_write) begin
+      init_row_nxt = init_row_r + 1'b1;
+      if (init_row_r == row_t'(ROWS - 1)) begin
+        init_busy_nxt = 1'b0;
+      end
+    end else if (i_init_start && !init_busy_r) begin
+      init_busy_nxt = 1'b1;
+      init_row_nxt  = '0;
+    end
+  end
+
+  // correction write-back and scrubber
+  // Both take a half only when fetch and the loader leave it free. Their grants depend on the
+  // late fetch enable, so the write data and the loader's claims come from registered requests.
+  loc_t     cbuf_loc;
+  loc_t     scrub_loc;
+  logic     cbuf_ok;
+  logic     scrub_ok;
+  logic     scrub_bank_r;
+  logic     scrub_half_r;
+  logic [1:0][1:0] loader_claim;
+  logic [1:0][1:0] cbuf_claim;
+
+  assign cbuf_loc.bank = i_cbuf_wb_loc.unit;
+  assign cbuf_loc.half = i_cbuf_wb_loc.half;
+  assign cbuf_loc.row = i_cbuf_wb_loc.row[ROW_W-1:0];
+  assign scrub_loc.bank = i_scrub_loc.unit;
+  assign scrub_loc.half = i_scrub_loc.half;
+  assign scrub_loc.row = i_scrub_loc.row[ROW_W-1:0];
+
+  // Both requesters address the TCM only, and rows past the bank size are checked below.
+  logic unused_loc;
+  assign unused_loc = ^{i_cbuf_wb_loc, i_scrub_loc};
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_claim_bank
+    for (genvar half = 0; half < 2; half++) begin : g_claim_half
+      assign loader_claim[bank][half] =
+          (op_wants && (op_loc_r.bank == 1'(bank)) && (op_loc_r.half == 1'(half))) ||
+          (r_wants && (r_loc.bank == 1'(bank)) && (r_loc.half == 1'(half)));
+      assign cbuf_claim[bank][half] = i_cbuf_wb_valid &&
+          (cbuf_loc.bank == 1'(bank)) && (cbuf_loc.half == 1'(half));
+    end
+  end
+
+  assign cbuf_ok = i_cbuf_wb_valid && !init_busy_r && !op_write_wants &&
+      !loader_claim[cbuf_loc.bank][cbuf_loc.half];
+  assign o_cbuf_wb_grant = cbuf_ok && !fetch_use[cbuf_loc.bank][cbuf_loc.half];
+
+  assign scrub_ok = i_scrub_valid && !init_busy_r &&
+      !loader_claim[scrub_loc.bank][scrub_loc.half] &&
+      !cbuf_claim[scrub_loc.bank][scrub_loc.half] &&
+      !(i_scrub_write && (op_write_wants || i_cbuf_wb_valid));
+  assign o_scrub_grant = scrub_ok && !fetch_use[scrub_loc.bank][scrub_loc.half];
+
+  always_ff @(posedge i_clk) begin
+    if (o_scrub_grant && !i_scrub_write) begin
+      scrub_bank_r <= scrub_loc.bank;
+      scrub_half_r <= scrub_loc.half;
+    end
+  end
+
+  assign o_scrub_rdata = ram_rdata[scrub_bank_r][scrub_half_r];
+
+  // row writes of the loader and the scrubber, at most one a cycle
+  assign o_write_valid = (op_grant && (op_state_r == OP_WRITE)) || (o_scrub_grant && i_scrub_write);
+  assign o_write_loc = loc_to(op_write_wants ? op_loc_r : scrub_loc);
+
+  // SRAM ports: initialization, fetch, row operation, read burst, correction, scrubber
+  always_comb begin
+    if (init_write) begin
+      ram_wdata = '0;
+    end else if (op_write_wants) begin
+      ram_wdata.data  = op_data_r;
+      ram_wdata.check = op_wcheck;
+    end else if (i_cbuf_wb_valid) begin
+      ram_wdata = i_cbuf_wb_row;
+    end else begin
+      ram_wdata = i_scrub_row;
+    end
+  end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_port_bank
     for (genvar half = 0; half < 2; half++) begin : g_port_half
       logic op_here;
       logic r_here;
+      logic cbuf_here;
+      logic scrub_here;
       assign op_here = (op_loc_r.bank == 1'(bank)) && (op_loc_r.half == 1'(half));
       assign r_here = (r_loc.bank == 1'(bank)) && (r_loc.half == 1'(half));
-      assign ram_en[bank][half] = fetch_use[bank][half] || (op_grant && op_here) ||
-          (r_grant && r_here);
-      assign ram_we[bank][half] = op_grant && op_here && (op_state_r == OP_WRITE);
+      assign cbuf_here = (cbuf_loc.bank == 1'(bank)) && (cbuf_loc.half == 1'(half));
+      assign scrub_here = (scrub_loc.bank == 1'(bank)) && (scrub_loc.half == 1'(half));
+      assign ram_en[bank][half] = fetch_use[bank][half] || init_write || (op_grant && op_here) ||
+          (r_grant && r_here) || (o_cbuf_wb_grant && cbuf_here) || (o_scrub_grant && scrub_here);
+      assign ram_we[bank][half] = init_write || (op_grant && op_here && (op_state_r == OP_WRITE)) ||
+          (o_cbuf_wb_grant && cbuf_here) || (o_scrub_grant && scrub_here && i_scrub_write);
       assign ram_addr[bank][half] = fetch_use[bank][half] ? fetch_row[half] :
-          (op_wants && op_here) ? op_loc_r.row : r_loc.row;
+          init_write ? init_row_r :
+          (op_wants && op_here) ? op_loc_r.row :
+          (r_wants && r_here) ? r_loc.row :
+          cbuf_claim[bank][half] ? cbuf_loc.row : scrub_loc.row;
     end
   end
 
   // state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_row_r <= '0;
       wb_active_r <= 1'b0;
       wb_err_r <= 1'b0;
       gather_mask_r <= '0;
@@ -534,7 +785,11 @@ module gsi_tcm
       r_wptr_r <= '0;
       r_rptr_r <= '0;
       r_count_r <= '0;
+      event_write_r <= '0;
+      event_read_r <= '0;
     end else begin
+      init_busy_r <= init_busy_nxt;
+      init_row_r <= init_row_nxt;
       wb_active_r <= wb_active_nxt;
       wb_err_r <= wb_err_nxt;
       gather_mask_r <= gather_mask_nxt;
@@ -547,6 +802,8 @@ module gsi_tcm
       r_wptr_r <= r_wptr_r + R_PTR_W'(r_push);
       r_rptr_r <= r_rptr_r + R_PTR_W'(r_pop);
       r_count_r <= r_count_r + (R_PTR_W + 1)'(r_push) - (R_PTR_W + 1)'(r_pop);
+      event_write_r <= event_write_nxt;
+      event_read_r <= event_read_nxt;
     end
   end
 
@@ -556,6 +813,8 @@ module gsi_tcm
     op_loc_r <= op_loc_nxt;
     op_data_r <= op_data_nxt;
     op_mask_r <= op_mask_nxt;
+    op_fresh_r <= op_fresh_nxt;
+    op_check_r <= op_check_nxt;
     op_err_r <= op_err_nxt;
     op_id_r <= op_id_nxt;
     bid_r <= bid_nxt;
@@ -567,16 +826,17 @@ module gsi_tcm
   if ((1 << BANK_BIT) != TCM_BANK_BYTES || TCM_BANK_BYTES < 2 * ROW_BYTES * 2) begin : g_bad_bank
     $error("gsi_tcm: TCM_BANK_BYTES must be a power of two of at least 64");
   end
+  if (ROW_W > ECC_ROW_W) begin : g_bad_rows
+    $error("gsi_tcm: more rows in a half than an ECC location holds");
+  end
   if (TCM_BASE[TCM_W-1:0] != '0) begin : g_bad_base
     $error("gsi_tcm: TCM_BASE must be aligned to the TCM size");
   end
 
   // assertions
 `ifndef SYNTHESIS
-  logic [3:0] loader_use;
   logic [3:0] fetch_use_flat;
   assign fetch_use_flat = fetch_use;
-  assign loader_use = ram_en & ~fetch_use_flat;
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -621,19 +881,51 @@ module gsi_tcm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ram_we & fetch_use_flat) == '0)
   else $error("gsi_tcm: loader write on a half that fetch reads");
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_we))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_write |-> $onehot0(ram_we))
   else $error("gsi_tcm: more than one row write in a cycle");
+  a_init_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_write |-> (&ram_we) && (ram_wdata == '0) && !o_write_valid)
+  else $error("gsi_tcm: initialization does not clear all four halves");
+  a_no_fetch_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_busy |-> !i_fetch_en)
+  else $error("gsi_tcm: fetch read while the TCM is being initialized");
   a_loader_one_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(op_grant && r_grant && (op_loc_r.bank == r_loc.bank) && (op_loc_r.half == r_loc.half)))
   else $error("gsi_tcm: row operation and read burst on one half");
   a_loader_yields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      loader_use
-  ) == $countones(
-      {op_grant, r_grant}
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(op_grant && fetch_use[op_loc_r.bank][op_loc_r.half]) &&
+    !(r_grant && fetch_use[r_loc.bank][r_loc.half]))
   else $error("gsi_tcm: loader access on a half that fetch reads");
+  a_cbuf_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cbuf_wb_grant |-> !fetch_use[cbuf_loc.bank][cbuf_loc.half] && !init_busy_r &&
+      !(op_grant && (op_loc_r == cbuf_loc)) && !(op_grant && (op_state_r == OP_WRITE)) &&
+      !(r_grant && (r_loc.bank == cbuf_loc.bank) && (r_loc.half == cbuf_loc.half)))
+  else $error("gsi_tcm: correction write-back took a half from fetch or the loader");
+  a_scrub_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_scrub_grant |-> !fetch_use[scrub_loc.bank][scrub_loc.half] && !init_busy_r &&
+      !(op_grant && (op_loc_r.bank == scrub_loc.bank) && (op_loc_r.half == scrub_loc.half)) &&
+      !(r_grant && (r_loc.bank == scrub_loc.bank) && (r_loc.half == scrub_loc.half)) &&
+      !(o_cbuf_wb_grant && (cbuf_loc.bank == scrub_loc.bank) && (cbuf_loc.half == scrub_loc.half)))
+  else $error("gsi_tcm: scrubber took a half from a higher requester");
+  a_cbuf_loc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cbuf_wb_valid |-> !i_cbuf_wb_loc.cache && (int'(i_cbuf_wb_loc.row) < ROWS))
+  else $error("gsi_tcm: correction write-back outside the TCM");
+  a_scrub_loc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_scrub_valid |-> !i_scrub_loc.cache && (int'(i_scrub_loc.row) < ROWS))
+  else $error("gsi_tcm: scrub request outside the TCM");
+  a_merge_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (op_valid_r && (op_state_r == OP_MERGE)) |->
+      (!merge_word[0].ce || (merge_word[0].check == ecc_encode(merge_word[0].data))) &&
+      (!merge_word[1].ce || (merge_word[1].check == ecc_encode(merge_word[1].data))))
+  else $error("gsi_tcm: corrected word whose check bits are not fresh");
   a_r_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_count_r <= (R_PTR_W + 1)'(R_DEPTH))
   else $error("gsi_tcm: R queue overflow");
@@ -662,7 +954,7 @@ module gsi_tcm
   else $error("gsi_tcm: loader row still pending after three free cycles of its half");
   a_w_waits_for_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_wvalid && wb_active_r && !o_wready) |-> op_valid_r)
-  else $error("gsi_tcm: write beat held with no row pending");
+    (i_wvalid && wb_active_r && !o_wready) |-> op_valid_r || init_busy_r)
+  else $error("gsi_tcm: write beat held with no row pending and no initialization");
 `endif
 endmodule

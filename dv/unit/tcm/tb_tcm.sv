@@ -1,6 +1,8 @@
 // Unit testbench of the TCM controller and its loader slave
 module tb_tcm;
   import gsi_pkg::*;
+  import gsi_ecc_pkg::ecc_row_t, gsi_ecc_pkg::ecc_loc_t, gsi_ecc_pkg::ecc_event_t;
+  import gsi_ecc_pkg::ecc_row_check_t;
 
   parameter int unsigned TCM_BANK_BYTES = 8192;
   parameter logic [31:0] TCM_BASE = 32'h1000_0000;
@@ -8,6 +10,7 @@ module tb_tcm;
   localparam int unsigned TCM_BYTES = 2 * TCM_BANK_BYTES;
   localparam int unsigned TCM_PKTS = TCM_BYTES / 16;
   localparam int unsigned BANK_PKTS = TCM_BANK_BYTES / 16;
+  localparam int unsigned ROWS = TCM_BANK_BYTES / 32;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
 
   localparam logic [1:0] FIXED = 2'b00;
@@ -52,6 +55,27 @@ module tb_tcm;
   logic                         rlast;
   logic                         rvalid;
   logic                         rready = 1'b0;
+  ecc_row_check_t [1:0]         fetch_check;
+  logic                         ecc_check = 1'b1;
+  logic                         init_start = 1'b0;
+  logic                         init_busy;
+  logic                         inject_valid = 1'b0;
+  ecc_row_check_t               inject_mask = '0;
+  logic                         inject_taken;
+  ecc_event_t                   event_write;
+  ecc_event_t                   event_read;
+  logic                         cbuf_valid = 1'b0;
+  ecc_loc_t                     cbuf_loc = '0;
+  ecc_row_t                     cbuf_row = '0;
+  logic                         cbuf_grant;
+  logic                         scrub_valid = 1'b0;
+  logic                         scrub_write = 1'b0;
+  ecc_loc_t                     scrub_loc = '0;
+  ecc_row_t                     scrub_row = '0;
+  logic                         scrub_grant;
+  ecc_row_t                     scrub_rdata;
+  logic                         write_valid;
+  ecc_loc_t                     write_loc;
 
   gsi_tcm #(
       .TCM_BANK_BYTES(TCM_BANK_BYTES),
@@ -91,7 +115,28 @@ module tb_tcm;
       .o_rresp     (rresp),
       .o_rlast     (rlast),
       .o_rvalid    (rvalid),
-      .i_rready    (rready)
+      .i_rready    (rready),
+      .o_fetch_check(fetch_check),
+      .i_ecc_check (ecc_check),
+      .i_init_start(init_start),
+      .o_init_busy (init_busy),
+      .i_inject_valid(inject_valid),
+      .i_inject_mask(inject_mask),
+      .o_inject_taken(inject_taken),
+      .o_event_write(event_write),
+      .o_event_read(event_read),
+      .i_cbuf_wb_valid(cbuf_valid),
+      .i_cbuf_wb_loc(cbuf_loc),
+      .i_cbuf_wb_row(cbuf_row),
+      .o_cbuf_wb_grant(cbuf_grant),
+      .i_scrub_valid(scrub_valid),
+      .i_scrub_write(scrub_write),
+      .i_scrub_loc(scrub_loc),
+      .i_scrub_row(scrub_row),
+      .o_scrub_grant(scrub_grant),
+      .o_scrub_rdata(scrub_rdata),
+      .o_write_valid(write_valid),
+      .o_write_loc (write_loc)
   );
 
   always #5 clk = ~clk;
@@ -119,6 +164,100 @@ module tb_tcm;
     $error("tb_tcm: cycle %0d: %s", cycle, text);
   endtask
 
+  // Independent SECDED encoder, built from the code's rule: check bit i has the column 1 << i,
+  // data bits 0 to 55 take the weight-three bytes in increasing order, and data bits 56 to 63
+  // take 0x1F rotated left by 0 to 7.
+  logic [7:0] code_column[64];
+
+  initial begin
+    int n;
+    n = 0;
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(value) == 3) begin
+        code_column[n] = 8'(value);
+        n++;
+      end
+    end
+    for (int j = 0; j < 8; j++) code_column[56+j] = 8'(16'h1F1F >> (8 - j));
+  end
+
+  function automatic logic [7:0] encode(logic [63:0] data);
+    logic [7:0] check;
+    check = '0;
+    for (int i = 0; i < 64; i++) if (data[i]) check ^= code_column[i];
+    return check;
+  endfunction
+
+  // backdoor into the RAM models, by byte address
+  function automatic int half_of(logic [31:0] addr);
+    return 2 * int'((addr - TCM_BASE) / TCM_BANK_BYTES) + int'((addr >> 4) & 1);
+  endfunction
+
+  function automatic int row_of(logic [31:0] addr);
+    return int'(((addr - TCM_BASE) % TCM_BANK_BYTES) >> 5);
+  endfunction
+
+  function automatic ecc_row_t peek(logic [31:0] addr);
+    int row;
+    row = row_of(addr);
+    case (half_of(addr))
+      0: return u_dut.g_bank[0].g_half[0].u_ram.g_model.mem[row];
+      1: return u_dut.g_bank[0].g_half[1].u_ram.g_model.mem[row];
+      2: return u_dut.g_bank[1].g_half[0].u_ram.g_model.mem[row];
+      default: return u_dut.g_bank[1].g_half[1].u_ram.g_model.mem[row];
+    endcase
+  endfunction
+
+  function automatic void poke(logic [31:0] addr, ecc_row_t value);
+    int row;
+    row = row_of(addr);
+    case (half_of(addr))
+      0: u_dut.g_bank[0].g_half[0].u_ram.g_model.mem[row] = value;
+      1: u_dut.g_bank[0].g_half[1].u_ram.g_model.mem[row] = value;
+      2: u_dut.g_bank[1].g_half[0].u_ram.g_model.mem[row] = value;
+      default: u_dut.g_bank[1].g_half[1].u_ram.g_model.mem[row] = value;
+    endcase
+  endfunction
+
+  // flip data and check bits of the 8-byte word at addr
+  function automatic void flip(logic [31:0] addr, logic [63:0] data_mask, logic [7:0] check_mask);
+    ecc_row_t row;
+    row = peek(addr);
+    if (addr[3]) begin
+      row.data[127:64] ^= data_mask;
+      row.check[15:8]  ^= check_mask;
+    end else begin
+      row.data[63:0]  ^= data_mask;
+      row.check[7:0]  ^= check_mask;
+    end
+    poke(addr, row);
+  endfunction
+
+  function automatic ecc_loc_t loc_at(logic [31:0] addr);
+    ecc_loc_t loc;
+    loc.cache = 1'b0;
+    loc.unit = 1'((addr - TCM_BASE) / TCM_BANK_BYTES);
+    loc.half = addr[4];
+    loc.row = 11'(row_of(addr));
+    return loc;
+  endfunction
+
+  // events and row-write broadcasts as the registers and the correction buffer see them
+  ecc_event_t write_events[$];
+  ecc_event_t read_events[$];
+  int unsigned inject_count = 0;
+  ecc_loc_t write_locs[$];
+
+  always @(negedge clk) begin
+    #1;
+    if (rst_n) begin
+      if (event_write.ce != 0 || event_write.ue) write_events.push_back(event_write);
+      if (event_read.ce != 0 || event_read.ue) read_events.push_back(event_read);
+      if (inject_taken) inject_count++;
+      if (write_valid) write_locs.push_back(write_loc);
+    end
+  end
+
   // reference contents
   logic [7:0] model  [TCM_BYTES];
   bit         known  [TCM_BYTES];
@@ -140,6 +279,8 @@ module tb_tcm;
     logic [             7:0] strb     [$];
     bit                      bad;
     bit                      any_out;
+    bit                      refused  [logic [31:0]];  // words left as they were
+    bit                      ue_beat  [int];           // read beats answered with SLVERR
 
     function new(logic [31:0] start, int count, int beat_size, logic [1:0] burst_kind);
       int bytes;
@@ -206,7 +347,7 @@ module tb_tcm;
     endfunction
 
     function logic [1:0] resp();
-      return (bad || any_out) ? SLVERR : OKAY;
+      return (bad || any_out || refused.size() != 0) ? SLVERR : OKAY;
     endfunction
 
     // same shape and strobes, new data
@@ -238,7 +379,7 @@ module tb_tcm;
   function automatic void apply_write(burst_c burst);
     if (burst.bad) return;
     for (int n = 0; n < burst.beats; n++) begin
-      if (in_tcm(burst.beat_addr[n])) begin
+      if (in_tcm(burst.beat_addr[n]) && !burst.refused.exists(burst.beat_addr[n] & ~32'd7)) begin
         for (int i = 0; i < 8; i++) begin
           if (burst.strb[n][i]) begin
             int offset;
@@ -366,7 +507,7 @@ module tb_tcm;
         bit out;
         burst = r_expect[0];
         a = burst.beat_addr[r_beat];
-        out = burst.bad || !in_tcm(a);
+        out = burst.bad || !in_tcm(a) || burst.ue_beat.exists(r_beat);
         if (rid !== burst.id || rlast !== (r_beat == burst.beats - 1) ||
             rresp !== (out ? SLVERR : OKAY)) begin
           fail($sformatf(
@@ -434,6 +575,19 @@ module tb_tcm;
   always @(negedge clk) begin
     #1;
     if (expect_valid) begin
+      for (int lane = 0; lane < (expect_two ? 2 : 1); lane++) begin
+        bit all_known;
+        logic [127:0] bytes;
+        all_known = 1'b1;
+        for (int i = 0; i < 16; i++) begin
+          all_known &= expect_known[16*lane+i];
+          bytes[8*i+:8] = expect_byte[16*lane+i];
+        end
+        if (all_known && fetch_check[lane] !== {encode(bytes[127:64]), encode(bytes[63:0])}) begin
+          fail($sformatf("fetch packet %0d lane %0d: check bits %h", expect_pkt, lane,
+                         fetch_check[lane]));
+        end
+      end
       for (int i = 0; i < (expect_two ? 32 : 16); i++) begin
         logic [7:0] seen;
         seen = fetch_data[i/16][8*(i%16)+:8];
@@ -448,7 +602,7 @@ module tb_tcm;
       end
     end
     expect_valid = 1'b0;
-    if (!rst_n || fetch_mode == FETCH_OFF) begin
+    if (!rst_n || fetch_mode == FETCH_OFF || init_busy) begin
       fetch_en = 1'b0;
     end else begin
       int pkt;
@@ -527,6 +681,8 @@ module tb_tcm;
   endfunction
 
   // reset, checking that no channel offers or accepts anything while it lasts
+  // Initialization clears every row before the loader takes a transfer, so the reference
+  // contents are zero from then on.
   task automatic do_reset(int cycles);
     rst_n = 1'b0;
     repeat (cycles) begin
@@ -534,9 +690,41 @@ module tb_tcm;
       if (awready || wready || arready || bvalid || rvalid) begin
         fail("a channel is active during reset");
       end
+      if (init_busy !== 1'b1) fail("init busy low during reset");
     end
     rst_n = 1'b1;
     collect_on = 1'b1;
+    for (int i = 0; i < TCM_BYTES; i++) begin
+      model[i]   = '0;
+      known[i]   = 1'b1;
+      pending[i] = 0;
+    end
+  endtask
+
+  task automatic wait_init();
+    while (init_busy) settle();
+  endtask
+
+  // every row against the reference, with consistent check bits
+  task automatic check_backdoor(string when);
+    int bad_rows;
+    bad_rows = 0;
+    for (logic [31:0] a = TCM_BASE; a < TCM_BASE + TCM_BYTES; a += 16) begin
+      ecc_row_t row;
+      bit bad;
+      row = peek(a);
+      bad = row.check !== {encode(row.data[127:64]), encode(row.data[63:0])};
+      for (int i = 0; i < 16; i++) begin
+        int offset;
+        offset = int'(a - TCM_BASE) + i;
+        if (known[offset] && pending[offset] == 0 && row.data[8*i+:8] !== model[offset]) bad = 1;
+      end
+      if (bad) begin
+        if (bad_rows < 4) fail($sformatf("%s: row at %h is %h", when, a, row));
+        bad_rows++;
+      end
+    end
+    if (bad_rows != 0) fail($sformatf("%s: %0d rows differ", when, bad_rows));
   endtask
 
   // cycles from AW to B of one burst, with nothing else going on
@@ -591,13 +779,19 @@ module tb_tcm;
     fork
       write_burst(write);
       read_burst(read);
+      for (int k = 0; k <= int'(ROWS); k++) begin
+        if (init_busy !== (k < int'(ROWS))) fail($sformatf("init busy %b %0d cycles after reset",
+                                                           init_busy, k));
+        settle();
+      end
     join
-    if (aw_cycle != release_cycle || ar_cycle != release_cycle) begin
+    if (aw_cycle != release_cycle + ROWS || ar_cycle != release_cycle + ROWS) begin
       fail($sformatf(
            "AW at %0d, AR at %0d, reset released at %0d", aw_cycle, ar_cycle, release_cycle));
     end
     wait_writes();
     wait_reads();
+    check_backdoor("after initialization");
   endtask
 
   task automatic test_fill_and_sweep();
