@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top tcm_loader -D SYNTHESIS gsi_pkg.sv gsi_ram_sp.sv gsi_ram_1r1w.sv gsi_tcm.sv tcm_loader.sv
+read_slang --top tcm_loader -D SYNTHESIS gsi_pkg.sv gsi_ecc_pkg.sv gsi_ram_ecc.sv gsi_ram_1r1w.sv gsi_tcm.sv tcm_loader.sv
 prep -top tcm_loader
 memory_map
 opt -full
@@ -16,7 +16,8 @@ opt_clean
 
 [files]
 ../../rtl/gsi_pkg.sv
-../../rtl/gsi_ram_sp.sv
+../../rtl/gsi_ecc_pkg.sv
+../../rtl/gsi_ram_ecc.sv
 ../../rtl/gsi_ram_1r1w.sv
 ../../rtl/gsi_tcm.sv
 tcm_loader.sv

@@ -1,6 +1,7 @@
 // TCM loader writes: a closed row is written by the third cycle in which fetch leaves its half free
 module tcm_loader
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 (
     input logic                         i_clk,
     input logic                         i_rst_n,
@@ -24,7 +25,18 @@ module tcm_loader
     input logic      [             2:0] i_arsize,
     input logic      [             1:0] i_arburst,
     input logic                         i_arvalid,
-    input logic                         i_rready
+    input logic                         i_rready,
+    input logic                         i_ecc_check,
+    input logic                         i_init_start,
+    input logic                         i_inject_valid,
+    input ecc_row_check_t               i_inject_mask,
+    input logic                         i_cbuf_wb_valid,
+    input ecc_loc_t                     i_cbuf_wb_loc,
+    input ecc_row_t                     i_cbuf_wb_row,
+    input logic                         i_scrub_valid,
+    input logic                         i_scrub_write,
+    input ecc_loc_t                     i_scrub_loc,
+    input ecc_row_t                     i_scrub_row
 );
 
   // two rows a half
@@ -43,6 +55,16 @@ module tcm_loader
   logic      [             1:0] rresp;
   logic                         rlast;
   logic                         rvalid;
+  ecc_row_check_t [1:0]         fetch_check;
+  logic                         init_busy;
+  logic                         inject_taken;
+  ecc_event_t                   event_write;
+  ecc_event_t                   event_read;
+  logic                         cbuf_grant;
+  logic                         scrub_grant;
+  ecc_row_t                     scrub_rdata;
+  logic                         write_valid;
+  ecc_loc_t                     write_loc;
 
   gsi_tcm #(
       .TCM_BANK_BYTES(BANK_BYTES),
@@ -82,7 +104,28 @@ module tcm_loader
       .o_rresp     (rresp),
       .o_rlast     (rlast),
       .o_rvalid    (rvalid),
-      .i_rready    (i_rready)
+      .i_rready    (i_rready),
+      .o_fetch_check(fetch_check),
+      .i_ecc_check (i_ecc_check),
+      .i_init_start(i_init_start),
+      .o_init_busy (init_busy),
+      .i_inject_valid(i_inject_valid),
+      .i_inject_mask(i_inject_mask),
+      .o_inject_taken(inject_taken),
+      .o_event_write(event_write),
+      .o_event_read(event_read),
+      .i_cbuf_wb_valid(i_cbuf_wb_valid),
+      .i_cbuf_wb_loc(i_cbuf_wb_loc),
+      .i_cbuf_wb_row(i_cbuf_wb_row),
+      .o_cbuf_wb_grant(cbuf_grant),
+      .i_scrub_valid(i_scrub_valid),
+      .i_scrub_write(i_scrub_write),
+      .i_scrub_loc(i_scrub_loc),
+      .i_scrub_row(i_scrub_row),
+      .o_scrub_grant(scrub_grant),
+      .o_scrub_rdata(scrub_rdata),
+      .o_write_valid(write_valid),
+      .o_write_loc (write_loc)
   );
 
   // reset in the first cycle
@@ -112,8 +155,13 @@ module tcm_loader
     if (aw_wait_r) assume (i_awvalid && (aw_r == {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}));
     if (w_wait_r) assume (i_wvalid && (w_r == {i_wdata, i_wstrb, i_wlast}));
     if (ar_wait_r) assume (i_arvalid && (ar_r == {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}));
-    // fetch reads the TCM only
+    // fetch reads the TCM only, and not while it is being initialized
     if (i_fetch_en) assume (i_fetch_pkt[PKT_W-1:TCM_W-4] == '0);
+    if (init_busy) assume (!i_fetch_en);
+    // Correction write-backs and scrub requests are otherwise free, so the bound below also
+    // shows that they never delay the loader.
+    if (i_cbuf_wb_valid) assume (!i_cbuf_wb_loc.cache && (i_cbuf_wb_loc.row[ECC_ROW_W-1:1] == '0));
+    if (i_scrub_valid) assume (!i_scrub_loc.cache && (i_scrub_loc.row[ECC_ROW_W-1:1] == '0));
   end
 
   // Free cycles of the half that the pending row needs: fetch does not read it, and the burst's
@@ -138,8 +186,8 @@ module tcm_loader
     if (i_rst_n && !init_r) begin
       // the row is gone by its third free cycle
       assert (!pending || (free_seen_r <= 2'd2));
-      // a write beat waits only for the row before it
-      if (i_wvalid && u_dut.wb_active_r && !wready) assert (pending);
+      // a write beat waits only for the row before it or for the initialization
+      if (i_wvalid && u_dut.wb_active_r && !wready) assert (pending || init_busy);
     end
   end
 
