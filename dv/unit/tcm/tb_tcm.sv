@@ -1110,6 +1110,513 @@ module tb_tcm;
     read_back(TCM_BASE + 32'h1000, TCM_BASE + 32'h1080);
   endtask
 
+  // ECC tests
+
+  // one row written in full with the burst's own random data
+  task automatic write_row(logic [31:0] addr);
+    burst_c burst;
+    burst = new(addr, 2, 3, INCR);
+    burst.fill(100);
+    write_burst(burst);
+    wait_writes();
+  endtask
+
+  function automatic void model_flip(logic [31:0] addr, logic [63:0] data_mask);
+    for (int i = 0; i < 8; i++) model[int'(addr-TCM_BASE)+i] ^= data_mask[8*i+:8];
+  endfunction
+
+  task automatic expect_event(string what, ecc_event_t seen[$], int ce, bit ue,
+                              logic [31:0] addr);
+    if (seen.size() != 1) begin
+      fail($sformatf("%s: %0d events", what, seen.size()));
+    end else if (seen[0].ce != 2'(ce) || seen[0].ue != ue || seen[0].cache || seen[0].scrub ||
+                 (ue && seen[0].word != addr[31:3])) begin
+      fail($sformatf("%s: event ce %0d ue %0d word %h", what, seen[0].ce, seen[0].ue,
+                     {seen[0].word, 3'b000}));
+    end
+  endtask
+
+  task automatic test_merge();
+    burst_c burst;
+    logic [31:0] row_addr;
+    ecc_row_t stored;
+    ecc_row_t written;
+    $display("tb_tcm: partial writes correct their word, copy an untouched word, refuse a bad one");
+    row_addr = TCM_BASE + 32'h1200;
+
+    // data bit error in word 0, check bit error in word 1, partial writes into both
+    write_row(row_addr);
+    flip(row_addr, 64'h1 << 17, 8'h00);
+    flip(row_addr + 8, 64'h0, 8'h10);
+    write_events.delete();
+    write_locs.delete();
+    burst = new(row_addr, 2, 3, INCR);
+    burst.fill(100);
+    burst.strb[0] = 8'h0F;
+    burst.strb[1] = 8'hF0;
+    write_burst(burst);
+    wait_writes();
+    settle();
+    expect_event("merge of two corrected words", write_events, 2, 1'b0, row_addr);
+    if (write_locs.size() != 1 || write_locs[0] != loc_at(row_addr)) begin
+      fail($sformatf("merge: %0d row-write broadcasts", write_locs.size()));
+    end
+    check_backdoor("after a corrected merge");
+
+    // an untouched word keeps its error and its stored check bits
+    flip(row_addr + 8, 64'h1 << 40, 8'h00);
+    stored = peek(row_addr);
+    write_events.delete();
+    burst = new(row_addr, 1, 3, INCR);
+    burst.fill(100);
+    burst.strb[0] = 8'hC3;
+    write_burst(burst);
+    wait_writes();
+    settle();
+    written = peek(row_addr);
+    if (written.data[127:64] !== stored.data[127:64] || written.check[15:8] !== stored.check[15:8]) begin
+      fail("untouched word not copied as stored");
+    end
+    if (write_events.size() != 0) fail("event for a merge without an error in its word");
+    flip(row_addr + 8, 64'h1 << 40, 8'h00);
+    check_backdoor("after a merge beside an untouched word");
+
+    // a double error in a partly written word: that word stays, the full word is written
+    flip(row_addr, (64'h1 << 3) | (64'h1 << 50), 8'h00);
+    stored = peek(row_addr);
+    write_events.delete();
+    burst = new(row_addr, 2, 3, INCR);
+    burst.fill(100);
+    burst.strb[0] = 8'h3C;
+    burst.refused[row_addr] = 1'b1;
+    write_burst(burst);
+    wait_writes();
+    settle();
+    written = peek(row_addr);
+    if (written.data[63:0] !== stored.data[63:0] || written.check[7:0] !== stored.check[7:0]) begin
+      fail("refused word changed");
+    end
+    expect_event("refused merge", write_events, 0, 1'b1, row_addr);
+    flip(row_addr, (64'h1 << 3) | (64'h1 << 50), 8'h00);
+    check_backdoor("after a refused merge");
+
+    // the same in the first row of a two-row burst, whose response is given after the second
+    flip(row_addr + 8, (64'h1 << 9) | (64'h1 << 10), 8'h00);
+    write_events.delete();
+    burst = new(row_addr, 4, 3, INCR);
+    burst.fill(100);
+    burst.strb[1] = 8'h01;
+    burst.refused[row_addr+8] = 1'b1;
+    write_burst(burst);
+    wait_writes();
+    settle();
+    expect_event("refused merge in a burst's first row", write_events, 0, 1'b1, row_addr + 8);
+    flip(row_addr + 8, (64'h1 << 9) | (64'h1 << 10), 8'h00);
+    check_backdoor("after a refused merge in a longer burst");
+
+    // with checking off the raw word is merged and encoded afresh, with no event
+    ecc_check = 1'b0;
+    flip(row_addr, (64'h1 << 3) | (64'h1 << 50), 8'h00);
+    model_flip(row_addr, (64'h1 << 3) | (64'h1 << 50));
+    write_events.delete();
+    burst = new(row_addr, 1, 3, INCR);
+    burst.fill(100);
+    burst.strb[0] = 8'h3C;
+    write_burst(burst);
+    wait_writes();
+    settle();
+    if (write_events.size() != 0) fail("event with checking off");
+    check_backdoor("after a merge with checking off");
+    ecc_check = 1'b1;
+  endtask
+
+  task automatic test_read_correct();
+    burst_c burst;
+    logic [31:0] row_addr;
+    $display("tb_tcm: loader reads correct single errors and answer SLVERR on double ones");
+    row_addr = TCM_BASE + 32'h1300;
+    write_row(row_addr);
+    flip(row_addr, 64'h1 << 9, 8'h00);
+    flip(row_addr + 8, (64'h1 << 1) | (64'h1 << 2), 8'h00);
+    read_events.delete();
+    burst = new(row_addr, 2, 3, INCR);
+    burst.ue_beat[1] = 1'b1;
+    read_burst(burst);
+    wait_reads();
+    settle();
+    if (read_events.size() != 2 || read_events[0].ce != 2'd1 || read_events[0].ue ||
+        read_events[1].ce != 2'd0 || !read_events[1].ue ||
+        read_events[1].word != row_addr[31:3] + 29'd1) begin
+      fail($sformatf("read events: %0d", read_events.size()));
+    end
+
+    // narrow beats of the corrected word
+    read_events.delete();
+    burst = new(row_addr + 2, 3, 1, INCR);
+    read_burst(burst);
+    wait_reads();
+    settle();
+    if (read_events.size() != 3) fail($sformatf("narrow reads: %0d events", read_events.size()));
+
+    // checking off: raw data, no SLVERR, no event
+    ecc_check = 1'b0;
+    model_flip(row_addr, 64'h1 << 9);
+    model_flip(row_addr + 8, (64'h1 << 1) | (64'h1 << 2));
+    read_events.delete();
+    burst = new(row_addr, 2, 3, INCR);
+    read_burst(burst);
+    wait_reads();
+    settle();
+    if (read_events.size() != 0) fail("read event with checking off");
+    ecc_check = 1'b1;
+    model_flip(row_addr, 64'h1 << 9);
+    model_flip(row_addr + 8, (64'h1 << 1) | (64'h1 << 2));
+    flip(row_addr, 64'h1 << 9, 8'h00);
+    flip(row_addr + 8, (64'h1 << 1) | (64'h1 << 2), 8'h00);
+    check_backdoor("after the read tests");
+  endtask
+
+  task automatic test_inject();
+    burst_c burst;
+    logic [31:0] row_addr;
+    ecc_row_t row;
+    $display("tb_tcm: an injection mask goes into the next loader row write only");
+    row_addr = TCM_BASE + 32'h1340;
+    inject_count = 0;
+    inject_mask = 16'h0201;
+    inject_valid = 1'b1;
+    fork
+      begin
+        burst = new(row_addr, 4, 3, INCR);
+        burst.fill(100);
+        write_burst(burst);
+        wait_writes();
+      end
+      begin
+        while (!inject_taken) settle();
+        settle();
+        inject_valid = 1'b0;
+      end
+    join
+    if (inject_count != 1) fail($sformatf("injection taken %0d times", inject_count));
+    row = peek(row_addr);
+    if (row.check !== ({encode(row.data[127:64]), encode(row.data[63:0])} ^ 16'h0201)) begin
+      fail($sformatf("injected row check bits %h", row.check));
+    end
+    row = peek(row_addr + 16);
+    if (row.check !== {encode(row.data[127:64]), encode(row.data[63:0])}) begin
+      fail("injection reached a second row");
+    end
+
+    // both words read back corrected
+    read_events.delete();
+    burst = new(row_addr, 2, 3, INCR);
+    read_burst(burst);
+    wait_reads();
+    settle();
+    if (read_events.size() != 2) fail($sformatf("%0d events on injected words", read_events.size()));
+
+    // a two-bit mask makes the word uncorrectable
+    inject_mask  = 16'h0300;
+    inject_valid = 1'b1;
+    fork
+      write_row(row_addr);
+      begin
+        while (!inject_taken) settle();
+        settle();
+        inject_valid = 1'b0;
+      end
+    join
+    burst = new(row_addr, 2, 3, INCR);
+    burst.ue_beat[1] = 1'b1;
+    read_burst(burst);
+    wait_reads();
+    write_row(row_addr);
+    if (inject_count != 2) fail($sformatf("injection taken %0d times", inject_count));
+    check_backdoor("after injection");
+  endtask
+
+  task automatic test_init_demand();
+    burst_c burst;
+    burst_c late;
+    int unsigned base;
+    int unsigned response_cycle;
+    int unsigned end_cycle;
+    int unsigned start;
+    $display("tb_tcm: initialization on request waits for a pending row and holds the loader");
+    base = writes_done;
+
+    // the second burst's row waits for the first burst's response, which is held
+    b_stall_percent = 100;
+    burst = new(TCM_BASE + 32'h1400, 2, 3, INCR);
+    burst.fill(100);
+    write_burst(burst);
+    burst = new(TCM_BASE + 32'h1420, 2, 3, INCR);
+    burst.fill(100);
+    write_burst(burst);
+    settle();
+    init_start = 1'b1;
+    settle();
+    init_start = 1'b0;
+    cbuf_valid = 1'b1;
+    cbuf_loc = loc_at(TCM_BASE + 32'h1500);
+    cbuf_row.data = '1;
+    cbuf_row.check = {encode('1), encode('1)};
+    scrub_valid = 1'b1;
+    scrub_write = 1'b0;
+    scrub_loc = loc_at(TCM_BASE + 32'h1510);
+    late = new(TCM_BASE + 32'h1460, 2, 3, INCR);
+    late.fill(100);
+    repeat (20) begin
+      if (!init_busy || awready || arready || cbuf_grant || scrub_grant) begin
+        fail("loader or maintenance served while initialization waits");
+      end
+      settle();
+    end
+    fork
+      write_burst(late);
+      begin
+        b_stall_percent = 0;
+        while (writes_done != base + 2) settle();
+        response_cycle = b_cycle;
+        while (init_busy) begin
+          if (cbuf_grant || scrub_grant) fail("maintenance granted during initialization");
+          settle();
+        end
+        end_cycle = cycle;
+        if (!cbuf_grant || !scrub_grant) fail("maintenance not granted after initialization");
+        settle();
+        cbuf_valid  = 1'b0;
+        scrub_valid = 1'b0;
+        for (int i = 0; i < TCM_BYTES; i++) model[i] = '0;
+      end
+    join
+    for (int i = 0; i < 16; i++) model[32'h1500+i] = 8'hFF;
+    wait_writes();
+    if (end_cycle != response_cycle + ROWS || aw_cycle != end_cycle) begin
+      fail($sformatf("initialization ended %0d cycles after the last row, AW %0d after",
+                     end_cycle - response_cycle, aw_cycle - response_cycle));
+    end
+    check_backdoor("after initialization on request");
+    poke(TCM_BASE + 32'h1500, '0);
+    for (int i = 0; i < 16; i++) model[32'h1500+i] = 8'h00;
+
+    // a beat gathered before the request and one held until the end
+    burst = new(TCM_BASE + 32'h1480, 2, 3, INCR);
+    burst.fill(100);
+    burst.strb[1] = 8'h0F;
+    mark_pending(burst, 1);
+    b_expect.push_back(burst);
+    writes_sent++;
+    send_aw(burst);
+    wdata  = burst.data[0];
+    wstrb  = burst.strb[0];
+    wlast  = 1'b0;
+    wvalid = 1'b1;
+    #1;
+    while (!wready) settle();
+    settle();
+    wvalid = 1'b0;
+    init_start = 1'b1;
+    settle();
+    init_start = 1'b0;
+    start = cycle;
+    wdata = burst.data[1];
+    wstrb = burst.strb[1];
+    wlast = 1'b1;
+    wvalid = 1'b1;
+    #1;
+    while (!wready) settle();
+    if (cycle != start + ROWS) fail($sformatf("held beat taken %0d cycles after", cycle - start));
+    for (int i = 0; i < TCM_BYTES; i++) model[i] = '0;
+    settle();
+    wvalid = 1'b0;
+    wait_writes();
+    check_backdoor("after a burst held across initialization");
+
+    // reset in the middle of an initialization
+    init_start = 1'b1;
+    settle();
+    init_start = 1'b0;
+    repeat (37) settle();
+    test_first_cycle();
+  endtask
+
+  // Correction write-back and scrubber: each request is held until its grant.
+  task automatic check_port_write(logic [31:0] addr, ecc_row_t row);
+    ecc_row_t seen;
+    seen = peek(addr);
+    if (seen !== row) fail($sformatf("row at %h is %h after its write-back", addr, seen));
+  endtask
+
+  task automatic test_grants();
+    logic [31:0] a;
+    logic [31:0] b;
+    ecc_row_t row;
+    int unsigned request;
+    int unsigned grant;
+    int unsigned quiet;
+    int unsigned busy;
+    int unsigned cbuf_grants;
+    int unsigned scrub_grants;
+    bit churn;
+    $display("tb_tcm: correction write-backs and scrub requests yield to fetch and the loader");
+    a = TCM_BASE + 32'h1600;  // bank 0, even half
+    b = TCM_BASE + 32'h1610;  // bank 0, odd half
+
+    // write-back alone, granted at once and not broadcast
+    write_locs.delete();
+    row.data = {$urandom, $urandom, $urandom, $urandom};
+    row.check = {encode(row.data[127:64]), encode(row.data[63:0])};
+    cbuf_valid = 1'b1;
+    cbuf_loc = loc_at(a);
+    cbuf_row = row;
+    #1;
+    if (!cbuf_grant) fail("write-back not granted on an idle TCM");
+    settle();
+    cbuf_valid = 1'b0;
+    check_port_write(a, row);
+    for (int i = 0; i < 16; i++) model[int'(a-TCM_BASE)+i] = row.data[8*i+:8];
+    if (write_locs.size() != 0) fail("correction write-back broadcast");
+
+    // scrub read returns the raw row, error included, in the next cycle
+    flip(b, 64'h1 << 33, 8'h00);
+    scrub_valid = 1'b1;
+    scrub_write = 1'b0;
+    scrub_loc = loc_at(b);
+    #1;
+    if (!scrub_grant) fail("scrub read not granted on an idle TCM");
+    settle();
+    scrub_valid = 1'b0;
+    if (scrub_rdata !== peek(b)) fail($sformatf("scrub read %h, row %h", scrub_rdata, peek(b)));
+
+    // scrub write-back, broadcast
+    row = peek(b);
+    row.data[33] = ~row.data[33];
+    scrub_valid = 1'b1;
+    scrub_write = 1'b1;
+    scrub_row = row;
+    #1;
+    if (!scrub_grant) fail("scrub write not granted on an idle TCM");
+    settle();
+    scrub_valid = 1'b0;
+    check_port_write(b, row);
+    if (write_locs.size() != 1 || write_locs[0] != loc_at(b)) fail("scrub write not broadcast");
+    check_backdoor("after write-backs");
+
+    // fetch holds the half: no grant until it lets go; fetch of the other half does not matter
+    fetch_fixed_pkt = int'((a - TCM_BASE) >> 4);
+    fetch_fixed_two = 1'b0;
+    fetch_mode = FETCH_FIXED;
+    settle();
+    cbuf_valid = 1'b1;
+    cbuf_loc = loc_at(a);
+    cbuf_row = peek(a);
+    scrub_valid = 1'b1;
+    scrub_write = 1'b0;
+    scrub_loc = loc_at(a);
+    repeat (10) begin
+      #1;
+      if (cbuf_grant || scrub_grant) fail("maintenance granted on a half that fetch reads");
+      settle();
+    end
+    cbuf_valid = 1'b0;
+    scrub_valid = 1'b0;
+    fetch_fixed_pkt = int'((b - TCM_BASE) >> 4);
+    repeat (2) settle();
+    cbuf_valid = 1'b1;
+    scrub_valid = 1'b1;
+    #1;
+    if (!cbuf_grant) fail("write-back not granted beside fetch of the other half");
+    if (scrub_grant) fail("scrub granted on the half of a write-back");
+    settle();
+    cbuf_valid = 1'b0;
+    #1;
+    if (!scrub_grant) fail("scrub not granted after the write-back");
+    settle();
+    scrub_valid = 1'b0;
+    fetch_mode = FETCH_OFF;
+    settle();
+
+    // a scrub read beside a write-back of the other half goes in the same cycle, a scrub write
+    // does not
+    cbuf_valid = 1'b1;
+    cbuf_loc = loc_at(a);
+    cbuf_row = peek(a);
+    scrub_valid = 1'b1;
+    scrub_write = 1'b0;
+    scrub_loc = loc_at(b);
+    #1;
+    if (!cbuf_grant || !scrub_grant) fail("scrub read and write-back of two halves not together");
+    settle();
+    scrub_write = 1'b1;
+    scrub_row = peek(b);
+    #1;
+    if (!cbuf_grant || scrub_grant) fail("scrub write granted beside a write-back");
+    settle();
+    cbuf_valid = 1'b0;
+    #1;
+    if (!scrub_grant) fail("scrub write not granted after the write-back");
+    settle();
+    scrub_valid = 1'b0;
+    check_backdoor("after the grant cases");
+
+    // The loader is never delayed by requests on its own halves, which are kept up all the time
+    // on rows it does not touch, and they are still served in its free cycles.
+    for (int pass = 0; pass < 3; pass++) begin
+      burst_c burst;
+      burst = new(TCM_BASE + 32'h1700, 16, 3, INCR);
+      burst.fill(pass == 1 ? 60 : 100);
+      if (pass == 2) begin
+        burst = new(TCM_BASE + 32'h1700, 16, 3, INCR);
+        timed_read(burst, quiet);
+      end else begin
+        timed_write(burst, quiet);
+      end
+      churn = 1'b1;
+      cbuf_grants = 0;
+      scrub_grants = 0;
+      fork
+        begin
+          burst = burst.again();
+          if (pass == 2) begin
+            burst = new(TCM_BASE + 32'h1700, 16, 3, INCR);
+            timed_read(burst, busy);
+          end else begin
+            timed_write(burst, busy);
+          end
+          churn = 1'b0;
+        end
+        while (churn) begin
+          int k;
+          k = $urandom_range(3);
+          cbuf_valid = 1'b1;
+          cbuf_loc = loc_at(a + 16 * k);
+          cbuf_row = peek(a + 16 * k);
+          scrub_valid = 1'b1;
+          scrub_write = 1'($urandom_range(1));
+          scrub_loc = loc_at(a + 16 * (3 - k));
+          scrub_row = peek(a + 16 * (3 - k));
+          #1;
+          if (cbuf_grant) cbuf_grants++;
+          if (scrub_grant) scrub_grants++;
+          settle();
+        end
+      join
+      cbuf_valid  = 1'b0;
+      scrub_valid = 1'b0;
+      if (busy != quiet) begin
+        fail($sformatf("loader pass %0d took %0d cycles beside maintenance, %0d without", pass,
+                       busy, quiet));
+      end
+      if (cbuf_grants == 0 || scrub_grants == 0) begin
+        fail($sformatf("pass %0d: %0d write-backs, %0d scrubs granted", pass, cbuf_grants,
+                       scrub_grants));
+      end
+    end
+    check_backdoor("after maintenance beside the loader");
+  endtask
+
   task automatic test_random();
     $display("tb_tcm: random traffic with backpressure and fetch on both banks");
     w_gap_percent = 20;
@@ -1164,6 +1671,11 @@ module tb_tcm;
     test_other_bank();
     test_same_bank();
     test_errors();
+    test_merge();
+    test_read_correct();
+    test_inject();
+    test_grants();
+    test_init_demand();
     test_reset_mid_burst();
     test_random();
     repeat (5) settle();
