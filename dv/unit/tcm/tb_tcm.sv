@@ -1617,12 +1617,74 @@ module tb_tcm;
     check_backdoor("after maintenance beside the loader");
   endtask
 
+  // Background correction write-backs and scrub accesses on random rows. Like the correction
+  // buffer and the scrubber, a request holds the row as it was when it was made and is dropped
+  // after a broadcast write to that row.
+  bit maintenance_on = 1'b0;
+  int unsigned background_cbuf = 0;
+  int unsigned background_scrub = 0;
+  bit scrub_read_check = 1'b0;
+  ecc_row_t scrub_read_expect;
+  bit cbuf_drop = 1'b0;
+  bit scrub_drop = 1'b0;
+
+  function automatic logic [31:0] random_row();
+    return TCM_BASE + 16 * $urandom_range(TCM_PKTS - 1);
+  endfunction
+
+  always @(negedge clk) begin
+    #2;
+    if (maintenance_on) begin
+      if (!cbuf_valid || cbuf_drop) begin
+        logic [31:0] a;
+        a = random_row();
+        cbuf_valid = $urandom_range(2) == 0;
+        cbuf_loc = loc_at(a);
+        cbuf_row = peek(a);
+      end
+      if (!scrub_valid || scrub_drop) begin
+        logic [31:0] a;
+        a = random_row();
+        scrub_valid = $urandom_range(2) == 0;
+        scrub_write = 1'($urandom_range(1));
+        scrub_loc = loc_at(a);
+        scrub_row = peek(a);
+      end
+      cbuf_drop  = 1'b0;
+      scrub_drop = 1'b0;
+      #1;
+      if (scrub_read_check && scrub_rdata !== scrub_read_expect) begin
+        fail($sformatf("background scrub read %h, expected %h", scrub_rdata, scrub_read_expect));
+      end
+      scrub_read_check = 1'b0;
+      if (cbuf_grant) begin
+        background_cbuf++;
+        cbuf_drop = 1'b1;
+      end
+      if (scrub_grant) begin
+        background_scrub++;
+        scrub_drop = 1'b1;
+        if (!scrub_write) begin
+          scrub_read_check  = 1'b1;
+          scrub_read_expect = peek(scrub_row_addr(scrub_loc));
+        end
+      end
+      if (write_valid && write_loc == cbuf_loc) cbuf_drop = 1'b1;
+      if (write_valid && write_loc == scrub_loc) scrub_drop = 1'b1;
+    end
+  end
+
+  function automatic logic [31:0] scrub_row_addr(ecc_loc_t loc);
+    return TCM_BASE + loc.unit * TCM_BANK_BYTES + 32 * loc.row + 16 * loc.half;
+  endfunction
+
   task automatic test_random();
     $display("tb_tcm: random traffic with backpressure and fetch on both banks");
     w_gap_percent = 20;
     b_stall_percent = 30;
     r_stall_percent = 30;
     fetch_mode = FETCH_RANDOM;
+    maintenance_on = 1'b1;
     for (int round = 0; round < 4; round++) begin
       logic [31:0] write_low;
       logic [31:0] read_low;
@@ -1649,6 +1711,15 @@ module tb_tcm;
     b_stall_percent = 0;
     r_stall_percent = 0;
     settle();
+    maintenance_on = 1'b0;
+    settle();
+    settle();
+    cbuf_valid  = 1'b0;
+    scrub_valid = 1'b0;
+    if (background_cbuf == 0 || background_scrub == 0) begin
+      fail($sformatf("%0d background write-backs, %0d scrubs", background_cbuf, background_scrub));
+    end
+    check_backdoor("after random traffic");
     read_back(TCM_BASE, TCM_BASE + TCM_BYTES);
     sweep_pkt  = 0;
     fetch_mode = FETCH_SWEEP;
@@ -1681,6 +1752,8 @@ module tb_tcm;
     repeat (5) settle();
     $display("tb_tcm: %0d writes, %0d reads, %0d fetches, %0d fetched bytes checked", writes_sent,
              reads_sent, fetch_count, fetch_checked_bytes);
+    $display("tb_tcm: %0d background write-backs and %0d scrub accesses granted", background_cbuf,
+             background_scrub);
     if (errors == 0 && b_expect.size() == 0 && r_expect.size() == 0) begin
       $display("PASSED");
     end else begin
