@@ -620,6 +620,50 @@ read-modify-write. The write response is raised after the last row of the burst 
 written, so a read that the loader issues after it has seen the response returns the
 new data.
 
+Every aligned 8-byte word of the TCM is stored with eight check bits. In a
+read-modify-write each word of the row is handled on its own:
+
+- a word whose eight bytes are all written gets fresh check bits;
+- a word that the burst does not write is written back exactly as read, check bits
+  included, so an error in it is neither corrected nor hidden;
+- a word that is partly written is corrected, merged with the new bytes and given
+  fresh check bits. A corrected error is recorded (``ECC_STATUS.TCM_CE``).
+
+If the partly written word holds an uncorrectable error, that word is left as it was,
+the rest of the row is still written, and the burst's response is SLVERR. The error is
+recorded with the word's address (``ECC_STATUS.TCM_UE``, ``ECC_UE_ADDR``). For example,
+a one-beat write of bytes 2 to 5 of a word with a double-bit error leaves the word
+unchanged and answers SLVERR, and a second beat of the same burst that fills the
+other word of the row is written normally. The costs do not change: a full row takes
+one row write, and any other row a row read, one merge cycle and a row write, each in
+a cycle in which the half is free (see `TCM bank and row conflicts`_).
+
+Read beats are corrected in the read pipeline, with no added cycle. A beat whose word
+holds an uncorrectable error answers SLVERR with zero data, and the error is recorded.
+With ``ECC_CTRL.CHECK`` at 0 nothing is corrected, refused or recorded, and every
+write still gets fresh check bits. A mask in ``ECC_INJECT`` is XORed into the 16
+check bits of the next row that the loader writes (bits 7:0 belong to the lower word
+of the row) and is then cleared. Initialization never takes it.
+
+The TCM is initialized after every reset. Every row of both banks is written with zero
+data and valid check bits, one row a cycle in all four halves at once, so it takes
+``TCM_BANK_BYTES`` / 32 cycles (2,048 with 64 KiB banks, 256 with 8 KiB). Counting the
+first cycle with ``i_rst_n`` high as cycle 0, the rows are written in cycles 0 to
+2,047, ``ECC_STATUS.INIT_BUSY`` reads 1 until then, and the slave first accepts AW and
+AR, and fetch first reads the TCM, in cycle 2,048 (256 with 8 KiB banks).
+
+A write of 1 to ``ECC_CTRL.INIT`` in cycle t starts the same sequence. From cycle t+1
+the slave accepts no AW, W or AR and issues no read beat, and ``INIT_BUSY`` reads 1.
+The rows are written from the first cycle u after t in which no closed row of the
+loader is still waiting for its write, so u = t+1 when the loader is idle, and the
+slave accepts transfers again in cycle u+2,048 (u+256). A row waits from the cycle
+after the beat that closes it until the cycle after its write, and the last row of a
+burst also waits for the previous write response to be accepted, so a master that
+holds BREADY low delays the initialization. Rows written before u are cleared, beats
+of an open row gathered before t+1 are merged into the cleared row afterwards, and
+read beats issued before t+1 return the old data. A write of ``INIT`` while
+``INIT_BUSY`` is 1 has no effect.
+
 
 Registers
 =========
@@ -1227,10 +1271,63 @@ resource. Where it says the order is free, a test must accept either order.
 TCM bank and row conflicts
 --------------------------
 
-Fetch always wins a TCM half (the even or the odd packets of one bank). A loader
-access waits while fetch reads the half it needs, and proceeds in any cycle in which
-fetch does not use that half. It never waits because of fetch to the other bank or to
-the other half. Fetch reads one row of a half per cycle, so a fetch and a loader write
-to the same row cannot happen in one cycle. A fetch that reads a row before the write
-sees the old bytes, and one after it the new bytes. Between the loader's own write and
-read bursts on one half, the write goes first.
+Each TCM half (the even or the odd packets of one bank) does one access a cycle, and
+the TCM does at most one row write a cycle outside initialization. The requesters of a
+half are served in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Order
+     - Requester
+     - Access
+   * - 1
+     - Initialization
+     - One row write in all four halves.
+   * - 2
+     - Fetch
+     - One row read.
+   * - 3
+     - Loader row operation
+     - The read or the write of a row that a write burst has closed.
+   * - 4
+     - Loader read burst
+     - One row read for one R beat.
+   * - 5
+     - Correction write-back
+     - One full row write.
+   * - 6
+     - Scrubber
+     - One row read or one full row write.
+
+Fetch wins its half against every requester but initialization, during which fetch
+issues no TCM read. A loader access waits while fetch reads the half it
+needs, and proceeds in any cycle in which fetch does not use that half. It never waits
+because of fetch to the other bank or to the other half, nor because of a correction
+write-back or the scrubber. Fetch reads one row of a half per cycle, so a fetch and a
+loader write to the same row cannot happen in one cycle. A fetch that reads a row
+before the write sees the old bytes, and one after it the new bytes. Between the
+loader's own write and read bursts on one half, the write goes first.
+
+A correction write-back is written in a cycle in which no initialization is requested
+or running, neither fetch nor the loader uses its half, and the loader has no row
+write waiting anywhere in the TCM. The scrubber is served in a cycle in which no
+initialization is requested or running, its half is used by neither fetch, the loader
+nor a correction write-back, and no write-back is requested for that half. A scrub
+write also waits while the loader has a row write waiting or any correction write-back
+is requested. Neither ever delays fetch or the loader, and either may wait without
+bound while fetch reads its half in every cycle.
+
+Requests on one row:
+
+- Every row write of the loader and every scrub write is broadcast in its own cycle,
+  so the correction buffer drops its entry of that row and the scrubber drops a
+  write-back that it still holds for it. A correction write-back is not broadcast.
+- A correction or scrub write-back can land between the read and the write of a
+  loader read-modify-write of the same row. The loader's write then carries the other
+  word as the loader read it, so a correction made by the write-back in that word is
+  undone. No written data is lost, and the error is found again later.
+- Initialization clears every row, including those that the loader wrote before it.
+
+
