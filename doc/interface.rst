@@ -620,49 +620,19 @@ read-modify-write. The write response is raised after the last row of the burst 
 written, so a read that the loader issues after it has seen the response returns the
 new data.
 
-Every aligned 8-byte word of the TCM is stored with eight check bits. In a
-read-modify-write each word of the row is handled on its own:
+Every aligned 8-byte word of the TCM is stored with eight check bits, and the
+specification's section Loader writes and reads gives the rules for partly written
+words. At the port they add two cases of SLVERR: a write burst whose partly written
+word holds an uncorrectable error (that word is left as it was, the rest of the burst
+is written), and a read beat whose word is uncorrectable, which carries zero data. The
+cycle costs of row writes and read beats do not change.
 
-- a word whose eight bytes are all written gets fresh check bits;
-- a word that the burst does not write is written back exactly as read, check bits
-  included, so an error in it is neither corrected nor hidden;
-- a word that is partly written is corrected, merged with the new bytes and given
-  fresh check bits. A corrected error is recorded (``ECC_STATUS.TCM_CE``).
-
-If the partly written word holds an uncorrectable error, that word is left as it was,
-the rest of the row is still written, and the burst's response is SLVERR. The error is
-recorded with the word's address (``ECC_STATUS.TCM_UE``, ``ECC_UE_ADDR``). For example,
-a one-beat write of bytes 2 to 5 of a word with a double-bit error leaves the word
-unchanged and answers SLVERR, and a second beat of the same burst that fills the
-other word of the row is written normally. The costs do not change: a full row takes
-one row write, and any other row a row read, one merge cycle and a row write, each in
-a cycle in which the half is free (see `TCM bank and row conflicts`_).
-
-Read beats are corrected in the read pipeline, with no added cycle. A beat whose word
-holds an uncorrectable error answers SLVERR with zero data, and the error is recorded.
-With ``ECC_CTRL.CHECK`` at 0 nothing is corrected, refused or recorded, and every
-write still gets fresh check bits. A mask in ``ECC_INJECT`` is XORed into the 16
-check bits of the next row that the loader writes (bits 7:0 belong to the lower word
-of the row) and is then cleared. Initialization never takes it.
-
-The TCM is initialized after every reset. Every row of both banks is written with zero
-data and valid check bits, one row a cycle in all four halves at once, so it takes
-``TCM_BANK_BYTES`` / 32 cycles (2,048 with 64 KiB banks, 256 with 8 KiB). Counting the
-first cycle with ``i_rst_n`` high as cycle 0, the rows are written in cycles 0 to
-2,047, ``ECC_STATUS.INIT_BUSY`` reads 1 until then, and the slave first accepts AW and
-AR, and fetch first reads the TCM, in cycle 2,048 (256 with 8 KiB banks).
-
-A write of 1 to ``ECC_CTRL.INIT`` in cycle t starts the same sequence. From cycle t+1
-the slave accepts no AW, W or AR and issues no read beat, and ``INIT_BUSY`` reads 1.
-The rows are written from the first cycle u after t in which no closed row of the
-loader is still waiting for its write, so u = t+1 when the loader is idle, and the
-slave accepts transfers again in cycle u+2,048 (u+256). A row waits from the cycle
-after the beat that closes it until the cycle after its write, and the last row of a
-burst also waits for the previous write response to be accepted, so a master that
-holds BREADY low delays the initialization. Rows written before u are cleared, beats
-of an open row gathered before t+1 are merged into the cleared row afterwards, and
-read beats issued before t+1 return the old data. A write of ``INIT`` while
-``INIT_BUSY`` is 1 has no effect.
+The slave takes no transfer while the TCM is initialized. Counting the first cycle
+with ``i_rst_n`` high as cycle 0, it first accepts AW and AR in cycle 2,048 (256 with
+8 KiB banks), and fetch first reads the TCM in that cycle too. After a write of 1 to
+``ECC_CTRL.INIT`` in cycle t with the loader idle, AW, W and AR are refused from cycle
+t+1 and accepted again from cycle t+2,049 (t+257). The specification's section
+Initialization gives the rules when a row is still waiting for its write.
 
 
 Registers

@@ -1334,19 +1334,33 @@ burst that fall on one row as before, and treats each of the row's two words on 
 * A word with no strobe set is copied with its stored data and check bits, so a latent
   error there stays visible instead of being sealed under new check bits.
 * A word with some strobes set is read, corrected, merged with the new bytes and
-  encoded. If it holds an uncorrectable error, it is left as it is, the burst answers
-  ``SLVERR`` and the error is recorded. The other word of the row is still written.
+  encoded. A corrected error is counted. If the word holds an uncorrectable error, it
+  is left exactly as it was, data and check bits, and the error is recorded with the
+  word's address. The other word of the row is still written, and so are the other
+  rows of the burst, whose single response is ``SLVERR``.
 
-A row with both words set in full is written without a read, and any other row is read,
-merged and written, as before. The loader's cycle costs do not change.
+A row with both words set in full is written without a read in one cycle in which its
+half is free. Any other row takes a read, one merge cycle and a write, the read and the
+write each in a cycle in which its half is free, as before. A row with an error costs
+no extra cycle, so a closed row is still written by the third cycle in which its half
+is free. For example, a one-beat write of bytes 2 to 5 into a word with a single
+flipped bit writes the corrected word with the four new bytes and answers ``OKAY``, and
+the same write into a word with two flipped bits changes nothing in that word and
+answers ``SLVERR``.
 
-Loader reads are corrected in the read pipeline with the same latency. A beat whose word
-is uncorrectable answers ``SLVERR`` with zero data, and a corrected word answers ``OKAY``
-and is counted.
+Loader reads are corrected in the read pipeline with the same latency. Every beat
+decodes the whole word it reads from. A beat whose word is uncorrectable answers
+``SLVERR`` with zero data and is recorded with its word's address, and a beat whose word
+is corrected answers ``OKAY`` with the corrected bytes and is counted once. A burst of
+narrow beats that reads one word with a flipped bit four times counts four corrected
+words.
 
-``ECC_INJECT`` holds a 16-bit mask that is XORed into the check bits of the next row
-that the loader writes, after which the register reads zero. It lets firmware test its
-error handlers.
+``ECC_INJECT`` holds a 16-bit mask that is XORed into the 16 check bits of the next row
+that the loader writes, fresh and copied words alike, after which the register reads
+zero. Bits 7:0 of the mask belong to the lower word of the row. A burst whose beats all
+fall outside the TCM writes no row and does not take the mask, and initialization never
+takes it. The mask lets firmware test its error handlers, for example 0x0001 gives a
+correctable error and 0x0003 an uncorrectable one in the lower word.
 
 Initialization
 --------------
@@ -1358,13 +1372,26 @@ row of all four halves a cycle. With cycle 0 the first cycle with ``i_rst_n`` hi
 rows are written in cycles 0 to R-1, where R is 2,048 with 64 KiB banks and 256 with
 8 KiB banks. ``ECC_STATUS.INIT_BUSY`` is set in those cycles. The loader slave accepts
 no address before cycle R, and no TCM read is made before cycle R, so the first bundle
-after a redirect sampled in cycle t is cut no earlier than cycle R+1.
+after a redirect sampled in cycle t is cut no earlier than cycle R+1. A reset during an
+initialization starts it again from the first row.
 
-A write of 1 to ``ECC_CTRL.INIT`` starts the initialization again. It begins in the
-first cycle in which no loader row operation is pending, and from the write on the
-loader takes no new address. Beats of a burst already accepted complete after it, on the
-zeroed rows. Fetch from the TCM waits while it runs. A write to ``INIT`` while it is
-pending or running is ignored.
+A write of 1 to ``ECC_CTRL.INIT`` in cycle t (its APB access phase) starts the
+initialization again, and ``INIT_BUSY`` is set from cycle t+1. From cycle t+1 the loader
+accepts no AW, W or AR and issues no read beat, correction write-backs and the
+scrubber get no access, and fetch makes no TCM read. The rows are written in R cycles
+from the first cycle u after t in which no loader row is waiting for its write. A row
+waits from the cycle after the beat that closes it until the cycle after its write, and
+the last row of a burst also waits for the previous write response to be accepted, so
+a master that holds BREADY low delays the initialization. ``INIT_BUSY`` clears, and the
+loader accepts transfers again, in cycle u+R. With the loader idle u is t+1, so that is
+cycle t+1+R.
+
+What was in flight when the request came is ordered by these rules. A row closed before
+cycle t+1 is written before the initialization and then cleared. Beats of an open row
+gathered before t+1 are kept, and once the initialization is done the rest of the burst
+is accepted and its rows are merged into the zeroed rows. Read beats issued before t+1
+return the old data, and the rest of the burst is read after the initialization. A write
+to ``INIT`` while ``INIT_BUSY`` is set is ignored.
 
 Fetch path
 ----------
