@@ -242,14 +242,15 @@ module tb_tcm;
     return loc;
   endfunction
 
-  // events and row-write broadcasts as the registers and the correction buffer see them
+  // Events and row-write broadcasts as the registers and the correction buffer see them,
+  // sampled after every driver has set the cycle's inputs.
   ecc_event_t write_events[$];
   ecc_event_t read_events[$];
   int unsigned inject_count = 0;
   ecc_loc_t write_locs[$];
 
   always @(negedge clk) begin
-    #1;
+    #4;
     if (rst_n) begin
       if (event_write.ce != 0 || event_write.ue) write_events.push_back(event_write);
       if (event_read.ce != 0 || event_read.ue) read_events.push_back(event_read);
@@ -1560,6 +1561,50 @@ module tb_tcm;
     settle();
     scrub_valid = 1'b0;
     check_backdoor("after the grant cases");
+
+    // a loader row write held by fetch on one half keeps write-backs off every half, while a
+    // scrub read of another half still goes
+    fetch_fixed_pkt = int'((a - TCM_BASE) >> 4);
+    fetch_fixed_two = 1'b0;
+    fetch_mode = FETCH_FIXED;
+    settle();
+    begin
+      burst_c burst;
+      int unsigned start;
+      burst = new(a + 32'h40, 2, 3, INCR);
+      burst.fill(100);
+      start = writes_done;
+      write_burst(burst);
+      cbuf_valid = 1'b1;
+      cbuf_loc = loc_at(b);
+      cbuf_row = peek(b);
+      scrub_valid = 1'b1;
+      scrub_write = 1'b0;
+      scrub_loc = loc_at(a + TCM_BANK_BYTES);
+      write_locs.delete();
+      repeat (5) begin
+        #1;
+        if (cbuf_grant) fail("write-back granted while a loader row write waits");
+        if (!scrub_grant) fail("scrub read of a free half refused beside a waiting row write");
+        settle();
+      end
+      scrub_valid = 1'b0;
+      fetch_mode = FETCH_OFF;
+      settle();
+      #1;
+      while (!cbuf_grant) begin
+        settle();
+        #1;
+      end
+      if (write_locs.size() != 1 || write_locs[0] != loc_at(a + 32'h40)) begin
+        fail("write-back granted before the waiting loader row write");
+      end
+      settle();
+      cbuf_valid = 1'b0;
+      wait_writes();
+      if (writes_done != start + 1) fail("loader write lost beside a write-back");
+    end
+    check_backdoor("after a write-back behind a loader row write");
 
     // The loader is never delayed by requests on its own halves, which are kept up all the time
     // on rows it does not touch, and they are still served in its free cycles.
