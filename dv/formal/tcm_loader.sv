@@ -1,4 +1,5 @@
-// TCM loader writes: a closed row is written by the third cycle in which fetch leaves its half free
+// TCM loader writes: a closed row is written by the third cycle in which fetch leaves its half free,
+// and correction write-backs and scrub accesses take only free halves
 module tcm_loader
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
@@ -182,8 +183,36 @@ module tcm_loader
     end
   end
 
+  // halves taken by the loader in this cycle, [bank][half]
+  logic [1:0][1:0] loader_use;
+  logic [3:0]      row_writes;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      assign loader_use[bank][half] =
+          (u_dut.op_grant && (u_dut.op_loc_r.bank == 1'(bank)) &&
+           (u_dut.op_loc_r.half == 1'(half))) ||
+          (u_dut.r_grant && (u_dut.r_loc.bank == 1'(bank)) && (u_dut.r_loc.half == 1'(half)));
+    end
+  end
+
+  assign row_writes = u_dut.ram_we;
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
+      // write-backs and scrub accesses take only halves that nothing above them uses
+      if (cbuf_grant) begin
+        assert (!u_dut.fetch_use[i_cbuf_wb_loc.unit][i_cbuf_wb_loc.half]);
+        assert (!loader_use[i_cbuf_wb_loc.unit][i_cbuf_wb_loc.half]);
+      end
+      if (scrub_grant) begin
+        assert (!u_dut.fetch_use[i_scrub_loc.unit][i_scrub_loc.half]);
+        assert (!loader_use[i_scrub_loc.unit][i_scrub_loc.half]);
+        assert (!(cbuf_grant && (i_cbuf_wb_loc.unit == i_scrub_loc.unit) &&
+                  (i_cbuf_wb_loc.half == i_scrub_loc.half)));
+      end
+      // one row write a cycle outside initialization
+      if (!init_busy) assert ((row_writes & (row_writes - 4'd1)) == 4'd0);
       // the row is gone by its third free cycle
       assert (!pending || (free_seen_r <= 2'd2));
       // a write beat waits only for the row before it or for the initialization
