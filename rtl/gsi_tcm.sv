@@ -1,10 +1,11 @@
 // TCM controller with the loader AXI4 slave
-// Each bank is split into an even-packet and an odd-packet half of 128-bit rows with 16 check bits,
-// so fetch reads any two consecutive packets in one cycle, also across the bank boundary. The loader
-// gathers the write beats of a burst that fall on one row. A row with all 16 byte strobes set is
-// written once with fresh check bits, and any other row is read, corrected, merged and written back
-// word by word. Fetch always wins a half, the loader comes next, and correction write-backs and the
-// scrubber take what is left. After every reset and on request all rows are cleared to zero.
+// Each bank is split into an even-packet and an odd-packet half of 128-bit rows with 16 check
+// bits, so fetch reads any two consecutive packets in one cycle, also across the bank boundary.
+// The loader gathers the write beats of a burst that fall on one row. A row with all 16 byte
+// strobes set is written once with fresh check bits, and any other row is read, corrected, merged
+// and written back word by word. Fetch always wins a half, the loader comes next, and correction
+// write-backs and the scrubber take what is left. After every reset and on request all rows are
+// cleared to zero.
 module gsi_tcm
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
@@ -12,62 +13,62 @@ module gsi_tcm
     parameter int unsigned        TCM_BANK_BYTES = 65536,
     parameter logic        [31:0] TCM_BASE       = 32'h0000_0000
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_fetch_en,
-    input  pkt_addr_t                    i_fetch_pkt,
-    input  logic                         i_fetch_two,
-    output packet_t   [             1:0] o_fetch_data,
-    output ecc_row_check_t [1:0] o_fetch_check,
-    input  logic      [AXI_SLV_ID_W-1:0] i_awid,
-    input  logic      [            31:0] i_awaddr,
-    input  logic      [             7:0] i_awlen,
-    input  logic      [             2:0] i_awsize,
-    input  logic      [             1:0] i_awburst,
-    input  logic                         i_awvalid,
-    output logic                         o_awready,
-    input  logic      [            63:0] i_wdata,
-    input  logic      [             7:0] i_wstrb,
-    input  logic                         i_wlast,
-    input  logic                         i_wvalid,
-    output logic                         o_wready,
-    output logic      [AXI_SLV_ID_W-1:0] o_bid,
-    output logic      [             1:0] o_bresp,
-    output logic                         o_bvalid,
-    input  logic                         i_bready,
-    input  logic      [AXI_SLV_ID_W-1:0] i_arid,
-    input  logic      [            31:0] i_araddr,
-    input  logic      [             7:0] i_arlen,
-    input  logic      [             2:0] i_arsize,
-    input  logic      [             1:0] i_arburst,
-    input  logic                         i_arvalid,
-    output logic                         o_arready,
-    output logic      [AXI_SLV_ID_W-1:0] o_rid,
-    output logic      [            63:0] o_rdata,
-    output logic      [             1:0] o_rresp,
-    output logic                         o_rlast,
-    output logic                         o_rvalid,
-    input  logic                         i_rready,
-    input  logic                         i_ecc_check,
-    input  logic                         i_init_start,
-    output logic                         o_init_busy,
-    input  logic                         i_inject_valid,
-    input  ecc_row_check_t               i_inject_mask,
-    output logic                         o_inject_taken,
-    output ecc_event_t                   o_event_write,
-    output ecc_event_t                   o_event_read,
-    input  logic                         i_cbuf_wb_valid,
-    input  ecc_loc_t                     i_cbuf_wb_loc,
-    input  ecc_row_t                     i_cbuf_wb_row,
-    output logic                         o_cbuf_wb_grant,
-    input  logic                         i_scrub_valid,
-    input  logic                         i_scrub_write,
-    input  ecc_loc_t                     i_scrub_loc,
-    input  ecc_row_t                     i_scrub_row,
-    output logic                         o_scrub_grant,
-    output ecc_row_t                     o_scrub_rdata,
-    output logic                         o_write_valid,
-    output ecc_loc_t                     o_write_loc
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_fetch_en,
+    input  pkt_addr_t                         i_fetch_pkt,
+    input  logic                              i_fetch_two,
+    output packet_t        [             1:0] o_fetch_data,
+    output ecc_row_check_t [             1:0] o_fetch_check,
+    input  logic           [AXI_SLV_ID_W-1:0] i_awid,
+    input  logic           [            31:0] i_awaddr,
+    input  logic           [             7:0] i_awlen,
+    input  logic           [             2:0] i_awsize,
+    input  logic           [             1:0] i_awburst,
+    input  logic                              i_awvalid,
+    output logic                              o_awready,
+    input  logic           [            63:0] i_wdata,
+    input  logic           [             7:0] i_wstrb,
+    input  logic                              i_wlast,
+    input  logic                              i_wvalid,
+    output logic                              o_wready,
+    output logic           [AXI_SLV_ID_W-1:0] o_bid,
+    output logic           [             1:0] o_bresp,
+    output logic                              o_bvalid,
+    input  logic                              i_bready,
+    input  logic           [AXI_SLV_ID_W-1:0] i_arid,
+    input  logic           [            31:0] i_araddr,
+    input  logic           [             7:0] i_arlen,
+    input  logic           [             2:0] i_arsize,
+    input  logic           [             1:0] i_arburst,
+    input  logic                              i_arvalid,
+    output logic                              o_arready,
+    output logic           [AXI_SLV_ID_W-1:0] o_rid,
+    output logic           [            63:0] o_rdata,
+    output logic           [             1:0] o_rresp,
+    output logic                              o_rlast,
+    output logic                              o_rvalid,
+    input  logic                              i_rready,
+    input  logic                              i_ecc_check,
+    input  logic                              i_init_start,
+    output logic                              o_init_busy,
+    input  logic                              i_inject_valid,
+    input  ecc_row_check_t                    i_inject_mask,
+    output logic                              o_inject_taken,
+    output ecc_event_t                        o_event_write,
+    output ecc_event_t                        o_event_read,
+    input  logic                              i_cbuf_wb_valid,
+    input  ecc_loc_t                          i_cbuf_wb_loc,
+    input  ecc_row_t                          i_cbuf_wb_row,
+    output logic                              o_cbuf_wb_grant,
+    input  logic                              i_scrub_valid,
+    input  logic                              i_scrub_write,
+    input  ecc_loc_t                          i_scrub_loc,
+    input  ecc_row_t                          i_scrub_row,
+    output logic                              o_scrub_grant,
+    output ecc_row_t                          o_scrub_rdata,
+    output logic                              o_write_valid,
+    output ecc_loc_t                          o_write_loc
 );
   localparam int unsigned BANK_BIT = $clog2(TCM_BANK_BYTES);
   localparam int unsigned TCM_W = BANK_BIT + 1;
@@ -212,14 +213,12 @@ module gsi_tcm
     end
   end
 
-  // initialization
-  // Rows are cleared one a cycle in all four halves at once. A request waits for a pending row
-  // operation, which therefore lands before the clear, and the loader takes no new transfer.
-  logic init_busy_r;
-  logic init_busy_nxt;
-  row_t init_row_r;
-  row_t init_row_nxt;
-  logic init_write;
+  // initialization state
+  logic            init_busy_r;
+  logic            init_busy_nxt;
+  row_t            init_row_r;
+  row_t            init_row_nxt;
+  logic            init_write;
 
   // fetch side
   logic            fetch_odd;
@@ -270,75 +269,75 @@ module gsi_tcm
   end
 
   // write burst
-  burst_t                       wb_r;
-  burst_t                       wb_nxt;
-  logic                         wb_active_r;
-  logic                         wb_active_nxt;
-  logic                         wb_err_r;
-  logic                         wb_err_nxt;
-  logic                         aw_fire;
-  logic                         w_fire;
-  logic                         w_ok;
-  logic                         w_last;
-  logic                         w_row_end;
-  row_mask_t                    beat_mask;
-  packet_t                      beat_data;
+  burst_t                            wb_r;
+  burst_t                            wb_nxt;
+  logic                              wb_active_r;
+  logic                              wb_active_nxt;
+  logic                              wb_err_r;
+  logic                              wb_err_nxt;
+  logic                              aw_fire;
+  logic                              w_fire;
+  logic                              w_ok;
+  logic                              w_last;
+  logic                              w_row_end;
+  row_mask_t                         beat_mask;
+  packet_t                           beat_data;
 
   // row gathering
-  row_mask_t                    gather_mask_r;
-  row_mask_t                    gather_mask_nxt;
-  packet_t                      gather_data_r;
-  packet_t                      gather_data_nxt;
-  row_mask_t                    merged_mask;
-  packet_t                      merged_data;
+  row_mask_t                         gather_mask_r;
+  row_mask_t                         gather_mask_nxt;
+  packet_t                           gather_data_r;
+  packet_t                           gather_data_nxt;
+  row_mask_t                         merged_mask;
+  packet_t                           merged_data;
 
   // row operation
-  logic                         op_valid_r;
-  logic                         op_valid_nxt;
-  op_state_e                    op_state_r;
-  op_state_e                    op_state_nxt;
-  loc_t                         op_loc_r;
-  loc_t                         op_loc_nxt;
-  packet_t                      op_data_r;
-  packet_t                      op_data_nxt;
-  row_mask_t                    op_mask_r;
-  row_mask_t                    op_mask_nxt;
-  logic      [             1:0] op_fresh_r;
-  logic      [             1:0] op_fresh_nxt;
-  ecc_row_check_t               op_check_r;
-  ecc_row_check_t               op_check_nxt;
-  logic                         op_last_r;
-  logic                         op_last_nxt;
-  logic                         op_err_r;
-  logic                         op_err_nxt;
-  logic      [AXI_SLV_ID_W-1:0] op_id_r;
-  logic      [AXI_SLV_ID_W-1:0] op_id_nxt;
-  logic                         op_b_free;
-  logic                         op_wants;
-  logic                         op_write_wants;
-  logic                         op_grant;
-  logic                         op_done;
-  ecc_row_t                     op_rdata;
-  ecc_row_check_t               op_wcheck;
+  logic                              op_valid_r;
+  logic                              op_valid_nxt;
+  op_state_e                         op_state_r;
+  op_state_e                         op_state_nxt;
+  loc_t                              op_loc_r;
+  loc_t                              op_loc_nxt;
+  packet_t                           op_data_r;
+  packet_t                           op_data_nxt;
+  row_mask_t                         op_mask_r;
+  row_mask_t                         op_mask_nxt;
+  logic           [             1:0] op_fresh_r;
+  logic           [             1:0] op_fresh_nxt;
+  ecc_row_check_t                    op_check_r;
+  ecc_row_check_t                    op_check_nxt;
+  logic                              op_last_r;
+  logic                              op_last_nxt;
+  logic                              op_err_r;
+  logic                              op_err_nxt;
+  logic           [AXI_SLV_ID_W-1:0] op_id_r;
+  logic           [AXI_SLV_ID_W-1:0] op_id_nxt;
+  logic                              op_b_free;
+  logic                              op_wants;
+  logic                              op_write_wants;
+  logic                              op_grant;
+  logic                              op_done;
+  ecc_row_t                          op_rdata;
+  ecc_row_check_t                    op_wcheck;
 
   // merge of a read-modify-write, per word
-  ecc_word_t [1:0]              merge_word;
-  logic      [1:0]              merge_partial;
-  logic      [1:0]              merge_keep;
-  logic      [1:0]              merge_ce;
-  logic      [1:0]              merge_ue;
-  logic                         merge_refused;
-  ecc_event_t                   event_write_r;
-  ecc_event_t                   event_write_nxt;
+  ecc_word_t      [             1:0] merge_word;
+  logic           [             1:0] merge_partial;
+  logic           [             1:0] merge_keep;
+  logic           [             1:0] merge_ce;
+  logic           [             1:0] merge_ue;
+  logic                              merge_refused;
+  ecc_event_t                        event_write_r;
+  ecc_event_t                        event_write_nxt;
 
   // write response
-  logic                         bvalid_r;
-  logic                         bvalid_nxt;
-  logic      [AXI_SLV_ID_W-1:0] bid_r;
-  logic      [AXI_SLV_ID_W-1:0] bid_nxt;
-  logic      [             1:0] bresp_r;
-  logic      [             1:0] bresp_nxt;
-  logic                         b_post;
+  logic                              bvalid_r;
+  logic                              bvalid_nxt;
+  logic           [AXI_SLV_ID_W-1:0] bid_r;
+  logic           [AXI_SLV_ID_W-1:0] bid_nxt;
+  logic           [             1:0] bresp_r;
+  logic           [             1:0] bresp_nxt;
+  logic                              b_post;
 
   assign o_awready = i_rst_n && !wb_active_r && !init_busy_r;
   assign aw_fire = i_awvalid && o_awready;
@@ -503,8 +502,8 @@ module gsi_tcm
   always_comb begin
     event_write_nxt = '0;
     if (op_valid_r && (op_state_r == OP_MERGE)) begin
-      event_write_nxt.ce = 2'(merge_ce[0]) + 2'(merge_ce[1]);
-      event_write_nxt.ue = merge_ue != 2'b00;
+      event_write_nxt.ce   = 2'(merge_ce[0]) + 2'(merge_ce[1]);
+      event_write_nxt.ue   = merge_ue != 2'b00;
       event_write_nxt.word = word_of(op_loc_r, !merge_ue[0]);
     end
   end
@@ -531,43 +530,43 @@ module gsi_tcm
   assign o_bresp = bresp_r;
 
   // read burst
-  burst_t                     ra_r;
-  burst_t                     ra_nxt;
-  logic                       ra_active_r;
-  logic                       ra_active_nxt;
-  logic                       ar_fire;
-  logic                       r_ok;
-  loc_t                       r_loc;
-  logic                       r_credit;
-  logic                       r_wants;
-  logic                       r_grant;
-  logic                       r_issue;
+  burst_t                        ra_r;
+  burst_t                        ra_nxt;
+  logic                          ra_active_r;
+  logic                          ra_active_nxt;
+  logic                          ar_fire;
+  logic                          r_ok;
+  loc_t                          r_loc;
+  logic                          r_credit;
+  logic                          r_wants;
+  logic                          r_grant;
+  logic                          r_issue;
 
   // beat in the SRAM read cycle
-  logic                       rq_valid_r;
-  logic                       rq_ok_r;
-  logic                       rq_bank_r;
-  logic                       rq_half_r;
-  logic                       rq_lane_r;
-  logic                       rq_last_r;
-  logic    [AXI_SLV_ID_W-1:0] rq_id_r;
-  logic    [            28:0] rq_word_r;
-  ecc_row_t                   rq_row;
-  logic    [            63:0] rq_raw;
-  ecc_word_t                  rq_decoded;
-  logic                       rq_ce;
-  logic                       rq_ue;
-  ecc_event_t                 event_read_r;
-  ecc_event_t                 event_read_nxt;
+  logic                          rq_valid_r;
+  logic                          rq_ok_r;
+  logic                          rq_bank_r;
+  logic                          rq_half_r;
+  logic                          rq_lane_r;
+  logic                          rq_last_r;
+  logic       [AXI_SLV_ID_W-1:0] rq_id_r;
+  logic       [            28:0] rq_word_r;
+  ecc_row_t                      rq_row;
+  logic       [            63:0] rq_raw;
+  ecc_word_t                     rq_decoded;
+  logic                          rq_ce;
+  logic                          rq_ue;
+  ecc_event_t                    event_read_r;
+  ecc_event_t                    event_read_nxt;
 
   // R beat queue
-  logic    [     R_PTR_W-1:0] r_wptr_r;
-  logic    [     R_PTR_W-1:0] r_rptr_r;
-  logic    [       R_PTR_W:0] r_count_r;
-  logic                       r_push;
-  logic                       r_pop;
-  r_beat_t                    r_push_beat;
-  r_beat_t                    r_head;
+  logic       [     R_PTR_W-1:0] r_wptr_r;
+  logic       [     R_PTR_W-1:0] r_rptr_r;
+  logic       [       R_PTR_W:0] r_count_r;
+  logic                          r_push;
+  logic                          r_pop;
+  r_beat_t                       r_push_beat;
+  r_beat_t                       r_head;
 
   assign o_arready = i_rst_n && !ra_active_r && !init_busy_r;
   assign ar_fire = i_arvalid && o_arready;
@@ -659,6 +658,8 @@ module gsi_tcm
   assign o_rlast = r_head.last;
 
   // initialization
+  // Rows are cleared one a cycle in all four halves at once. A request waits for a pending row
+  // operation, which therefore lands before the clear, and the loader takes no new transfer.
   assign init_write = i_rst_n && init_busy_r && !op_valid_r;
   assign o_init_busy = init_busy_r;
 
@@ -679,21 +680,21 @@ module gsi_tcm
   // correction write-back and scrubber
   // Both take a half only when fetch and the loader leave it free. Their grants depend on the
   // late fetch enable, so the write data and the loader's claims come from registered requests.
-  loc_t     cbuf_loc;
-  loc_t     scrub_loc;
-  logic     cbuf_ok;
-  logic     scrub_ok;
-  logic     scrub_bank_r;
-  logic     scrub_half_r;
+  loc_t            cbuf_loc;
+  loc_t            scrub_loc;
+  logic            cbuf_ok;
+  logic            scrub_ok;
+  logic            scrub_bank_r;
+  logic            scrub_half_r;
   logic [1:0][1:0] loader_claim;
   logic [1:0][1:0] cbuf_claim;
 
-  assign cbuf_loc.bank = i_cbuf_wb_loc.unit;
-  assign cbuf_loc.half = i_cbuf_wb_loc.half;
-  assign cbuf_loc.row = i_cbuf_wb_loc.row[ROW_W-1:0];
+  assign cbuf_loc.bank  = i_cbuf_wb_loc.unit;
+  assign cbuf_loc.half  = i_cbuf_wb_loc.half;
+  assign cbuf_loc.row   = i_cbuf_wb_loc.row[ROW_W-1:0];
   assign scrub_loc.bank = i_scrub_loc.unit;
   assign scrub_loc.half = i_scrub_loc.half;
-  assign scrub_loc.row = i_scrub_loc.row[ROW_W-1:0];
+  assign scrub_loc.row  = i_scrub_loc.row[ROW_W-1:0];
 
   // Both requesters address the TCM only, and rows past the bank size are checked below.
   logic unused_loc;
@@ -923,8 +924,11 @@ module gsi_tcm
   a_merge_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (op_valid_r && (op_state_r == OP_MERGE)) |->
-      (!merge_word[0].ce || (merge_word[0].check == ecc_encode(merge_word[0].data))) &&
-      (!merge_word[1].ce || (merge_word[1].check == ecc_encode(merge_word[1].data))))
+      (!merge_word[0].ce || (merge_word[0].check == ecc_encode(
+      merge_word[0].data
+  ))) && (!merge_word[1].ce || (merge_word[1].check == ecc_encode(
+      merge_word[1].data
+  ))))
   else $error("gsi_tcm: corrected word whose check bits are not fresh");
   a_r_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_count_r <= (R_PTR_W + 1)'(R_DEPTH))

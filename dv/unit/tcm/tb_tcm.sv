@@ -20,123 +20,123 @@ module tb_tcm;
   localparam logic [1:0] SLVERR = 2'b10;
 
   // DUT ports
-  logic                         clk = 1'b0;
-  logic                         rst_n = 1'b0;
-  logic                         fetch_en = 1'b0;
-  pkt_addr_t                    fetch_pkt = '0;
-  logic                         fetch_two = 1'b0;
-  packet_t   [             1:0] fetch_data;
-  logic      [AXI_SLV_ID_W-1:0] awid = '0;
-  logic      [            31:0] awaddr = '0;
-  logic      [             7:0] awlen = '0;
-  logic      [             2:0] awsize = '0;
-  logic      [             1:0] awburst = '0;
-  logic                         awvalid = 1'b0;
-  logic                         awready;
-  logic      [            63:0] wdata = '0;
-  logic      [             7:0] wstrb = '0;
-  logic                         wlast = 1'b0;
-  logic                         wvalid = 1'b0;
-  logic                         wready;
-  logic      [AXI_SLV_ID_W-1:0] bid;
-  logic      [             1:0] bresp;
-  logic                         bvalid;
-  logic                         bready = 1'b0;
-  logic      [AXI_SLV_ID_W-1:0] arid = '0;
-  logic      [            31:0] araddr = '0;
-  logic      [             7:0] arlen = '0;
-  logic      [             2:0] arsize = '0;
-  logic      [             1:0] arburst = '0;
-  logic                         arvalid = 1'b0;
-  logic                         arready;
-  logic      [AXI_SLV_ID_W-1:0] rid;
-  logic      [            63:0] rdata;
-  logic      [             1:0] rresp;
-  logic                         rlast;
-  logic                         rvalid;
-  logic                         rready = 1'b0;
-  ecc_row_check_t [1:0]         fetch_check;
-  logic                         ecc_check = 1'b1;
-  logic                         init_start = 1'b0;
-  logic                         init_busy;
-  logic                         inject_valid = 1'b0;
-  ecc_row_check_t               inject_mask = '0;
-  logic                         inject_taken;
-  ecc_event_t                   event_write;
-  ecc_event_t                   event_read;
-  logic                         cbuf_valid = 1'b0;
-  ecc_loc_t                     cbuf_loc = '0;
-  ecc_row_t                     cbuf_row = '0;
-  logic                         cbuf_grant;
-  logic                         scrub_valid = 1'b0;
-  logic                         scrub_write = 1'b0;
-  ecc_loc_t                     scrub_loc = '0;
-  ecc_row_t                     scrub_row = '0;
-  logic                         scrub_grant;
-  ecc_row_t                     scrub_rdata;
-  logic                         write_valid;
-  ecc_loc_t                     write_loc;
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b0;
+  logic                              fetch_en = 1'b0;
+  pkt_addr_t                         fetch_pkt = '0;
+  logic                              fetch_two = 1'b0;
+  packet_t        [             1:0] fetch_data;
+  logic           [AXI_SLV_ID_W-1:0] awid = '0;
+  logic           [            31:0] awaddr = '0;
+  logic           [             7:0] awlen = '0;
+  logic           [             2:0] awsize = '0;
+  logic           [             1:0] awburst = '0;
+  logic                              awvalid = 1'b0;
+  logic                              awready;
+  logic           [            63:0] wdata = '0;
+  logic           [             7:0] wstrb = '0;
+  logic                              wlast = 1'b0;
+  logic                              wvalid = 1'b0;
+  logic                              wready;
+  logic           [AXI_SLV_ID_W-1:0] bid;
+  logic           [             1:0] bresp;
+  logic                              bvalid;
+  logic                              bready = 1'b0;
+  logic           [AXI_SLV_ID_W-1:0] arid = '0;
+  logic           [            31:0] araddr = '0;
+  logic           [             7:0] arlen = '0;
+  logic           [             2:0] arsize = '0;
+  logic           [             1:0] arburst = '0;
+  logic                              arvalid = 1'b0;
+  logic                              arready;
+  logic           [AXI_SLV_ID_W-1:0] rid;
+  logic           [            63:0] rdata;
+  logic           [             1:0] rresp;
+  logic                              rlast;
+  logic                              rvalid;
+  logic                              rready = 1'b0;
+  ecc_row_check_t [             1:0] fetch_check;
+  logic                              ecc_check = 1'b1;
+  logic                              init_start = 1'b0;
+  logic                              init_busy;
+  logic                              inject_valid = 1'b0;
+  ecc_row_check_t                    inject_mask = '0;
+  logic                              inject_taken;
+  ecc_event_t                        event_write;
+  ecc_event_t                        event_read;
+  logic                              cbuf_valid = 1'b0;
+  ecc_loc_t                          cbuf_loc = '0;
+  ecc_row_t                          cbuf_row = '0;
+  logic                              cbuf_grant;
+  logic                              scrub_valid = 1'b0;
+  logic                              scrub_write = 1'b0;
+  ecc_loc_t                          scrub_loc = '0;
+  ecc_row_t                          scrub_row = '0;
+  logic                              scrub_grant;
+  ecc_row_t                          scrub_rdata;
+  logic                              write_valid;
+  ecc_loc_t                          write_loc;
 
   gsi_tcm #(
       .TCM_BANK_BYTES(TCM_BANK_BYTES),
       .TCM_BASE      (TCM_BASE)
   ) u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_fetch_en  (fetch_en),
-      .i_fetch_pkt (fetch_pkt),
-      .i_fetch_two (fetch_two),
-      .o_fetch_data(fetch_data),
-      .i_awid      (awid),
-      .i_awaddr    (awaddr),
-      .i_awlen     (awlen),
-      .i_awsize    (awsize),
-      .i_awburst   (awburst),
-      .i_awvalid   (awvalid),
-      .o_awready   (awready),
-      .i_wdata     (wdata),
-      .i_wstrb     (wstrb),
-      .i_wlast     (wlast),
-      .i_wvalid    (wvalid),
-      .o_wready    (wready),
-      .o_bid       (bid),
-      .o_bresp     (bresp),
-      .o_bvalid    (bvalid),
-      .i_bready    (bready),
-      .i_arid      (arid),
-      .i_araddr    (araddr),
-      .i_arlen     (arlen),
-      .i_arsize    (arsize),
-      .i_arburst   (arburst),
-      .i_arvalid   (arvalid),
-      .o_arready   (arready),
-      .o_rid       (rid),
-      .o_rdata     (rdata),
-      .o_rresp     (rresp),
-      .o_rlast     (rlast),
-      .o_rvalid    (rvalid),
-      .i_rready    (rready),
-      .o_fetch_check(fetch_check),
-      .i_ecc_check (ecc_check),
-      .i_init_start(init_start),
-      .o_init_busy (init_busy),
-      .i_inject_valid(inject_valid),
-      .i_inject_mask(inject_mask),
-      .o_inject_taken(inject_taken),
-      .o_event_write(event_write),
-      .o_event_read(event_read),
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_fetch_en     (fetch_en),
+      .i_fetch_pkt    (fetch_pkt),
+      .i_fetch_two    (fetch_two),
+      .o_fetch_data   (fetch_data),
+      .i_awid         (awid),
+      .i_awaddr       (awaddr),
+      .i_awlen        (awlen),
+      .i_awsize       (awsize),
+      .i_awburst      (awburst),
+      .i_awvalid      (awvalid),
+      .o_awready      (awready),
+      .i_wdata        (wdata),
+      .i_wstrb        (wstrb),
+      .i_wlast        (wlast),
+      .i_wvalid       (wvalid),
+      .o_wready       (wready),
+      .o_bid          (bid),
+      .o_bresp        (bresp),
+      .o_bvalid       (bvalid),
+      .i_bready       (bready),
+      .i_arid         (arid),
+      .i_araddr       (araddr),
+      .i_arlen        (arlen),
+      .i_arsize       (arsize),
+      .i_arburst      (arburst),
+      .i_arvalid      (arvalid),
+      .o_arready      (arready),
+      .o_rid          (rid),
+      .o_rdata        (rdata),
+      .o_rresp        (rresp),
+      .o_rlast        (rlast),
+      .o_rvalid       (rvalid),
+      .i_rready       (rready),
+      .o_fetch_check  (fetch_check),
+      .i_ecc_check    (ecc_check),
+      .i_init_start   (init_start),
+      .o_init_busy    (init_busy),
+      .i_inject_valid (inject_valid),
+      .i_inject_mask  (inject_mask),
+      .o_inject_taken (inject_taken),
+      .o_event_write  (event_write),
+      .o_event_read   (event_read),
       .i_cbuf_wb_valid(cbuf_valid),
-      .i_cbuf_wb_loc(cbuf_loc),
-      .i_cbuf_wb_row(cbuf_row),
+      .i_cbuf_wb_loc  (cbuf_loc),
+      .i_cbuf_wb_row  (cbuf_row),
       .o_cbuf_wb_grant(cbuf_grant),
-      .i_scrub_valid(scrub_valid),
-      .i_scrub_write(scrub_write),
-      .i_scrub_loc(scrub_loc),
-      .i_scrub_row(scrub_row),
-      .o_scrub_grant(scrub_grant),
-      .o_scrub_rdata(scrub_rdata),
-      .o_write_valid(write_valid),
-      .o_write_loc (write_loc)
+      .i_scrub_valid  (scrub_valid),
+      .i_scrub_write  (scrub_write),
+      .i_scrub_loc    (scrub_loc),
+      .i_scrub_row    (scrub_row),
+      .o_scrub_grant  (scrub_grant),
+      .o_scrub_rdata  (scrub_rdata),
+      .o_write_valid  (write_valid),
+      .o_write_loc    (write_loc)
   );
 
   always #5 clk = ~clk;
@@ -200,7 +200,9 @@ module tb_tcm;
   function automatic ecc_row_t peek(logic [31:0] addr);
     int row;
     row = row_of(addr);
-    case (half_of(addr))
+    case (half_of(
+        addr
+    ))
       0: return u_dut.g_bank[0].g_half[0].u_ram.g_model.mem[row];
       1: return u_dut.g_bank[0].g_half[1].u_ram.g_model.mem[row];
       2: return u_dut.g_bank[1].g_half[0].u_ram.g_model.mem[row];
@@ -211,7 +213,9 @@ module tb_tcm;
   function automatic void poke(logic [31:0] addr, ecc_row_t value);
     int row;
     row = row_of(addr);
-    case (half_of(addr))
+    case (half_of(
+        addr
+    ))
       0: u_dut.g_bank[0].g_half[0].u_ram.g_model.mem[row] = value;
       1: u_dut.g_bank[0].g_half[1].u_ram.g_model.mem[row] = value;
       2: u_dut.g_bank[1].g_half[0].u_ram.g_model.mem[row] = value;
@@ -225,10 +229,10 @@ module tb_tcm;
     row = peek(addr);
     if (addr[3]) begin
       row.data[127:64] ^= data_mask;
-      row.check[15:8]  ^= check_mask;
+      row.check[15:8] ^= check_mask;
     end else begin
-      row.data[63:0]  ^= data_mask;
-      row.check[7:0]  ^= check_mask;
+      row.data[63:0] ^= data_mask;
+      row.check[7:0] ^= check_mask;
     end
     poke(addr, row);
   endfunction
@@ -236,9 +240,9 @@ module tb_tcm;
   function automatic ecc_loc_t loc_at(logic [31:0] addr);
     ecc_loc_t loc;
     loc.cache = 1'b0;
-    loc.unit = 1'((addr - TCM_BASE) / TCM_BANK_BYTES);
-    loc.half = addr[4];
-    loc.row = 11'(row_of(addr));
+    loc.unit  = 1'((addr - TCM_BASE) / TCM_BANK_BYTES);
+    loc.half  = addr[4];
+    loc.row   = 11'(row_of(addr));
     return loc;
   endfunction
 
@@ -271,17 +275,17 @@ module tb_tcm;
   // one burst as the master sees it, with addresses from the protocol's own formulas
   class burst_c;
     logic [AXI_SLV_ID_W-1:0] id;
-    logic [            31:0] addr;
-    int                      beats;
-    int                      size;
-    logic [             1:0] kind;
-    logic [            31:0] beat_addr[$];
-    logic [            63:0] data     [$];
-    logic [             7:0] strb     [$];
-    bit                      bad;
-    bit                      any_out;
-    bit                      refused  [logic [31:0]];  // words left as they were
-    bit                      ue_beat  [int];           // read beats answered with SLVERR
+    logic [31:0] addr;
+    int beats;
+    int size;
+    logic [1:0] kind;
+    logic [31:0] beat_addr[$];
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+    bit bad;
+    bit any_out;
+    bit refused[logic [31:0]];  // words left as they were
+    bit ue_beat[int];  // read beats answered with SLVERR
 
     function new(logic [31:0] start, int count, int beat_size, logic [1:0] burst_kind);
       int bytes;
@@ -585,8 +589,8 @@ module tb_tcm;
           bytes[8*i+:8] = expect_byte[16*lane+i];
         end
         if (all_known && fetch_check[lane] !== {encode(bytes[127:64]), encode(bytes[63:0])}) begin
-          fail($sformatf("fetch packet %0d lane %0d: check bits %h", expect_pkt, lane,
-                         fetch_check[lane]));
+          fail($sformatf(
+               "fetch packet %0d lane %0d: check bits %h", expect_pkt, lane, fetch_check[lane]));
         end
       end
       for (int i = 0; i < (expect_two ? 32 : 16); i++) begin
@@ -781,8 +785,8 @@ module tb_tcm;
       write_burst(write);
       read_burst(read);
       for (int k = 0; k <= int'(ROWS); k++) begin
-        if (init_busy !== (k < int'(ROWS))) fail($sformatf("init busy %b %0d cycles after reset",
-                                                           init_busy, k));
+        if (init_busy !== (k < int'(ROWS)))
+          fail($sformatf("init busy %b %0d cycles after reset", init_busy, k));
         settle();
       end
     join
@@ -1126,14 +1130,14 @@ module tb_tcm;
     for (int i = 0; i < 8; i++) model[int'(addr-TCM_BASE)+i] ^= data_mask[8*i+:8];
   endfunction
 
-  task automatic expect_event(string what, ecc_event_t seen[$], int ce, bit ue,
-                              logic [31:0] addr);
+  task automatic expect_event(string what, ecc_event_t seen[$], int ce, bit ue, logic [31:0] addr);
     if (seen.size() != 1) begin
       fail($sformatf("%s: %0d events", what, seen.size()));
     end else if (seen[0].ce != 2'(ce) || seen[0].ue != ue || seen[0].cache || seen[0].scrub ||
                  (ue && seen[0].word != addr[31:3])) begin
-      fail($sformatf("%s: event ce %0d ue %0d word %h", what, seen[0].ce, seen[0].ue,
-                     {seen[0].word, 3'b000}));
+      fail($sformatf(
+           "%s: event ce %0d ue %0d word %h", what, seen[0].ce, seen[0].ue, {seen[0].word, 3'b000}
+           ));
     end
   endtask
 
@@ -1175,7 +1179,8 @@ module tb_tcm;
     wait_writes();
     settle();
     written = peek(row_addr);
-    if (written.data[127:64] !== stored.data[127:64] || written.check[15:8] !== stored.check[15:8]) begin
+    if (written.data[127:64] !== stored.data[127:64] ||
+        written.check[15:8] !== stored.check[15:8]) begin
       fail("untouched word not copied as stored");
     end
     if (write_events.size() != 0) fail("event for a merge without an error in its word");
@@ -1315,7 +1320,8 @@ module tb_tcm;
     read_burst(burst);
     wait_reads();
     settle();
-    if (read_events.size() != 2) fail($sformatf("%0d events on injected words", read_events.size()));
+    if (read_events.size() != 2)
+      fail($sformatf("%0d events on injected words", read_events.size()));
 
     // a two-bit mask makes the word uncorrectable
     inject_mask  = 16'h0300;
@@ -1395,8 +1401,11 @@ module tb_tcm;
     for (int i = 0; i < 16; i++) model[32'h1500+i] = 8'hFF;
     wait_writes();
     if (end_cycle != response_cycle + ROWS || aw_cycle != end_cycle) begin
-      fail($sformatf("initialization ended %0d cycles after the last row, AW %0d after",
-                     end_cycle - response_cycle, aw_cycle - response_cycle));
+      fail($sformatf(
+           "initialization ended %0d cycles after the last row, AW %0d after",
+           end_cycle - response_cycle,
+           aw_cycle - response_cycle
+           ));
     end
     check_backdoor("after initialization on request");
     poke(TCM_BASE + 32'h1500, '0);
@@ -1467,11 +1476,11 @@ module tb_tcm;
 
     // write-back alone, granted at once and not broadcast
     write_locs.delete();
-    row.data = {$urandom, $urandom, $urandom, $urandom};
-    row.check = {encode(row.data[127:64]), encode(row.data[63:0])};
+    row.data   = {$urandom, $urandom, $urandom, $urandom};
+    row.check  = {encode(row.data[127:64]), encode(row.data[63:0])};
     cbuf_valid = 1'b1;
-    cbuf_loc = loc_at(a);
-    cbuf_row = row;
+    cbuf_loc   = loc_at(a);
+    cbuf_row   = row;
     #1;
     if (!cbuf_grant) fail("write-back not granted on an idle TCM");
     settle();
@@ -1484,7 +1493,7 @@ module tb_tcm;
     flip(b, 64'h1 << 33, 8'h00);
     scrub_valid = 1'b1;
     scrub_write = 1'b0;
-    scrub_loc = loc_at(b);
+    scrub_loc   = loc_at(b);
     #1;
     if (!scrub_grant) fail("scrub read not granted on an idle TCM");
     settle();
@@ -1525,7 +1534,7 @@ module tb_tcm;
     scrub_valid = 1'b0;
     fetch_fixed_pkt = int'((b - TCM_BASE) >> 4);
     repeat (2) settle();
-    cbuf_valid = 1'b1;
+    cbuf_valid  = 1'b1;
     scrub_valid = 1'b1;
     #1;
     if (!cbuf_grant) fail("write-back not granted beside fetch of the other half");
@@ -1536,7 +1545,7 @@ module tb_tcm;
     if (!scrub_grant) fail("scrub not granted after the write-back");
     settle();
     scrub_valid = 1'b0;
-    fetch_mode = FETCH_OFF;
+    fetch_mode  = FETCH_OFF;
     settle();
 
     // a scrub read beside a write-back of the other half goes in the same cycle, a scrub write
@@ -1551,7 +1560,7 @@ module tb_tcm;
     if (!cbuf_grant || !scrub_grant) fail("scrub read and write-back of two halves not together");
     settle();
     scrub_write = 1'b1;
-    scrub_row = peek(b);
+    scrub_row   = peek(b);
     #1;
     if (!cbuf_grant || scrub_grant) fail("scrub write granted beside a write-back");
     settle();
@@ -1589,7 +1598,7 @@ module tb_tcm;
         settle();
       end
       scrub_valid = 1'b0;
-      fetch_mode = FETCH_OFF;
+      fetch_mode  = FETCH_OFF;
       settle();
       #1;
       while (!cbuf_grant) begin
@@ -1651,12 +1660,12 @@ module tb_tcm;
       cbuf_valid  = 1'b0;
       scrub_valid = 1'b0;
       if (busy != quiet) begin
-        fail($sformatf("loader pass %0d took %0d cycles beside maintenance, %0d without", pass,
-                       busy, quiet));
+        fail($sformatf(
+             "loader pass %0d took %0d cycles beside maintenance, %0d without", pass, busy, quiet));
       end
       if (cbuf_grants == 0 || scrub_grants == 0) begin
-        fail($sformatf("pass %0d: %0d write-backs, %0d scrubs granted", pass, cbuf_grants,
-                       scrub_grants));
+        fail($sformatf(
+             "pass %0d: %0d write-backs, %0d scrubs granted", pass, cbuf_grants, scrub_grants));
       end
     end
     check_backdoor("after maintenance beside the loader");
