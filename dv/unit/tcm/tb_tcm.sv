@@ -773,9 +773,13 @@ module tb_tcm;
     burst_c write;
     burst_c read;
     int unsigned release_cycle;
-    $display("tb_tcm: reset, and an access in the first cycle after it");
+    $display("tb_tcm: reset, initialization, and partial writes in the first cycle after it");
+    // Partial strobes into rows that held random contents before the reset: every row is
+    // merged, so none may be refused.
     write = new(TCM_BASE + 32'h40, 4, 3, INCR);
     write.fill(100);
+    write.strb[0] = 8'h5A;
+    write.strb[3] = 8'h0F;
     read = new(TCM_BASE + 32'h800, 4, 3, INCR);
     awvalid = 1'b1;
     arvalid = 1'b1;
