@@ -13,5 +13,6 @@
 ../tb/tb_top.sv
 gls_sram.sv
 fakeram_256x128.sv
+fakeram7_256x32.sv
 fakeram7_64x256.sv
 tb_gls_reset.sv
