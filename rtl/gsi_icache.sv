@@ -7,48 +7,77 @@
 // clean lines one at a time.
 module gsi_icache
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic        [          1:0]                 i_lookup,
-    input  pkt_addr_t                                   i_lookup_pkt,
-    input  pkt_addr_t                                   i_lookup_next,
-    input  pkt_attr_t   [          1:0]                 i_lookup_attr,
-    input  parcel_idx_t [          1:0]                 i_lookup_entry,
-    input  logic        [          1:0]                 i_lookup_drop,
-    input  logic                                        i_restart,
-    input  region_cfg_t [  REGIONS-1:0]                 i_region_cfg,
-    input  logic        [KEY_SLOTS-1:0]                 i_key_loaded,
-    output logic                                        o_lookup_ok,
-    output packet_t     [          1:0]                 o_l_data,
-    output logic        [          1:0][           1:0] o_l_beat_valid,
-    output fault_e      [          1:0][           1:0] o_l_beat_fault,
-    output xid_t        [          1:0]                 o_l_id,
-    output logic        [          1:0]                 o_l_defer,
-    output logic        [          1:0]                 o_defer_done,
-    output xid_t        [          1:0]                 o_defer_id,
-    output beat_t       [   XREADS-1:0][LINE_BEATS-1:0] o_fwd_data,
-    output logic        [   XREADS-1:0][LINE_BEATS-1:0] o_fwd_valid,
-    output fault_e      [   XREADS-1:0][LINE_BEATS-1:0] o_fwd_fault,
-    input  logic                                        i_pf_valid,
-    input  xread_t                                      i_pf,
-    output logic                                        o_pf_done,
-    input  logic        [  IC_WAYS-1:0]                 i_lock,
-    input  logic                                        i_inv_valid,
-    input  cache_inv_t                                  i_inv,
-    output logic                                        o_inv_busy,
-    input  logic        [KEY_SLOTS-1:0]                 i_zeroize,
-    output logic        [   XREADS-1:0]                 o_req_valid,
-    output xread_t      [   XREADS-1:0]                 o_req,
-    input  logic        [   XREADS-1:0]                 i_req_issued,
-    input  logic        [   XREADS-1:0]                 i_read_free,
-    input  logic        [   XREADS-1:0]                 i_req_held,
-    output logic        [   XREADS-1:0]                 o_beat_hold,
-    input  logic                                        i_pf_stop,
-    input  logic                                        i_beat_valid,
-    input  xbeat_t                                      i_beat,
-    input  logic                                        i_run,
-    output logic                                        o_demand_waiting
+    input  logic                                                         i_clk,
+    input  logic                                                         i_rst_n,
+    input  logic           [          1:0]                               i_lookup,
+    input  pkt_addr_t                                                    i_lookup_pkt,
+    input  pkt_addr_t                                                    i_lookup_next,
+    input  pkt_attr_t      [          1:0]                               i_lookup_attr,
+    input  parcel_idx_t    [          1:0]                               i_lookup_entry,
+    input  logic           [          1:0]                               i_lookup_drop,
+    input  logic                                                         i_restart,
+    input  region_cfg_t    [  REGIONS-1:0]                               i_region_cfg,
+    input  logic           [KEY_SLOTS-1:0]                               i_key_loaded,
+    output logic                                                         o_lookup_ok,
+    output packet_t        [          1:0]                               o_l_data,
+    output logic           [          1:0][           1:0]               o_l_beat_valid,
+    output fault_e         [          1:0][           1:0]               o_l_beat_fault,
+    output xid_t           [          1:0]                               o_l_id,
+    output logic           [          1:0]                               o_l_defer,
+    output logic           [          1:0]                               o_defer_done,
+    output xid_t           [          1:0]                               o_defer_id,
+    output beat_t          [   XREADS-1:0][LINE_BEATS-1:0]               o_fwd_data,
+    output logic           [   XREADS-1:0][LINE_BEATS-1:0]               o_fwd_valid,
+    output fault_e         [   XREADS-1:0][LINE_BEATS-1:0]               o_fwd_fault,
+    input  logic                                                         i_pf_valid,
+    input  xread_t                                                       i_pf,
+    output logic                                                         o_pf_done,
+    input  logic           [  IC_WAYS-1:0]                               i_lock,
+    input  logic                                                         i_inv_valid,
+    input  cache_inv_t                                                   i_inv,
+    output logic                                                         o_inv_busy,
+    input  logic           [KEY_SLOTS-1:0]                               i_zeroize,
+    output logic           [   XREADS-1:0]                               o_req_valid,
+    output xread_t         [   XREADS-1:0]                               o_req,
+    input  logic           [   XREADS-1:0]                               i_req_issued,
+    input  logic           [   XREADS-1:0]                               i_read_free,
+    input  logic           [   XREADS-1:0]                               i_req_held,
+    output logic           [   XREADS-1:0]                               o_beat_hold,
+    input  logic                                                         i_pf_stop,
+    input  logic                                                         i_beat_valid,
+    input  xbeat_t                                                       i_beat,
+    input  logic                                                         i_run,
+    output logic                                                         o_demand_waiting,
+    output ecc_row_check_t [          1:0]                               o_l_check,
+    output logic           [          1:0]                               o_l_macro,
+    output logic           [          1:0]                               o_l_way,
+    input  logic                                                         i_fetch_inv_valid,
+    input  logic                                                         i_fetch_inv_way,
+    input  logic           [ IC_SET_W-1:0]                               i_fetch_inv_set,
+    input  logic                                                         i_scrub_inv_valid,
+    input  logic                                                         i_scrub_inv_way,
+    input  logic           [ IC_SET_W-1:0]                               i_scrub_inv_set,
+    input  logic                                                         i_cbuf_wb_valid,
+    input  ecc_loc_t                                                     i_cbuf_wb_loc,
+    input  ecc_row_t                                                     i_cbuf_wb_row,
+    output logic                                                         o_cbuf_wb_grant,
+    input  logic                                                         i_scrub_valid,
+    input  logic                                                         i_scrub_write,
+    input  ecc_loc_t                                                     i_scrub_loc,
+    input  ecc_row_t                                                     i_scrub_row,
+    output logic                                                         o_scrub_grant,
+    output ecc_row_t                                                     o_scrub_rdata,
+    input  logic           [ IC_SET_W-1:0]                               i_scrub_set,
+    output logic           [  IC_WAYS-1:0]                               o_scrub_line_valid,
+    output line_addr_t     [  IC_WAYS-1:0]                               o_scrub_line_addr,
+    output logic           [  IC_WAYS-1:0][           1:0]               o_write_en,
+    output logic           [  IC_WAYS-1:0][           1:0][IC_SET_W-1:0] o_write_set,
+    output logic           [          2:0]                               o_clear_valid,
+    output logic           [          2:0]                               o_clear_way,
+    output logic           [          2:0][  IC_SET_W-1:0]               o_clear_set,
+    output logic                                                         o_clear_all
 );
 
   typedef enum logic [1:0] {
@@ -133,13 +162,14 @@ module gsi_icache
   logic                                      wr_abort;
   logic                                      wr_install;
   line_addr_t                                wr_line;
-  packet_t    [ IC_WAYS-1:0][           1:0] ram_rdata;
+  ecc_row_t   [ IC_WAYS-1:0][           1:0] ram_rdata;
 
   // lane results held for L
   lane_kind_e [         1:0]                 l_kind_r;
   logic       [         1:0]                 l_defer_r;
   logic       [         1:0]                 l_next_r;
   logic       [         1:0]                 l_way_r;
+  logic       [         1:0]                 l_macro_r;
   logic       [         1:0]                 l_half_r;
   fault_e     [         1:0]                 l_fault_r;
   xid_t       [         1:0]                 l_id_r;
@@ -173,6 +203,7 @@ module gsi_icache
       .i_nx_free          (nx_free),
       .i_nx_read          (nx_read_r),
       .i_wr_start         (wr_start),
+      .i_wr_start_id      (wr_start_id),
       .i_wr_start_set     (start_set),
       .i_wr_install       (wr_install),
       .i_wr_line          (wr_line),
@@ -199,7 +230,17 @@ module gsi_icache
       .o_defer_killed_now (defer_killed_now),
       .o_pf_alloc         (pf_alloc),
       .o_pf_next          (pf_next),
-      .o_pf_id            (pf_id)
+      .o_pf_id            (pf_id),
+      .i_ecc_inv_valid    ({i_scrub_inv_valid, i_fetch_inv_valid}),
+      .i_ecc_inv_way      ({i_scrub_inv_way, i_fetch_inv_way}),
+      .i_ecc_inv_set      ({i_scrub_inv_set, i_fetch_inv_set}),
+      .i_query_set        (i_scrub_set),
+      .o_query_valid      (o_scrub_line_valid),
+      .o_query_line       (o_scrub_line_addr),
+      .o_clear_valid      (o_clear_valid),
+      .o_clear_way        (o_clear_way),
+      .o_clear_set        (o_clear_set),
+      .o_clear_all        (o_clear_all)
   );
 
   gsi_icache_fill u_fill (
@@ -270,30 +311,42 @@ module gsi_icache
   assign o_fwd_fault = fwd_fault;
 
   gsi_icache_writer u_writer (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_lookup      (i_lookup),
-      .i_lookup_half (i_lookup_pkt[0]),
-      .i_lane_line   (lane_line),
-      .i_fb_busy     (fb_busy_r),
-      .i_fb_full     (fb_full),
-      .i_fb_clean    (fb_clean),
-      .i_fb_cover_now(fb_cover_now),
-      .i_fb_kill_now (fb_kill_now),
-      .i_fb_read     (fb_read_r),
-      .i_fb_data     (fb_data_r),
-      .i_victim_ok   (victim_ok),
-      .i_victim_way  (victim_way),
-      .o_wr_active   (wr_active_r),
-      .o_wr_id       (wr_id_r),
-      .o_wr_way      (wr_way_r),
-      .o_wr_start    (wr_start),
-      .o_wr_start_id (wr_start_id),
-      .o_wr_start_set(start_set),
-      .o_wr_abort    (wr_abort),
-      .o_wr_install  (wr_install),
-      .o_wr_line     (wr_line),
-      .o_ram_rdata   (ram_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lookup       (i_lookup),
+      .i_lookup_half  (i_lookup_pkt[0]),
+      .i_lane_line    (lane_line),
+      .i_fb_busy      (fb_busy_r),
+      .i_fb_full      (fb_full),
+      .i_fb_clean     (fb_clean),
+      .i_fb_cover_now (fb_cover_now),
+      .i_fb_kill_now  (fb_kill_now),
+      .i_fb_read      (fb_read_r),
+      .i_fb_data      (fb_data_r),
+      .i_victim_ok    (victim_ok),
+      .i_victim_way   (victim_way),
+      .o_wr_active    (wr_active_r),
+      .o_wr_id        (wr_id_r),
+      .o_wr_way       (wr_way_r),
+      .o_wr_start     (wr_start),
+      .o_wr_start_id  (wr_start_id),
+      .o_wr_start_set (start_set),
+      .o_wr_abort     (wr_abort),
+      .o_wr_install   (wr_install),
+      .o_wr_line      (wr_line),
+      .o_ram_rdata    (ram_rdata),
+      .i_cbuf_wb_valid(i_cbuf_wb_valid),
+      .i_cbuf_wb_loc  (i_cbuf_wb_loc),
+      .i_cbuf_wb_row  (i_cbuf_wb_row),
+      .o_cbuf_wb_grant(o_cbuf_wb_grant),
+      .i_scrub_valid  (i_scrub_valid),
+      .i_scrub_write  (i_scrub_write),
+      .i_scrub_loc    (i_scrub_loc),
+      .i_scrub_row    (i_scrub_row),
+      .o_scrub_grant  (o_scrub_grant),
+      .o_scrub_rdata  (o_scrub_rdata),
+      .o_write_en     (o_write_en),
+      .o_write_set    (o_write_set)
   );
 
   // lane results for L
@@ -301,6 +354,7 @@ module gsi_icache
     for (int lane = 0; lane < 2; lane++) begin
       l_kind_r[lane]  <= lane_fault[lane] ? LANE_FAULT : lane_hit[lane] ? LANE_HIT : LANE_WAIT;
       l_way_r[lane]   <= lane_way[lane];
+      l_macro_r[lane] <= i_lookup[lane] && lane_hit[lane] && !lane_fault[lane];
       l_half_r[lane]  <= i_lookup_pkt[0] ^ 1'(lane);
       l_fault_r[lane] <= lane_fault_code[lane];
       l_id_r[lane]    <= lane_id[lane];
@@ -341,9 +395,13 @@ module gsi_icache
       o_l_id[lane] = l_id_r[lane];
       o_l_defer[lane] = (l_kind_r[lane] == LANE_WAIT) && l_defer_r[lane];
       o_l_data[lane] = '0;
+      o_l_check[lane] = '0;
       for (int way = 0; way < IC_WAYS; way++) begin
         for (int half = 0; half < 2; half++) begin
-          if (l_word_r[lane][way][half]) o_l_data[lane] = o_l_data[lane] | ram_rdata[way][half];
+          if (l_word_r[lane][way][half]) begin
+            o_l_data[lane]  = o_l_data[lane] | ram_rdata[way][half].data;
+            o_l_check[lane] = o_l_check[lane] | ram_rdata[way][half].check;
+          end
         end
       end
       // A lane that joined the complete line ahead of a next read still takes that line.
@@ -374,6 +432,11 @@ module gsi_icache
   end
 
   assign o_demand_waiting = (|(fb_req_r & req_wanted) || |defer_valid_r) && !i_run;
+
+  // A lane whose words come from a data macro carries the check bits read with them. The line
+  // buffer's beats have none, and the fetch takes them as clean.
+  assign o_l_macro = l_macro_r;
+  assign o_l_way = l_way_r;
 
   // assertions
 `ifndef SYNTHESIS

@@ -4,68 +4,81 @@
 // line or misses, and a miss takes a free demand buffer or waits in the deferred entry of its lane
 // until one frees. The prefetch line is checked against the same tags and reads, and the tag store
 // also picks the victim for the line writer and takes its installs, the invalidates and zeroizes.
+// A locked line that ECC invalidates is pinned, so its refill goes back into its own way.
 module gsi_icache_lookup
   import gsi_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic        [          1:0] i_lookup,
-    input  pkt_addr_t                   i_lookup_pkt,
-    input  pkt_addr_t                   i_lookup_next,
-    input  pkt_attr_t   [          1:0] i_lookup_attr,
-    input  parcel_idx_t [          1:0] i_lookup_entry,
-    input  logic        [          1:0] i_lookup_drop,
-    input  logic                        i_restart,
-    input  region_cfg_t [  REGIONS-1:0] i_region_cfg,
-    input  logic        [KEY_SLOTS-1:0] i_key_loaded,
-    output logic                        o_lookup_ok,
-    output logic        [          1:0] o_defer_done,
-    output xid_t        [          1:0] o_defer_id,
-    input  logic                        i_pf_valid,
-    input  xread_t                      i_pf,
-    output logic                        o_pf_done,
-    input  logic        [  IC_WAYS-1:0] i_lock,
-    input  logic                        i_inv_valid,
-    input  cache_inv_t                  i_inv,
-    input  logic        [KEY_SLOTS-1:0] i_zeroize,
-    input  logic        [   XREADS-1:0] i_fb_live,
-    input  logic        [   XREADS-1:0] i_fb_free,
-    input  xread_t      [   XREADS-1:0] i_fb_read,
-    input  logic        [   XREADS-1:0] i_nx_live,
-    input  logic        [   XREADS-1:0] i_nx_free,
-    input  xread_t                      i_nx_read          [XREADS],
-    input  logic                        i_wr_start,
-    input  logic        [ IC_SET_W-1:0] i_wr_start_set,
-    input  logic                        i_wr_install,
-    input  line_addr_t                  i_wr_line,
-    input  logic                        i_wr_way,
-    input  xid_t                        i_wr_id,
-    output logic                        o_victim_ok,
-    output logic                        o_victim_way,
-    output line_addr_t  [          1:0] o_lane_line,
-    output logic        [          1:0] o_lane_hit,
-    output logic        [          1:0] o_lane_way,
-    output logic        [          1:0] o_lane_fault,
-    output fault_e      [          1:0] o_lane_fault_code,
-    output logic        [          1:0] o_lane_join,
-    output xid_t        [          1:0] o_lane_join_id,
-    output logic        [          1:0] o_lane_join_next,
-    output xid_t        [          1:0] o_lane_id,
-    output logic        [          1:0] o_lane_deferred,
-    output logic        [          1:0] o_lane_alloc,
-    output xid_t        [          1:0] o_lane_alloc_id,
-    output xread_t      [   XREADS-1:0] o_load_read,
-    output logic        [          1:0] o_defer_valid,
-    output logic        [          1:0] o_defer_grant,
-    output logic        [          1:0] o_defer_covered_now,
-    output logic        [          1:0] o_defer_killed_now,
-    output logic                        o_pf_alloc,
-    output logic                        o_pf_next,
-    output xid_t                        o_pf_id
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic        [          1:0]               i_lookup,
+    input  pkt_addr_t                                 i_lookup_pkt,
+    input  pkt_addr_t                                 i_lookup_next,
+    input  pkt_attr_t   [          1:0]               i_lookup_attr,
+    input  parcel_idx_t [          1:0]               i_lookup_entry,
+    input  logic        [          1:0]               i_lookup_drop,
+    input  logic                                      i_restart,
+    input  region_cfg_t [  REGIONS-1:0]               i_region_cfg,
+    input  logic        [KEY_SLOTS-1:0]               i_key_loaded,
+    output logic                                      o_lookup_ok,
+    output logic        [          1:0]               o_defer_done,
+    output xid_t        [          1:0]               o_defer_id,
+    input  logic                                      i_pf_valid,
+    input  xread_t                                    i_pf,
+    output logic                                      o_pf_done,
+    input  logic        [  IC_WAYS-1:0]               i_lock,
+    input  logic                                      i_inv_valid,
+    input  cache_inv_t                                i_inv,
+    input  logic        [KEY_SLOTS-1:0]               i_zeroize,
+    input  logic        [   XREADS-1:0]               i_fb_live,
+    input  logic        [   XREADS-1:0]               i_fb_free,
+    input  xread_t      [   XREADS-1:0]               i_fb_read,
+    input  logic        [   XREADS-1:0]               i_nx_live,
+    input  logic        [   XREADS-1:0]               i_nx_free,
+    input  xread_t                                    i_nx_read          [XREADS],
+    input  logic                                      i_wr_start,
+    input  xid_t                                      i_wr_start_id,
+    input  logic        [ IC_SET_W-1:0]               i_wr_start_set,
+    input  logic                                      i_wr_install,
+    input  line_addr_t                                i_wr_line,
+    input  logic                                      i_wr_way,
+    input  xid_t                                      i_wr_id,
+    output logic                                      o_victim_ok,
+    output logic                                      o_victim_way,
+    output line_addr_t  [          1:0]               o_lane_line,
+    output logic        [          1:0]               o_lane_hit,
+    output logic        [          1:0]               o_lane_way,
+    output logic        [          1:0]               o_lane_fault,
+    output fault_e      [          1:0]               o_lane_fault_code,
+    output logic        [          1:0]               o_lane_join,
+    output xid_t        [          1:0]               o_lane_join_id,
+    output logic        [          1:0]               o_lane_join_next,
+    output xid_t        [          1:0]               o_lane_id,
+    output logic        [          1:0]               o_lane_deferred,
+    output logic        [          1:0]               o_lane_alloc,
+    output xid_t        [          1:0]               o_lane_alloc_id,
+    output xread_t      [   XREADS-1:0]               o_load_read,
+    output logic        [          1:0]               o_defer_valid,
+    output logic        [          1:0]               o_defer_grant,
+    output logic        [          1:0]               o_defer_covered_now,
+    output logic        [          1:0]               o_defer_killed_now,
+    output logic                                      o_pf_alloc,
+    output logic                                      o_pf_next,
+    output xid_t                                      o_pf_id,
+    input  logic        [          1:0]               i_ecc_inv_valid,
+    input  logic        [          1:0]               i_ecc_inv_way,
+    input  logic        [          1:0][IC_SET_W-1:0] i_ecc_inv_set,
+    input  logic        [ IC_SET_W-1:0]               i_query_set,
+    output logic        [  IC_WAYS-1:0]               o_query_valid,
+    output line_addr_t  [  IC_WAYS-1:0]               o_query_line,
+    output logic        [          2:0]               o_clear_valid,
+    output logic        [          2:0]               o_clear_way,
+    output logic        [          2:0][IC_SET_W-1:0] o_clear_set,
+    output logic                                      o_clear_all
 );
 
   localparam int unsigned ROWS = IC_SETS / 2;
   localparam int unsigned DEMAND = 2;
+  localparam int unsigned PINS = 2;
 
   typedef logic [IC_TAG_W-1:0] tag_t;
 
@@ -130,6 +143,23 @@ module gsi_icache_lookup
   logic                                                victim_way;
   line_addr_t                                          inv_line;
   logic       [IC_WAYS-1:0]                            inv_hit;
+
+  // ECC invalidates, port 0 from the fetch and port 1 from the scrubber, and the pins
+  logic       [        1:0]                            ecc_was_valid;
+  line_addr_t [        1:0]                            ecc_line;
+  logic       [        1:0]                            ecc_pin;
+  logic       [   PINS-1:0]                            pin_valid_r;
+  logic       [   PINS-1:0]                            pin_valid_nxt;
+  line_addr_t [   PINS-1:0]                            pin_line_r;
+  line_addr_t [   PINS-1:0]                            pin_line_nxt;
+  logic       [   PINS-1:0]                            pin_way_r;
+  logic       [   PINS-1:0]                            pin_way_nxt;
+  logic                                                pin_old_r;
+  logic                                                pin_old_nxt;
+  logic       [   PINS-1:0]                            pin_load;
+  logic       [        1:0]                            pin_slot;
+  logic       [ XREADS-1:0][    PINS-1:0]              pin_match_r;
+  logic       [   PINS-1:0]                            pin_start;
 
   // lookup lines: lane 1 is the packet after lane 0, which the queue already holds
   assign lane_line[0] = i_lookup_pkt[PKT_W-1:1];
@@ -343,7 +373,7 @@ module gsi_icache_lookup
   // The victim is an invalid unlocked way, else the LRU way, else the other one. It is chosen and
   // stops hitting when the writer starts, a cycle before its first data write, and the new line
   // becomes valid in the cycle after its last one. Both keep the fetch read of this cycle off the
-  // tag store enables.
+  // tag store enables. A pinned line goes back into its own way, locked or not.
   always_comb begin
     victim_ok  = 1'b1;
     victim_way = lru_r[i_wr_start_set[0]][i_wr_start_set[IC_SET_W-1:1]];
@@ -354,6 +384,10 @@ module gsi_icache_lookup
     end else if (i_lock[victim_way]) begin
       victim_way = !victim_way;
       victim_ok  = !i_lock[victim_way];
+    end
+    if (pin_start != '0) begin
+      victim_ok  = 1'b1;
+      victim_way = pin_way_r[pin_start[1]];
     end
   end
 
@@ -400,6 +434,13 @@ module gsi_icache_lookup
         if (inv_hit[way]) valid_nxt[inv_line[0]][inv_line[IC_SET_W-1:1]][way] = 1'b0;
       end
     end
+
+    for (int port = 0; port < 2; port++) begin
+      if (i_ecc_inv_valid[port]) begin
+        valid_nxt[i_ecc_inv_set[port][0]][i_ecc_inv_set[port][IC_SET_W-1:1]][i_ecc_inv_way[port]] =
+            1'b0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -432,6 +473,103 @@ module gsi_icache_lookup
       key_r[i_wr_line[0]][i_wr_line[IC_SET_W-1:1]][i_wr_way] <= i_fb_read[i_wr_id].key_slot;
     end
   end
+
+  // A locked line that an ECC invalidate clears is pinned with its way. The tag stays in the tag
+  // store, so the line address is known, and no other line can be installed into a locked way.
+  // Two pins cover a bundle across two lines. A third takes the place of the older pin, whose line
+  // is then refilled like any other.
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      ecc_was_valid[port] = valid_r[i_ecc_inv_set[port][0]][i_ecc_inv_set[port][IC_SET_W-1:1]][
+          i_ecc_inv_way[port]];
+      ecc_line[port] = {
+        tag_r[i_ecc_inv_set[port][0]][i_ecc_inv_set[port][IC_SET_W-1:1]][i_ecc_inv_way[port]],
+        i_ecc_inv_set[port]
+      };
+      ecc_pin[port] = i_ecc_inv_valid[port] && i_lock[i_ecc_inv_way[port]] && ecc_was_valid[port] &&
+          !(i_inv_valid && (i_inv.inv_all || (i_inv.inv_line && (i_inv.line == ecc_line[port]))));
+    end
+    // both ports on one line
+    if (ecc_pin[0] && (i_ecc_inv_way[1] == i_ecc_inv_way[0]) &&
+        (i_ecc_inv_set[1] == i_ecc_inv_set[0])) begin
+      ecc_pin[1] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    pin_valid_nxt = pin_valid_r;
+    pin_line_nxt  = pin_line_r;
+    pin_way_nxt   = pin_way_r;
+    pin_old_nxt   = pin_old_r;
+    pin_load      = '0;
+    pin_slot      = '0;
+
+    // A pin ends with the install of its line, an invalidate of it, or the unlock of its way.
+    for (int pin = 0; pin < PINS; pin++) begin
+      if (!i_lock[pin_way_r[pin]] || (i_wr_install && (i_wr_line == pin_line_r[pin])) ||
+          (i_inv_valid && (i_inv.inv_all || (i_inv.inv_line && (i_inv.line == pin_line_r[pin]))))) begin
+        pin_valid_nxt[pin] = 1'b0;
+      end
+    end
+
+    for (int port = 0; port < 2; port++) begin
+      if (ecc_pin[port]) begin
+        pin_slot[port] = !pin_valid_nxt[0] ? 1'b0 : !pin_valid_nxt[1] ? 1'b1 : pin_old_nxt;
+        pin_valid_nxt[pin_slot[port]] = 1'b1;
+        pin_line_nxt[pin_slot[port]] = ecc_line[port];
+        pin_way_nxt[pin_slot[port]] = i_ecc_inv_way[port];
+        pin_load[pin_slot[port]] = 1'b1;
+        pin_old_nxt = !pin_slot[port];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pin_valid_r <= '0;
+      pin_old_r   <= 1'b0;
+    end else begin
+      pin_valid_r <= pin_valid_nxt;
+      pin_old_r   <= pin_old_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pin_line_r <= pin_line_nxt;
+    pin_way_r  <= pin_way_nxt;
+  end
+
+  // The pins are compared with the line of every buffer a cycle ahead, which keeps the compare off
+  // the victim path. A buffer is never full in the cycle after it takes a new read, and a pin that
+  // changes drops its matches for a cycle, so the registered match is the current one.
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < XREADS; id++) begin
+      for (int pin = 0; pin < PINS; pin++) begin
+        pin_match_r[id][pin] <= (i_fb_read[id].line == pin_line_r[pin]) && !pin_load[pin];
+      end
+    end
+  end
+
+  assign pin_start = pin_match_r[i_wr_start_id] & pin_valid_r & {PINS{i_wr_start}};
+
+  // scrubber line query
+  for (genvar way = 0; way < IC_WAYS; way++) begin : g_query
+    assign o_query_valid[way] = valid_r[i_query_set[0]][i_query_set[IC_SET_W-1:1]][way];
+    assign o_query_line[way] = {tag_r[i_query_set[0]][i_query_set[IC_SET_W-1:1]][way], i_query_set};
+  end
+
+  // Valid clears for the correction buffer and the scrubber. Slot 0 is the victim, slot 1 the
+  // fetch's ECC invalidate and slot 2 the scrubber's. An invalidate through the registers and a
+  // zeroize are sent as a clear of every line, because they can reach many lines at once.
+  assign o_clear_valid[0] = i_wr_start && victim_ok;
+  assign o_clear_way[0]   = victim_way;
+  assign o_clear_set[0]   = i_wr_start_set;
+  for (genvar port = 0; port < 2; port++) begin : g_clear_ecc
+    assign o_clear_valid[port+1] = i_ecc_inv_valid[port];
+    assign o_clear_way[port+1]   = i_ecc_inv_way[port];
+    assign o_clear_set[port+1]   = i_ecc_inv_set[port];
+  end
+  assign o_clear_all         = i_inv_valid || (i_zeroize != '0);
 
   // results for the line buffers, the line writer and L
   assign o_victim_ok         = victim_ok;
@@ -473,6 +611,32 @@ module gsi_icache_lookup
      (lane_miss[1] && (lane_line[1] == i_pf.line))));
   a_granted_entry_not_reloaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(defer_grant & lane_defer)));
+
+  // An ECC invalidate comes only for a line that nothing has written since its read, so it never
+  // meets the install of that line.
+  for (genvar port = 0; port < 2; port++) begin : g_ecc_checks
+    a_ecc_inv_not_install :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_ecc_inv_valid[port] && i_wr_install) |->
+      !((i_wr_line[IC_SET_W-1:0] == i_ecc_inv_set[port]) && (i_wr_way == i_ecc_inv_way[port])));
+  end
+
+  // A pinned line stays out of the cache with its tag kept until its install ends the pin.
+  for (genvar pin = 0; pin < PINS; pin++) begin : g_pin_checks
+    a_pinned_line_invalid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pin_valid_r[pin] |->
+      (!valid_r[pin_line_r[pin][0]][pin_line_r[pin][IC_SET_W-1:1]][pin_way_r[pin]] &&
+       (tag_r[pin_line_r[pin][0]][pin_line_r[pin][IC_SET_W-1:1]][pin_way_r[pin]] ==
+        pin_line_r[pin][LINE_ADDR_W-1:IC_SET_W])));
+    a_pin_match_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wr_start && pin_valid_r[pin]) |->
+      (pin_match_r[i_wr_start_id][pin] == (i_fb_read[i_wr_start_id].line == pin_line_r[pin])));
+  end
+
+  a_one_pin_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pin_start));
 `endif
 
 endmodule

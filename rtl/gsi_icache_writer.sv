@@ -1,43 +1,58 @@
 // Instruction cache line writer and data macros
 // The data macros of both ways are read in A for the two packets of a block, one half of a line
 // each, and the hit way is picked in L. The writer takes one complete, clean line buffer at a time
-// and writes its two halves in cycles that the fetch leaves the macros free. The line is installed
-// after its second half and dropped if an invalidate, a zeroize or a fault has reached its buffer.
+// and writes its two halves, with fresh check bits, in cycles that the fetch leaves the macros
+// free. The line is installed after its second half and dropped if an invalidate, a zeroize or a
+// fault has reached its buffer. Correction write-backs and the scrubber take a macro that neither
+// the fetch nor the writer needs in that cycle, in that order.
 module gsi_icache_writer
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic       [         1:0]                 i_lookup,
-    input  logic                                      i_lookup_half,
-    input  line_addr_t [         1:0]                 i_lane_line,
-    input  logic       [  XREADS-1:0]                 i_fb_busy,
-    input  logic       [  XREADS-1:0]                 i_fb_full,
-    input  logic       [  XREADS-1:0]                 i_fb_clean,
-    input  logic       [  XREADS-1:0]                 i_fb_cover_now,
-    input  logic       [  XREADS-1:0]                 i_fb_kill_now,
-    input  xread_t     [  XREADS-1:0]                 i_fb_read,
-    input  beat_t      [  XREADS-1:0][LINE_BEATS-1:0] i_fb_data,
-    input  logic                                      i_victim_ok,
-    input  logic                                      i_victim_way,
-    output logic                                      o_wr_active,
-    output xid_t                                      o_wr_id,
-    output logic                                      o_wr_way,
-    output logic                                      o_wr_start,
-    output xid_t                                      o_wr_start_id,
-    output logic       [IC_SET_W-1:0]                 o_wr_start_set,
-    output logic                                      o_wr_abort,
-    output logic                                      o_wr_install,
-    output line_addr_t                                o_wr_line,
-    output packet_t    [ IC_WAYS-1:0][           1:0] o_ram_rdata
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic       [         1:0]                               i_lookup,
+    input  logic                                                    i_lookup_half,
+    input  line_addr_t [         1:0]                               i_lane_line,
+    input  logic       [  XREADS-1:0]                               i_fb_busy,
+    input  logic       [  XREADS-1:0]                               i_fb_full,
+    input  logic       [  XREADS-1:0]                               i_fb_clean,
+    input  logic       [  XREADS-1:0]                               i_fb_cover_now,
+    input  logic       [  XREADS-1:0]                               i_fb_kill_now,
+    input  xread_t     [  XREADS-1:0]                               i_fb_read,
+    input  beat_t      [  XREADS-1:0][LINE_BEATS-1:0]               i_fb_data,
+    input  logic                                                    i_victim_ok,
+    input  logic                                                    i_victim_way,
+    output logic                                                    o_wr_active,
+    output xid_t                                                    o_wr_id,
+    output logic                                                    o_wr_way,
+    output logic                                                    o_wr_start,
+    output xid_t                                                    o_wr_start_id,
+    output logic       [IC_SET_W-1:0]                               o_wr_start_set,
+    output logic                                                    o_wr_abort,
+    output logic                                                    o_wr_install,
+    output line_addr_t                                              o_wr_line,
+    output ecc_row_t   [ IC_WAYS-1:0][           1:0]               o_ram_rdata,
+    input  logic                                                    i_cbuf_wb_valid,
+    input  ecc_loc_t                                                i_cbuf_wb_loc,
+    input  ecc_row_t                                                i_cbuf_wb_row,
+    output logic                                                    o_cbuf_wb_grant,
+    input  logic                                                    i_scrub_valid,
+    input  logic                                                    i_scrub_write,
+    input  ecc_loc_t                                                i_scrub_loc,
+    input  ecc_row_t                                                i_scrub_row,
+    output logic                                                    o_scrub_grant,
+    output ecc_row_t                                                o_scrub_rdata,
+    output logic       [ IC_WAYS-1:0][           1:0]               o_write_en,
+    output logic       [ IC_WAYS-1:0][           1:0][IC_SET_W-1:0] o_write_set
 );
 
   // data macros, way by packet parity
   logic       [ IC_WAYS-1:0][         1:0]               ram_en;
   logic       [ IC_WAYS-1:0][         1:0]               ram_we;
   logic       [ IC_WAYS-1:0][         1:0][IC_SET_W-1:0] ram_addr;
-  packet_t    [ IC_WAYS-1:0][         1:0]               ram_wdata;
-  packet_t    [ IC_WAYS-1:0][         1:0]               ram_rdata;
+  ecc_row_t   [ IC_WAYS-1:0][         1:0]               ram_wdata;
+  ecc_row_t   [ IC_WAYS-1:0][         1:0]               ram_rdata;
   logic       [         1:0]                             read_half;
   logic       [         1:0][IC_SET_W-1:0]               read_set;
 
@@ -57,6 +72,17 @@ module gsi_icache_writer
   logic                                                  wr_install;
   logic       [IC_SET_W-1:0]                             start_set;
   line_addr_t                                            wr_line;
+  ecc_row_t   [         1:0]                             fill_row;
+
+  // correction write-back and scrubber
+  logic       [ IC_WAYS-1:0][         1:0]               fill_owns;
+  logic       [ IC_WAYS-1:0][         1:0]               fill_we;
+  logic       [ IC_WAYS-1:0][         1:0]               cbuf_at;
+  logic       [ IC_WAYS-1:0][         1:0]               scrub_at;
+  logic       [ IC_WAYS-1:0][         1:0]               cbuf_grant;
+  logic       [ IC_WAYS-1:0][         1:0]               scrub_grant;
+  logic       [ IC_WAYS-1:0][         1:0]               scrub_read_r;
+  logic       [ IC_WAYS-1:0][         1:0][IC_SET_W-1:0] write_set;
 
   // line writer: one line at a time, halves in cycles the fetch leaves the macro free
   always_comb begin
@@ -113,23 +139,59 @@ module gsi_icache_writer
     end
   end
 
+  // Maintenance requests come from registered state, and so do the write data and address
+  // selects below. The fetch read reaches only the enables and the grants, because it is late.
+  always_comb begin
+    for (int way = 0; way < IC_WAYS; way++) begin
+      for (int half = 0; half < 2; half++) begin
+        fill_owns[way][half] = wr_active_r && !wr_done_r[half] && (wr_way_r == 1'(way));
+        cbuf_at[way][half] = i_cbuf_wb_valid && i_cbuf_wb_loc.cache &&
+            (i_cbuf_wb_loc.unit == 1'(way)) && (i_cbuf_wb_loc.half == 1'(half));
+        scrub_at[way][half] = i_scrub_valid && (i_scrub_loc.unit == 1'(way)) &&
+            (i_scrub_loc.half == 1'(half));
+        cbuf_grant[way][half] = cbuf_at[way][half] && !read_half[half] && !fill_owns[way][half];
+        scrub_grant[way][half] = scrub_at[way][half] && !read_half[half] && !fill_owns[way][half] &&
+            !cbuf_at[way][half];
+      end
+    end
+  end
+
+  assign o_cbuf_wb_grant = |cbuf_grant;
+  assign o_scrub_grant   = |scrub_grant;
+
+  // fill rows, check bits per beat
+  for (genvar half = 0; half < 2; half++) begin : g_fill_row
+    assign fill_row[half].data  = {i_fb_data[wr_id_r][2*half+1], i_fb_data[wr_id_r][2*half]};
+    assign fill_row[half].check = ecc_encode_row(fill_row[half].data);
+  end
+
   // data macros
   always_comb begin
     for (int way = 0; way < IC_WAYS; way++) begin
       for (int half = 0; half < 2; half++) begin
-        ram_we[way][half]    = wr_half[half] && !wr_abort && (wr_way_r == 1'(way));
-        ram_en[way][half]    = read_half[half] || ram_we[way][half];
-        ram_addr[way][half]  = read_half[half] ? read_set[half] : wr_line[IC_SET_W-1:0];
-        ram_wdata[way][half] = {i_fb_data[wr_id_r][2*half+1], i_fb_data[wr_id_r][2*half]};
+        fill_we[way][half] = wr_half[half] && !wr_abort && (wr_way_r == 1'(way));
+        if (fill_owns[way][half]) begin
+          write_set[way][half] = wr_line[IC_SET_W-1:0];
+          ram_wdata[way][half] = fill_row[half];
+        end else if (cbuf_at[way][half]) begin
+          write_set[way][half] = i_cbuf_wb_loc.row[IC_SET_W-1:0];
+          ram_wdata[way][half] = i_cbuf_wb_row;
+        end else begin
+          write_set[way][half] = i_scrub_loc.row[IC_SET_W-1:0];
+          ram_wdata[way][half] = i_scrub_row;
+        end
+        ram_we[way][half] = fill_we[way][half] || cbuf_grant[way][half] ||
+                            (scrub_grant[way][half] && i_scrub_write);
+        ram_en[way][half] = read_half[half] || ram_we[way][half] || scrub_grant[way][half];
+        ram_addr[way][half] = read_half[half] ? read_set[half] : write_set[way][half];
       end
     end
   end
 
   for (genvar way = 0; way < IC_WAYS; way++) begin : g_way_ram
     for (genvar half = 0; half < 2; half++) begin : g_half_ram
-      gsi_ram_sp #(
-          .DEPTH(IC_SETS),
-          .WIDTH(PACKET_BITS)
+      gsi_ram_ecc #(
+          .DEPTH(IC_SETS)
       ) u_data (
           .i_clk  (i_clk),
           .i_en   (ram_en[way][half]),
@@ -140,6 +202,29 @@ module gsi_icache_writer
       );
     end
   end
+
+  // raw row of a scrub read, the cycle after its grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_read_r <= '0;
+    end else begin
+      scrub_read_r <= scrub_grant & {(IC_WAYS * 2) {!i_scrub_write}};
+    end
+  end
+
+  always_comb begin
+    o_scrub_rdata = '0;
+    for (int way = 0; way < IC_WAYS; way++) begin
+      for (int half = 0; half < 2; half++) begin
+        if (scrub_read_r[way][half]) o_scrub_rdata = o_scrub_rdata | ram_rdata[way][half];
+      end
+    end
+  end
+
+  // Row writes of the line writer and the scrubber. The correction buffer's own write-backs are
+  // left out, because they carry what the buffer already holds.
+  assign o_write_en     = fill_we | (scrub_grant & {(IC_WAYS * 2) {i_scrub_write}});
+  assign o_write_set    = write_set;
 
   // writer state for the tag store, the line buffers and L
   assign o_wr_active    = wr_active_r;
@@ -160,6 +245,22 @@ module gsi_icache_writer
     wr_active_r |-> (i_fb_busy[wr_id_r] && i_fb_full[wr_id_r]));
   a_write_never_meets_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(wr_half & read_half)));
+
+  for (genvar half = 0; half < 2; half++) begin : g_half_checks
+    a_macro_write_never_meets_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_half[half] |-> !(ram_we[0][half] || ram_we[1][half]));
+  end
+
+  a_one_macro_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(|(fill_we & (cbuf_grant | scrub_grant))) && !(|(cbuf_grant & scrub_grant)));
+  a_cbuf_wb_in_set_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_cbuf_wb_valid && i_cbuf_wb_loc.cache) |-> (i_cbuf_wb_loc.row[ECC_ROW_W-1:IC_SET_W] == '0));
+  a_scrub_is_a_cache_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_scrub_valid |-> (i_scrub_loc.cache && (i_scrub_loc.row[ECC_ROW_W-1:IC_SET_W] == '0)));
 `endif
 
 endmodule

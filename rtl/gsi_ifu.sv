@@ -609,6 +609,26 @@ module gsi_ifu
 
   // xip: external path and Q-Channel
   if (XIP_EN) begin : g_xip
+    // The cache's ECC ports stay idle until the correction buffer and the scrubber are wired.
+    struct packed {
+      gsi_ecc_pkg::ecc_row_check_t [1:0]   l_check;
+      logic [1:0]                          l_macro;
+      logic [1:0]                          l_way;
+      logic                                cbuf_wb_grant;
+      logic                                scrub_grant;
+      gsi_ecc_pkg::ecc_row_t               scrub_rdata;
+      logic [IC_WAYS-1:0]                  scrub_line_valid;
+      line_addr_t [IC_WAYS-1:0]            scrub_line_addr;
+      logic [IC_WAYS-1:0][1:0]             write_en;
+      logic [IC_WAYS-1:0][1:0][IC_SET_W-1:0] write_set;
+      logic [2:0]                          clear_valid;
+      logic [2:0]                          clear_way;
+      logic [2:0][IC_SET_W-1:0]            clear_set;
+      logic                                clear_all;
+    } xip_ecc;
+    logic unused_xip_ecc;
+    assign unused_xip_ecc = ^xip_ecc;
+
     gsi_xip #(
       .KEYSTREAM_EN  (KEYSTREAM_EN),
       .TCM_BANK_BYTES(TCM_BANK_BYTES),
@@ -668,7 +688,35 @@ module gsi_ifu
       .i_m_rresp        (i_m_rresp),
       .i_m_rlast        (i_m_rlast),
       .i_m_rvalid       (i_m_rvalid),
-      .o_m_rready       (o_m_rready)
+      .o_m_rready       (o_m_rready),
+      .o_l_check        (xip_ecc.l_check),
+      .o_l_macro        (xip_ecc.l_macro),
+      .o_l_way          (xip_ecc.l_way),
+      .i_fetch_inv_valid(1'b0),
+      .i_fetch_inv_way  (1'b0),
+      .i_fetch_inv_set  ('0),
+      .i_scrub_inv_valid(1'b0),
+      .i_scrub_inv_way  (1'b0),
+      .i_scrub_inv_set  ('0),
+      .i_cbuf_wb_valid  (1'b0),
+      .i_cbuf_wb_loc    ('0),
+      .i_cbuf_wb_row    ('0),
+      .o_cbuf_wb_grant  (xip_ecc.cbuf_wb_grant),
+      .i_scrub_valid    (1'b0),
+      .i_scrub_write    (1'b0),
+      .i_scrub_loc      ('0),
+      .i_scrub_row      ('0),
+      .o_scrub_grant    (xip_ecc.scrub_grant),
+      .o_scrub_rdata    (xip_ecc.scrub_rdata),
+      .i_scrub_set      ('0),
+      .o_scrub_line_valid(xip_ecc.scrub_line_valid),
+      .o_scrub_line_addr(xip_ecc.scrub_line_addr),
+      .o_write_en       (xip_ecc.write_en),
+      .o_write_set      (xip_ecc.write_set),
+      .o_clear_valid    (xip_ecc.clear_valid),
+      .o_clear_way      (xip_ecc.clear_way),
+      .o_clear_set      (xip_ecc.clear_set),
+      .o_clear_all      (xip_ecc.clear_all)
     );
   end else begin : g_no_xip
     assign inv_busy        = 1'b0;

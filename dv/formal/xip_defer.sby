@@ -10,7 +10,7 @@ depth 40
 abc bmc3
 
 [script]
-read_slang --top xip_defer -D SYNTHESIS gsi_pkg.sv ram_cut.sv gsi_icache_lookup.sv gsi_icache_fill.sv gsi_icache_writer.sv gsi_icache.sv xip_defer.sv
+read_slang --top xip_defer -D SYNTHESIS gsi_pkg.sv gsi_ecc_pkg.sv ram_cut.sv gsi_icache_lookup.sv gsi_icache_fill.sv gsi_icache_writer.sv gsi_icache.sv xip_defer.sv
 hierarchy -top xip_defer
 cutpoint -blackbox
 cutpoint w:u_icache.u_lookup.bank_hit w:u_icache.u_lookup.pf_hit w:u_icache.u_lookup.inv_hit w:u_icache.u_lookup.victim_ok w:u_icache.u_lookup.victim_way
@@ -18,6 +18,7 @@ prep -top xip_defer
 
 [files]
 ../../rtl/gsi_pkg.sv
+../../rtl/gsi_ecc_pkg.sv
 ../../rtl/gsi_icache_lookup.sv
 ../../rtl/gsi_icache_fill.sv
 ../../rtl/gsi_icache_writer.sv
@@ -27,16 +28,17 @@ xip_defer.sv
 
 [file ram_cut.sv]
 (* blackbox *)
-module gsi_ram_sp #(
+module gsi_ram_ecc
+  import gsi_ecc_pkg::*;
+#(
     parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 128,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_en,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
-    input  logic [ WIDTH-1:0] i_wdata,
-    output logic [ WIDTH-1:0] o_rdata
+    input  ecc_row_t          i_wdata,
+    output ecc_row_t          o_rdata
 );
 endmodule

@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top xip_install -D SYNTHESIS gsi_pkg.sv ram_cut.sv gsi_icache_lookup.sv gsi_icache_fill.sv gsi_icache_writer.sv gsi_icache.sv xip_install.sv
+read_slang --top xip_install -D SYNTHESIS gsi_pkg.sv gsi_ecc_pkg.sv ram_cut.sv gsi_icache_lookup.sv gsi_icache_fill.sv gsi_icache_writer.sv gsi_icache.sv xip_install.sv
 hierarchy -top xip_install
 cutpoint -blackbox
 cutpoint w:u_icache.u_lookup.bank_hit w:u_icache.u_lookup.pf_hit w:u_icache.u_lookup.inv_hit w:u_icache.u_lookup.victim_ok w:u_icache.u_lookup.victim_way
@@ -16,6 +16,7 @@ prep -top xip_install
 
 [files]
 ../../rtl/gsi_pkg.sv
+../../rtl/gsi_ecc_pkg.sv
 ../../rtl/gsi_icache_lookup.sv
 ../../rtl/gsi_icache_fill.sv
 ../../rtl/gsi_icache_writer.sv
@@ -25,16 +26,17 @@ xip_install.sv
 
 [file ram_cut.sv]
 (* blackbox *)
-module gsi_ram_sp #(
+module gsi_ram_ecc
+  import gsi_ecc_pkg::*;
+#(
     parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 128,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_en,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
-    input  logic [ WIDTH-1:0] i_wdata,
-    output logic [ WIDTH-1:0] o_rdata
+    input  ecc_row_t          i_wdata,
+    output ecc_row_t          o_rdata
 );
 endmodule
