@@ -2,6 +2,7 @@
 
 module tb_icache;
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 
   localparam int HALF_PERIOD = 5;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -71,6 +72,37 @@ module tb_icache;
   logic        [   XREADS-1:0]                 beat_hold;
   logic                                        pf_stop;
 
+  // ECC ports, and random traffic on them
+  logic                                        ecc_traffic;
+  ecc_row_check_t [        1:0]                 l_check;
+  logic        [          1:0]                 l_macro;
+  logic        [          1:0]                 l_way;
+  logic                                        fetch_inv_valid;
+  logic                                        fetch_inv_way;
+  logic        [ IC_SET_W-1:0]                 fetch_inv_set;
+  logic                                        scrub_inv_valid;
+  logic                                        scrub_inv_way;
+  logic        [ IC_SET_W-1:0]                 scrub_inv_set;
+  logic                                        cbuf_wb_valid;
+  ecc_loc_t                                    cbuf_wb_loc;
+  ecc_row_t                                    cbuf_wb_row;
+  logic                                        cbuf_wb_grant;
+  logic                                        scrub_valid;
+  logic                                        scrub_write;
+  ecc_loc_t                                    scrub_loc;
+  ecc_row_t                                    scrub_row;
+  logic                                        scrub_grant;
+  ecc_row_t                                    scrub_rdata;
+  logic        [ IC_SET_W-1:0]                 scrub_set;
+  logic        [  IC_WAYS-1:0]                 scrub_line_valid;
+  line_addr_t  [  IC_WAYS-1:0]                 scrub_line_addr;
+  logic        [  IC_WAYS-1:0][           1:0] write_en;
+  logic        [  IC_WAYS-1:0][1:0][IC_SET_W-1:0] write_set;
+  logic        [          2:0]                 clear_valid;
+  logic        [          2:0]                 clear_way;
+  logic        [          2:0][IC_SET_W-1:0]   clear_set;
+  logic                                        clear_all;
+
   gsi_icache u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -112,7 +144,35 @@ module tb_icache;
       .i_beat_valid    (beat_valid),
       .i_beat          (beat),
       .i_run           (run),
-      .o_demand_waiting(demand_waiting)
+      .o_demand_waiting(demand_waiting),
+      .o_l_check         (l_check),
+      .o_l_macro         (l_macro),
+      .o_l_way           (l_way),
+      .i_fetch_inv_valid (fetch_inv_valid),
+      .i_fetch_inv_way   (fetch_inv_way),
+      .i_fetch_inv_set   (fetch_inv_set),
+      .i_scrub_inv_valid (scrub_inv_valid),
+      .i_scrub_inv_way   (scrub_inv_way),
+      .i_scrub_inv_set   (scrub_inv_set),
+      .i_cbuf_wb_valid   (cbuf_wb_valid),
+      .i_cbuf_wb_loc     (cbuf_wb_loc),
+      .i_cbuf_wb_row     (cbuf_wb_row),
+      .o_cbuf_wb_grant   (cbuf_wb_grant),
+      .i_scrub_valid     (scrub_valid),
+      .i_scrub_write     (scrub_write),
+      .i_scrub_loc       (scrub_loc),
+      .i_scrub_row       (scrub_row),
+      .o_scrub_grant     (scrub_grant),
+      .o_scrub_rdata     (scrub_rdata),
+      .i_scrub_set       (scrub_set),
+      .o_scrub_line_valid(scrub_line_valid),
+      .o_scrub_line_addr (scrub_line_addr),
+      .o_write_en        (write_en),
+      .o_write_set       (write_set),
+      .o_clear_valid     (clear_valid),
+      .o_clear_way       (clear_way),
+      .o_clear_set       (clear_set),
+      .o_clear_all       (clear_all)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -379,6 +439,8 @@ module tb_icache;
     int         issued;
   } packet_check_t;
 
+  int                  macro_hits;
+  logic                planted;
   packet_check_t       waiting         [        $];
   packet_check_t       in_l            [        2];
   logic          [1:0] in_l_valid;
@@ -470,6 +532,20 @@ module tb_icache;
                 check_beat(check, half_beat, l_data[lane][64*half_beat+:64],
                            l_beat_fault[lane][half_beat]);
               end
+            end
+          end
+          // A hit carries the check bits stored with its words, which fills and write-backs
+          // encode from the memory's bytes unless a test has planted an error.
+          if (l_macro[lane]) begin
+            macro_hits++;
+            if ((l_beat_valid[lane] != 2'b11) || (check.expect_fault != FAULT_NONE)) begin
+              errors++;
+              $error("cycle %0d: packet %h marked as a macro read but not a complete hit", cycle,
+                     check.pkt);
+            end else if (!planted && (l_check[lane] != ecc_encode_row(l_data[lane]))) begin
+              errors++;
+              $error("cycle %0d: packet %h check bits %h, expected %h", cycle, check.pkt,
+                     l_check[lane], ecc_encode_row(l_data[lane]));
             end
           end
           if (check.got == 2'b11) begin
@@ -595,6 +671,22 @@ module tb_icache;
     key_loaded = 2'b11;
     loose_slot[0] = 1'b0;
     loose_slot[1] = 1'b0;
+    fetch_inv_valid = 1'b0;
+    fetch_inv_way = 1'b0;
+    fetch_inv_set = '0;
+    scrub_inv_valid = 1'b0;
+    scrub_inv_way = 1'b0;
+    scrub_inv_set = '0;
+    cbuf_wb_valid = 1'b0;
+    cbuf_wb_loc = '0;
+    cbuf_wb_row = '0;
+    scrub_valid = 1'b0;
+    scrub_write = 1'b0;
+    scrub_loc = '0;
+    scrub_row = '0;
+    scrub_set = '0;
+    ecc_traffic = 1'b0;
+    planted = 1'b0;
     reset_reads();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1553,11 +1645,719 @@ module tb_icache;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // ECC: data macros through the backdoor, broadcasts, and the correction and scrub ports
+
+  localparam int ROW_BITS = $bits(ecc_row_t);
+
+  function automatic ecc_row_t expected_row(line_addr_t line, int half);
+    ecc_row_t row;
+    row.data  = {mem_beat(line, 2 * half + 1), mem_beat(line, 2 * half)};
+    row.check = ecc_encode_row(row.data);
+    return row;
+  endfunction
+
+  function automatic ecc_row_t macro_row(int way, int half, int set);
+    case ({way[0], half[0]})
+      2'b00: return u_dut.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.mem[set];
+      2'b01: return u_dut.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.mem[set];
+      2'b10: return u_dut.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.mem[set];
+      default: return u_dut.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.mem[set];
+    endcase
+  endfunction
+
+  // The model forces a stuck bit on every read while writes still store.
+  task automatic macro_stick(int way, int half, int set, int bit_index, logic stuck);
+    ecc_row_t mask;
+    ecc_row_t value;
+    mask  = stuck ? ecc_row_t'(1) << bit_index : '0;
+    value = ~macro_row(way, half, set) & mask;
+    case ({way[0], half[0]})
+      2'b00: begin
+        u_dut.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.stuck_mask[set]  = mask;
+        u_dut.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.stuck_value[set] = value;
+      end
+      2'b01: begin
+        u_dut.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.stuck_mask[set]  = mask;
+        u_dut.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.stuck_value[set] = value;
+      end
+      2'b10: begin
+        u_dut.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.stuck_mask[set]  = mask;
+        u_dut.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.stuck_value[set] = value;
+      end
+      default: begin
+        u_dut.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.stuck_mask[set]  = mask;
+        u_dut.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.stuck_value[set] = value;
+      end
+    endcase
+  endtask
+
+  function automatic ecc_loc_t cache_loc(int way, int half, int set);
+    ecc_loc_t loc;
+    loc       = '0;
+    loc.cache = 1'b1;
+    loc.unit  = way[0];
+    loc.half  = half[0];
+    loc.row   = ECC_ROW_W'(set);
+    return loc;
+  endfunction
+
+  function automatic int set_of(line_addr_t line);
+    return int'(line[IC_SET_W-1:0]);
+  endfunction
+
+  // A broadcast in this cycle that reaches the row: a write of the row or a clear of its line.
+  function automatic logic row_touched(ecc_loc_t loc);
+    if (clear_all) return 1'b1;
+    for (int slot = 0; slot < 3; slot++) begin
+      if (clear_valid[slot] && (clear_way[slot] == loc.unit) &&
+          (clear_set[slot] == loc.row[IC_SET_W-1:0])) begin
+        return 1'b1;
+      end
+    end
+    return write_en[loc.unit][loc.half] && (write_set[loc.unit][loc.half] == loc.row[IC_SET_W-1:0]);
+  endfunction
+
+  // one lookup of a packet, and the way that L reports, -1 for anything but a hit
+  task automatic probe(line_addr_t line, int half, output int way);
+    do_lookup({line, 1'(half)}, 1'b0);
+    way = l_macro[0] ? int'(l_way[0]) : -1;
+  endtask
+
+  task automatic expect_way(line_addr_t line, int way, string what);
+    int seen;
+    probe(line, 0, seen);
+    if (seen != way) begin
+      errors++;
+      $error("cycle %0d: %s: line %h found in way %0d, expected %0d", cycle, what, line, seen, way);
+    end
+    wait_quiet();
+  endtask
+
+  task automatic ecc_invalidate(int port, int way, int set);
+    if (port == 0) begin
+      fetch_inv_valid = 1'b1;
+      fetch_inv_way   = way[0];
+      fetch_inv_set   = IC_SET_W'(set);
+    end else begin
+      scrub_inv_valid = 1'b1;
+      scrub_inv_way   = way[0];
+      scrub_inv_set   = IC_SET_W'(set);
+    end
+    @(posedge clk);
+    if (!clear_valid[port+1] || (clear_way[port+1] != way[0]) ||
+        (clear_set[port+1] != IC_SET_W'(set))) begin
+      errors++;
+      $error("cycle %0d: ECC invalidate on port %0d not broadcast in clear slot %0d", cycle, port,
+             port + 1);
+    end
+    @(negedge clk);
+    fetch_inv_valid = 1'b0;
+    scrub_inv_valid = 1'b0;
+  endtask
+
+  // fills encode each beat, and hits carry the check bits of their own words
+  task automatic test_ecc_fill();
+    line_addr_t lines[4];
+    int         way;
+    int         other;
+    lines[0] = pool_line(80, 0);
+    lines[1] = pool_line(80, 1);
+    lines[2] = pool_line(81, 0);
+    lines[3] = pool_line(81, 1);
+    for (int index = 0; index < 4; index++) fill(lines[index]);
+    for (int index = 0; index < 4; index++) begin
+      probe(lines[index], index % 2, way);
+      wait_quiet();
+      if (way < 0) begin
+        errors++;
+        $error("ecc fill: line %h not a hit", lines[index]);
+        continue;
+      end
+      for (int half = 0; half < 2; half++) begin
+        if (macro_row(way, half, set_of(lines[index])) != expected_row(lines[index], half)) begin
+          errors++;
+          $error("ecc fill: line %h half %0d holds %h, expected %h", lines[index], half,
+                 macro_row(way, half, set_of(lines[index])), expected_row(lines[index], half));
+        end
+      end
+    end
+
+    // a block across two lines hits in both, each lane with its own way and check bits
+    probe(lines[0], 0, way);
+    probe(lines[1], 0, other);
+    do_lookup({lines[0], 1'b1}, 1'b1);
+    if ((l_macro != 2'b11) || (l_way[0] != way[0])) begin
+      errors++;
+      $error("ecc fill: block across lines not two hits (macro %b, way %0d)", l_macro, l_way[0]);
+    end
+    if ((l_check[0] != expected_row(lines[0], 1).check) ||
+        (l_check[1] != expected_row(lines[2], 0).check)) begin
+      errors++;
+      $error("ecc fill: L check bits %h %h", l_check[0], l_check[1]);
+    end
+    wait_quiet();
+
+    // words from a line buffer or a faulted lane have no check bits
+    do_lookup({pool_line(82, 0), 1'b0}, 1'b1);
+    if (l_macro != 2'b00) begin
+      errors++;
+      $error("ecc fill: a miss is marked as a macro read (%b)", l_macro);
+    end
+    wait_quiet();
+    do_lookup({lines[0], 1'b0}, 1'b1, -1);
+    if (l_macro != 2'b00) begin
+      errors++;
+      $error("ecc fill: a region fault is marked as a macro read (%b)", l_macro);
+    end
+    wait_quiet();
+  endtask
+
+  // An ECC invalidate clears the line at the end of its cycle, on either port, and the line is
+  // read again on its next lookup.
+  task automatic test_ecc_inv();
+    line_addr_t line;
+    int         way;
+    line = pool_line(84, 0);
+    for (int port = 0; port < 2; port++) begin
+      fill(line);
+      probe(line, 0, way);
+      wait_quiet();
+      expect_reads(line, 2 * port + 1, "ecc invalidate, filled");
+
+      // a lookup in the cycle of the invalidate still hits, the next one misses
+      lookup         = 2'b01;
+      lookup_pkt     = {line, 1'b1};
+      lookup_attr[0] = plain_attr(0);
+      lookup_entry   = '0;
+      ecc_invalidate(port, way, 84);
+      @(posedge clk);
+      if (l_macro[0] !== 1'b1) begin
+        errors++;
+        $error("ecc invalidate: lookup in the cycle of the invalidate missed");
+      end
+      @(negedge clk);
+      lookup = '0;
+      @(posedge clk);
+      if (l_macro[0] !== 1'b0) begin
+        errors++;
+        $error("ecc invalidate: lookup after the invalidate hit");
+      end
+      wait_quiet();
+      expect_reads(line, 2 * port + 2, "ecc invalidate, read again");
+      invalidate(1'b1, '0);
+    end
+  endtask
+
+  // A locked line that ECC invalidates is refilled into its own way.
+  task automatic test_ecc_pin();
+    line_addr_t line_a;
+    line_addr_t line_b;
+    line_addr_t line_c;
+    line_addr_t line_d;
+    line_a = pool_line(88, 0);
+    line_b = pool_line(88, 1);
+    line_c = pool_line(89, 0);
+    line_d = pool_line(90, 0);
+
+    // way 0 locked: the line comes back into way 0 and the line in way 1 stays
+    fill(line_a);
+    fill(line_b);
+    expect_way(line_a, 0, "pin setup");
+    expect_way(line_b, 1, "pin setup");
+    lock = 2'b01;
+    ecc_invalidate(0, 0, 88);
+    fill(line_a);
+    expect_way(line_a, 0, "fetch pin, way 0 locked");
+    expect_way(line_b, 1, "fetch pin, other way kept");
+    expect_reads(line_a, 2, "fetch pin");
+    expect_reads(line_b, 1, "fetch pin");
+
+    // both ways locked, from the scrubber's port: refilled although no way takes new lines
+    lock = 2'b11;
+    ecc_invalidate(1, 1, 88);
+    fill(line_b);
+    expect_way(line_b, 1, "scrub pin, both ways locked");
+    fill(line_b);
+    expect_reads(line_b, 2, "scrub pin, installed once");
+
+    // without the pin the locked way stays empty: a software invalidate ends it
+    lock = 2'b01;
+    ecc_invalidate(0, 0, 88);
+    invalidate(1'b0, line_a);
+    fill(line_a);
+    expect_way(line_a, 1, "pin ended by an invalidate of the line");
+    expect_reads(line_a, 3, "pin ended by an invalidate of the line");
+
+    // an unlock ends the pin
+    invalidate(1'b1, '0);
+    lock = 2'b00;
+    fill(line_a);
+    fill(line_b);
+    lock = 2'b01;
+    ecc_invalidate(0, 0, 88);
+    lock = 2'b00;
+    @(negedge clk);
+    lock = 2'b01;
+    fill(line_a);
+    expect_way(line_a, 1, "pin ended by an unlock");
+
+    // two pins in one cycle, one from each port, then a third that takes the older one's place
+    invalidate(1'b1, '0);
+    lock = 2'b00;
+    fill(line_a);
+    fill(line_c);
+    fill(line_d);
+    fill(pool_line(89, 1));
+    fill(pool_line(90, 1));
+    lock = 2'b01;
+    fetch_inv_valid = 1'b1;
+    fetch_inv_way   = 1'b0;
+    fetch_inv_set   = 7'd88;
+    scrub_inv_valid = 1'b1;
+    scrub_inv_way   = 1'b0;
+    scrub_inv_set   = 7'd89;
+    @(negedge clk);
+    fetch_inv_valid = 1'b0;
+    scrub_inv_valid = 1'b0;
+    ecc_invalidate(0, 0, 90);
+    fill(line_a);
+    fill(line_c);
+    fill(line_d);
+    expect_way(line_a, 1, "pin replaced by a third one");
+    expect_way(line_c, 0, "second pin kept");
+    expect_way(line_d, 0, "third pin");
+    lock = 2'b00;
+    invalidate(1'b1, '0);
+  endtask
+
+  // Correction write-backs and scrub accesses take a macro only when the fetch and the line writer
+  // leave it free, and only the scrubber's writes are broadcast.
+  logic [1:0] stream_halves;
+  logic       stream_on;
+  line_addr_t stream_line;
+
+  // lookups that read the given halves in every cycle
+  task automatic stream();
+    while (stream_on) begin
+      lookup          = stream_halves == 2'b11 ? 2'b11 : 2'b01;
+      lookup_pkt      = {stream_line, stream_halves == 2'b10};
+      lookup_attr[0]  = plain_attr(-1);
+      lookup_attr[1]  = plain_attr(-1);
+      lookup_entry    = '0;
+      @(negedge clk);
+    end
+    lookup = '0;
+  endtask
+
+  task automatic expect_grants(logic cbuf_expected, logic scrub_expected, string what);
+    @(posedge clk);
+    if ((cbuf_wb_grant !== cbuf_expected) || (scrub_grant !== scrub_expected)) begin
+      errors++;
+      $error("cycle %0d: %s: grants %b %b, expected %b %b", cycle, what, cbuf_wb_grant,
+             scrub_grant, cbuf_expected, scrub_expected);
+    end
+  endtask
+
+  task automatic test_ecc_grant();
+    line_addr_t line;
+    line_addr_t fill_line;
+    int         way;
+    int         fill_way;
+    ecc_row_t   row;
+    line = pool_line(92, 0);
+    stream_line = pool_line(70, 0);
+    fill(line);
+    probe(line, 0, way);
+    wait_quiet();
+
+    // a planted check-bit error shows in L as check bits that do not match the data
+    planted = 1'b1;
+    macro_stick(way, 0, 92, PACKET_BITS + 3, 1'b1);
+    probe(line, 0, way);
+    if (l_check[0] == ecc_encode_row(l_data[0])) begin
+      errors++;
+      $error("ecc grant: planted error not seen in L");
+    end
+    wait_quiet();
+
+    // the fetch reads half 0 in every cycle, so the write-back to half 0 waits
+    stream_halves = 2'b01;
+    stream_on     = 1'b1;
+    fork
+      stream();
+    join_none
+    @(negedge clk);
+    cbuf_wb_valid = 1'b1;
+    cbuf_wb_loc   = cache_loc(way, 0, 92);
+    cbuf_wb_row   = expected_row(line, 0);
+    repeat (4) expect_grants(1'b0, 1'b0, "write-back behind the fetch of its half");
+    // The stream takes a change at the negedge after it, so the cycles below are exact.
+    @(negedge clk);
+    #1;
+    stream_halves = 2'b10;
+    @(negedge clk);
+    expect_grants(1'b1, 1'b0, "write-back beside the fetch of the other half");
+    if (write_en != '0) begin
+      errors++;
+      $error("cycle %0d: a correction write-back is broadcast (%b)", cycle, write_en);
+    end
+    @(negedge clk);
+    cbuf_wb_valid = 1'b0;
+    #1;
+    stream_on = 1'b0;
+    @(negedge clk);
+    if (macro_row(way, 0, 92) != expected_row(line, 0)) begin
+      errors++;
+      $error("ecc grant: row after the write-back %h", macro_row(way, 0, 92));
+    end
+    macro_stick(way, 0, 92, 0, 1'b0);
+    planted = 1'b0;
+
+    // scrub read: the raw row the cycle after the grant, blocked by a write-back to its macro and
+    // granted beside one to another macro
+    cbuf_wb_valid = 1'b1;
+    cbuf_wb_loc   = cache_loc(way, 0, 92);
+    scrub_valid   = 1'b1;
+    scrub_write   = 1'b0;
+    scrub_loc     = cache_loc(way, 0, 92);
+    expect_grants(1'b1, 1'b0, "scrub read behind a write-back to its macro");
+    @(negedge clk);
+    cbuf_wb_loc = cache_loc(way, 1, 92);
+    cbuf_wb_row = expected_row(line, 1);
+    expect_grants(1'b1, 1'b1, "scrub read beside a write-back to another macro");
+    @(negedge clk);
+    cbuf_wb_valid = 1'b0;
+    scrub_valid   = 1'b0;
+    @(posedge clk);
+    if (scrub_rdata != expected_row(line, 0)) begin
+      errors++;
+      $error("cycle %0d: scrub read data %h, expected %h", cycle, scrub_rdata,
+             expected_row(line, 0));
+    end
+
+    // scrub write-back: a full row, broadcast with its set
+    @(negedge clk);
+    row = expected_row(line, 1);
+    scrub_valid = 1'b1;
+    scrub_write = 1'b1;
+    scrub_loc   = cache_loc(way, 1, 92);
+    scrub_row   = row;
+    @(posedge clk);
+    if (!scrub_grant || (write_en != (4'b0001 << (2 * way + 1))) || (write_set[way][1] != 7'd92)) begin
+      errors++;
+      $error("cycle %0d: scrub write-back grant %b, broadcast %b set %0d", cycle, scrub_grant,
+             write_en, write_set[way][1]);
+    end
+    @(negedge clk);
+    scrub_valid = 1'b0;
+    scrub_write = 1'b0;
+
+    // The line writer holds a line while the fetch reads both halves. In the first free cycle it
+    // writes both halves, so a write-back to its way waits a cycle and one to the other way goes.
+    fill_line = pool_line(93, 0);
+    stream_halves = 2'b11;
+    stream_on     = 1'b1;
+    fork
+      stream();
+    join_none
+    offer(fill_line);
+    fill_way = -1;
+    while (fill_way < 0) begin
+      @(posedge clk);
+      if (clear_valid[0]) begin
+        fill_way = int'(clear_way[0]);
+        if (clear_set[0] != 7'd93) begin
+          errors++;
+          $error("cycle %0d: victim broadcast for set %0d, expected 93", cycle, clear_set[0]);
+        end
+      end
+    end
+    idle(3);
+    cbuf_wb_valid = 1'b1;
+    cbuf_wb_loc   = cache_loc(fill_way, 0, 94);
+    cbuf_wb_row   = '0;
+    scrub_valid   = 1'b1;
+    scrub_write   = 1'b0;
+    scrub_loc     = cache_loc(1 - fill_way, 0, 93);
+    expect_grants(1'b0, 1'b0, "maintenance behind the fetch");
+    @(negedge clk);
+    #1;
+    stream_on = 1'b0;
+    @(negedge clk);
+    @(posedge clk);
+    if (cbuf_wb_grant || !scrub_grant) begin
+      errors++;
+      $error("cycle %0d: against the line writer: grants %b %b, expected 0 1", cycle,
+             cbuf_wb_grant, scrub_grant);
+    end
+    if ((write_en[fill_way] != 2'b11) || (write_en[1-fill_way] != 2'b00) ||
+        (write_set[fill_way][0] != 7'd93) || (write_set[fill_way][1] != 7'd93)) begin
+      errors++;
+      $error("cycle %0d: line write broadcast %b sets %0d %0d", cycle, write_en,
+             write_set[fill_way][0], write_set[fill_way][1]);
+    end
+    @(negedge clk);
+    scrub_valid = 1'b0;
+    expect_grants(1'b1, 1'b0, "write-back after the line writer");
+    @(negedge clk);
+    cbuf_wb_valid = 1'b0;
+    wait_quiet();
+    for (int half = 0; half < 2; half++) begin
+      if (macro_row(fill_way, half, 93) != expected_row(fill_line, half)) begin
+        errors++;
+        $error("ecc grant: line written beside maintenance holds %h", macro_row(fill_way, half, 93));
+      end
+    end
+    invalidate(1'b1, '0);
+  endtask
+
+  // Register writes and zeroizes are broadcast as a clear of every line.
+  task automatic test_ecc_clear_all();
+    inv_valid = 1'b1;
+    inv.inv_all = 1'b0;
+    inv.inv_line = 1'b1;
+    inv.line = pool_line(95, 0);
+    @(negedge clk);
+    inv_valid = 1'b0;
+    @(posedge clk);
+    if (!clear_all) begin
+      errors++;
+      $error("cycle %0d: invalidate by line not broadcast", cycle);
+    end
+    @(negedge clk);
+    zeroize[0] = 1'b1;
+    @(negedge clk);
+    zeroize[0] = 1'b0;
+    @(posedge clk);
+    if (!clear_all) begin
+      errors++;
+      $error("cycle %0d: zeroize not broadcast", cycle);
+    end
+    @(negedge clk);
+  endtask
+
+  // Random correction write-backs and scrub accesses beside the random traffic. The models act as
+  // the real units do: a write-back entry is made from a hit in L unless a broadcast reached its
+  // row since the lookup, and it is dropped when one does before its grant. A scrub read is
+  // checked against the memory and written back unchanged under the same rule. A stale write-back
+  // that the broadcasts let through shows up as wrong bytes in a later hit.
+  int         ecc_inv_percent;
+  logic       cb_valid;
+  int         cb_wait;
+  ecc_loc_t   cb_loc;
+  ecc_row_t   cb_row;
+  int         cb_done;
+  int         cb_dropped;
+
+  typedef enum {
+    SCRUB_IDLE,
+    SCRUB_QUERY,
+    SCRUB_READ,
+    SCRUB_DATA,
+    SCRUB_WRITE
+  } scrub_state_e;
+
+  scrub_state_e sc_state;
+  ecc_loc_t     sc_loc;
+  line_addr_t   sc_line;
+  logic         sc_stale;
+  ecc_row_t     sc_row;
+  int           sc_wait;
+  int           sc_checked;
+  int           sc_written;
+  logic [1:0]   l_touched_r;
+  logic [2:0]   clear_valid_r;
+  logic [2:0]   clear_way_r;
+  logic [2:0][IC_SET_W-1:0] clear_set_r;
+  logic         clear_all_r;
+  logic [1:0][1:0] write_en_r;
+  logic [1:0][1:0][IC_SET_W-1:0] write_set_r;
+
+  // the same rule for the broadcasts of the cycle before
+  function automatic logic row_touched_before(ecc_loc_t loc);
+    if (clear_all_r) return 1'b1;
+    for (int slot = 0; slot < 3; slot++) begin
+      if (clear_valid_r[slot] && (clear_way_r[slot] == loc.unit) &&
+          (clear_set_r[slot] == loc.row[IC_SET_W-1:0])) begin
+        return 1'b1;
+      end
+    end
+    return write_en_r[loc.unit][loc.half] &&
+        (write_set_r[loc.unit][loc.half] == loc.row[IC_SET_W-1:0]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !ecc_traffic) begin
+      cb_valid = 1'b0;
+      cb_wait  = 0;
+      sc_wait  = 0;
+      sc_state = SCRUB_IDLE;
+    end else begin
+      // correction write-back, presented after a wait that lets broadcasts meet it
+      if (cb_wait != 0) cb_wait--;
+      if (sc_wait != 0) sc_wait--;
+      if (cb_valid && cbuf_wb_valid && cbuf_wb_grant) begin
+        cb_valid = 1'b0;
+        cb_done++;
+      end else if (cb_valid && row_touched(cb_loc)) begin
+        cb_valid = 1'b0;
+        cb_dropped++;
+      end
+      if (!cb_valid && ($urandom_range(3) == 0)) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          ecc_loc_t loc;
+          loc = cache_loc(l_way[lane], in_l[lane].pkt[0], set_of(in_l[lane].pkt[PKT_W-1:1]));
+          // The lookup was in A in the cycle before, so a broadcast then makes it stale too.
+          if (!cb_valid && in_l_valid[lane] && l_macro[lane] && !row_touched(loc) &&
+              !row_touched_before(loc)) begin
+            cb_valid = 1'b1;
+            cb_wait  = $urandom_range(24);
+            cb_loc   = loc;
+            cb_row   = expected_row(in_l[lane].pkt[PKT_W-1:1], in_l[lane].pkt[0]);
+          end
+        end
+      end
+
+      // scrubber
+      case (sc_state)
+        SCRUB_IDLE: begin
+          if ($urandom_range(3) == 0) begin
+            sc_loc   = cache_loc($urandom_range(1), $urandom_range(1), $urandom_range(POOL_SETS - 1));
+            sc_state = SCRUB_QUERY;
+          end
+        end
+        SCRUB_QUERY: begin
+          sc_stale = row_touched(sc_loc);
+          sc_line  = scrub_line_addr[sc_loc.unit];
+          if (sc_line[IC_SET_W-1:0] != sc_loc.row[IC_SET_W-1:0]) begin
+            errors++;
+            $error("cycle %0d: scrub query of set %0d answers line %h", cycle,
+                   sc_loc.row[IC_SET_W-1:0], sc_line);
+          end
+          sc_state = scrub_line_valid[sc_loc.unit] ? SCRUB_READ : SCRUB_IDLE;
+        end
+        SCRUB_READ: begin
+          if (scrub_valid && scrub_grant) sc_state = SCRUB_DATA;
+          else if (row_touched(sc_loc)) sc_stale = 1'b1;
+        end
+        SCRUB_DATA: begin
+          if (!sc_stale) begin
+            sc_checked++;
+            if (scrub_rdata != expected_row(sc_line, sc_loc.half)) begin
+              errors++;
+              $error("cycle %0d: scrub read of line %h half %0d gave %h, expected %h", cycle,
+                     sc_line, sc_loc.half, scrub_rdata, expected_row(sc_line, sc_loc.half));
+            end
+          end
+          sc_row   = scrub_rdata;
+          sc_wait  = $urandom_range(24);
+          sc_state = row_touched(sc_loc) ? SCRUB_IDLE : SCRUB_WRITE;
+        end
+        SCRUB_WRITE: begin
+          if (scrub_valid && scrub_grant) begin
+            sc_written++;
+            sc_state = SCRUB_IDLE;
+          end else if (row_touched(sc_loc)) begin
+            sc_state = SCRUB_IDLE;
+          end
+        end
+        default: sc_state = SCRUB_IDLE;
+      endcase
+    end
+
+    clear_valid_r <= clear_valid;
+    clear_way_r   <= clear_way;
+    clear_set_r   <= clear_set;
+    clear_all_r   <= clear_all;
+    write_en_r    <= write_en;
+    write_set_r   <= write_set;
+  end
+
+  // requests and ECC invalidates of valid lines, driven half a cycle after the edge
+  always @(negedge clk) begin
+    if (ecc_traffic) begin
+      cbuf_wb_valid <= cb_valid && (cb_wait == 0);
+      cbuf_wb_loc   <= cb_loc;
+      cbuf_wb_row   <= cb_row;
+      scrub_valid   <= (sc_state == SCRUB_READ) || ((sc_state == SCRUB_WRITE) && (sc_wait == 0));
+      scrub_write   <= sc_state == SCRUB_WRITE;
+      scrub_loc     <= sc_loc;
+      scrub_row     <= sc_row;
+      scrub_set     <= sc_loc.row[IC_SET_W-1:0];
+      fetch_inv_valid <= 1'b0;
+      scrub_inv_valid <= 1'b0;
+      for (int port = 0; port < 2; port++) begin
+        if ($urandom_range(999) < ecc_inv_percent) begin
+          int set;
+          int way;
+          set = $urandom_range(POOL_SETS - 1);
+          way = $urandom_range(1);
+          if (u_dut.u_lookup.valid_r[set%2][set/2][way]) begin
+            if (port == 0) begin
+              fetch_inv_valid <= 1'b1;
+              fetch_inv_way   <= way[0];
+              fetch_inv_set   <= IC_SET_W'(set);
+            end else begin
+              scrub_inv_valid <= 1'b1;
+              scrub_inv_way   <= way[0];
+              scrub_inv_set   <= IC_SET_W'(set);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // every valid line holds its memory bytes with matching check bits
+  task automatic check_macros(string what);
+    for (int set = 0; set < IC_SETS; set++) begin
+      for (int way = 0; way < IC_WAYS; way++) begin
+        if (u_dut.u_lookup.valid_r[set%2][set/2][way]) begin
+          line_addr_t line;
+          line = {u_dut.u_lookup.tag_r[set%2][set/2][way], IC_SET_W'(set)};
+          for (int half = 0; half < 2; half++) begin
+            if (macro_row(way, half, set) != expected_row(line, half)) begin
+              errors++;
+              $error("%s: line %h in way %0d half %0d holds %h, expected %h", what, line, way,
+                     half, macro_row(way, half, set), expected_row(line, half));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic test_random_ecc(int cycles);
+    cb_done         = 0;
+    cb_dropped      = 0;
+    sc_checked      = 0;
+    sc_written      = 0;
+    ecc_inv_percent = 5;
+    ecc_traffic     = 1'b1;
+    test_random(cycles);
+    ecc_traffic = 1'b0;
+    @(negedge clk);
+    cbuf_wb_valid   = 1'b0;
+    scrub_valid     = 1'b0;
+    fetch_inv_valid = 1'b0;
+    scrub_inv_valid = 1'b0;
+    wait_quiet();
+    check_macros("random ecc");
+    $display("%0d write-backs, %0d dropped, %0d scrub reads checked, %0d scrub write-backs",
+             cb_done, cb_dropped, sc_checked, sc_written);
+    if ((cb_done == 0) || (cb_dropped == 0) || (sc_checked == 0) || (sc_written == 0)) begin
+      errors++;
+      $error("random ecc: some maintenance traffic never happened");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // test sequence
 
   initial begin
     errors = 0;
     packets_checked = 0;
+    macro_hits = 0;
     hits_seen = 0;
     deferred_seen = 0;
     latency_min = 2;
@@ -1605,6 +2405,14 @@ module tb_icache;
         start_reset();
         test_inv_next(1'b1, 1);
       end
+      "ecc_fill": test_ecc_fill();
+      "ecc_inv": test_ecc_inv();
+      "ecc_pin": test_ecc_pin();
+      "ecc_grant": begin
+        test_ecc_grant();
+        test_ecc_clear_all();
+      end
+      "random_ecc": test_random_ecc(20000);
       "random": test_random(20000);
       "random_restart": test_random(20000, 3);
       "reset": begin
@@ -1630,8 +2438,8 @@ module tb_icache;
       errors++;
       $error("no packet checked");
     end
-    $display("%0d packets checked, %0d complete in L, %0d deferred, %0d reads", packets_checked,
-             hits_seen, deferred_seen, total_reads);
+    $display("%0d packets checked, %0d complete in L, %0d from the macros, %0d deferred, %0d reads",
+             packets_checked, hits_seen, macro_hits, deferred_seen, total_reads);
     if (errors == 0) $display("PASSED");
     else $display("FAILED with %0d errors", errors);
     $finish;
