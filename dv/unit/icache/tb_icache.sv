@@ -671,6 +671,11 @@ module tb_icache;
     key_loaded = 2'b11;
     loose_slot[0] = 1'b0;
     loose_slot[1] = 1'b0;
+    ecc_traffic = 1'b0;
+    planted = 1'b0;
+    reset_reads();
+    repeat (3) @(negedge clk);
+    // after the random maintenance model has seen its traffic stop
     fetch_inv_valid = 1'b0;
     fetch_inv_way = 1'b0;
     fetch_inv_set = '0;
@@ -685,10 +690,6 @@ module tb_icache;
     scrub_loc = '0;
     scrub_row = '0;
     scrub_set = '0;
-    ecc_traffic = 1'b0;
-    planted = 1'b0;
-    reset_reads();
-    repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
@@ -2424,6 +2425,29 @@ module tb_icache;
           repeat ($urandom_range(250, 50)) @(negedge clk);
           disable fork;
           start_reset();
+          test_basic();
+        end
+      end
+      "reset_ecc": begin
+        // reset in mid-traffic with maintenance, then a write-back and a lookup in the first
+        // cycle after it
+        repeat (5) begin
+          fork
+            begin
+              ecc_inv_percent = 5;
+              ecc_traffic = 1'b1;
+              test_random(300 + $urandom_range(300));
+            end
+          join_none
+          repeat ($urandom_range(250, 50)) @(negedge clk);
+          disable fork;
+          start_reset();
+          cbuf_wb_valid = 1'b1;
+          cbuf_wb_loc   = cache_loc(0, 0, 0);
+          cbuf_wb_row   = '0;
+          expect_grants(1'b1, 1'b0, "write-back in the first cycle after reset");
+          @(negedge clk);
+          cbuf_wb_valid = 1'b0;
           test_basic();
         end
       end
