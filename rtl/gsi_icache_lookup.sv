@@ -477,7 +477,8 @@ module gsi_icache_lookup
   // A locked line that an ECC invalidate clears is pinned with its way. The tag stays in the tag
   // store, so the line address is known, and no other line can be installed into a locked way.
   // Two pins cover a bundle across two lines. A third takes the place of the older pin, whose line
-  // is then refilled like any other.
+  // is then refilled like any other. No pin is taken while a register invalidate acts, which keeps
+  // its line compare off this path.
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       ecc_was_valid[port] = valid_r[i_ecc_inv_set[port][0]][i_ecc_inv_set[port][IC_SET_W-1:1]][
@@ -487,7 +488,7 @@ module gsi_icache_lookup
         i_ecc_inv_set[port]
       };
       ecc_pin[port] = i_ecc_inv_valid[port] && i_lock[i_ecc_inv_way[port]] && ecc_was_valid[port] &&
-          !(i_inv_valid && (i_inv.inv_all || (i_inv.inv_line && (i_inv.line == ecc_line[port]))));
+          !i_inv_valid;
     end
     // both ports on one line
     if (ecc_pin[0] && (i_ecc_inv_way[1] == i_ecc_inv_way[0]) &&

@@ -1902,6 +1902,22 @@ module tb_icache;
     fill(line_a);
     expect_way(line_a, 1, "pin ended by an unlock");
 
+    // no pin in the cycle a register invalidate of another line acts
+    invalidate(1'b1, '0);
+    lock = 2'b00;
+    fill(line_a);
+    fill(line_b);
+    lock = 2'b01;
+    inv_valid    = 1'b1;
+    inv.inv_all  = 1'b0;
+    inv.inv_line = 1'b1;
+    inv.line     = pool_line(95, 0);
+    @(negedge clk);
+    inv_valid = 1'b0;
+    ecc_invalidate(0, 0, 88);
+    fill(line_a);
+    expect_way(line_a, 1, "no pin beside a register invalidate");
+
     // two pins in one cycle, one from each port, then a third that takes the older one's place
     invalidate(1'b1, '0);
     lock = 2'b00;
