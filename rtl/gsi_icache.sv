@@ -4,7 +4,8 @@
 // block in A while the data macros of both ways are read, and L takes the hit way's data or the
 // beats of the line buffer that the packet waits for. Every read ID owns a line buffer that
 // collects its beats and forwards them to the fetch buffer, and the line writer installs complete,
-// clean lines one at a time.
+// clean lines one at a time. Each data row holds the check bits of its two words, and a hit passes
+// them to L beside the data.
 module gsi_icache
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
