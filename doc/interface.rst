@@ -1235,8 +1235,9 @@ resource. Where it says the order is free, a test must accept either order.
    * - Prefetch read and the install of the previous line of its ID
      - The read can be presented first. Its beats are accepted and wait in the
        port until the line is installed or dropped.
-   * - Fetch read and line write on one cache data macro
-     - The fetch goes first, and the write waits in its fill buffer.
+   * - Fetch read, line write, correction write-back and scrub access on one
+       cache data macro
+     - See `Cache data macro conflicts`_.
 
 TCM bank and row conflicts
 --------------------------
@@ -1300,4 +1301,60 @@ Requests on one row:
   undone. No written data is lost, and the error is found again later.
 - Initialization clears every row, including those that the loader wrote before it.
 
+Cache data macro conflicts
+--------------------------
 
+Each cache data macro (the even or the odd half of one way) does one access a cycle. A
+fetch read reads its half in both ways, and the requesters of a macro are served in this
+order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Order
+     - Requester
+     - Access
+   * - 1
+     - Fetch
+     - One row read.
+   * - 2
+     - Line writer
+     - One row write of a half of the line it holds.
+   * - 3
+     - Correction write-back
+     - One full row write.
+   * - 4
+     - Scrubber
+     - One row read or one full row write.
+
+The line writer holds a macro from the cycle after its start until it has written that
+half, and writes it in the first cycle in which fetch does not read the half, so a fill
+never waits for a write-back or the scrubber. A correction write-back is written in a
+cycle in which fetch does not read its half and the line writer does not hold its
+macro. The scrubber is served under the same conditions and only while no correction
+write-back is requested for the same macro. A scrub read returns the row in the next
+cycle. Requests to different macros are served in the same cycle, so a line write, a
+write-back and a scrub access can all land in one cycle. Neither a write-back nor the
+scrubber ever delays fetch or a fill, and either may wait without bound while fetch
+reads its half in every cycle.
+
+Requests on one line:
+
+- Every row that the line writer or a scrub write-back writes is broadcast in its own
+  cycle, and so is every line invalidation: the victim when a fill's writing starts, an
+  ECC invalidate, and any invalidate through ``CACHE_INV`` or zeroize, which count for
+  every line. The correction buffer then drops its entries of that row or line, and the
+  scrubber drops a write-back or an invalidate that it still holds for it. A correction
+  write-back is not broadcast.
+- A correction or scrub write-back can be written in the cycle in which a fill's
+  writing starts in the same set and way. The fill writes both halves later and
+  overwrites it, so the line is installed as the external memory returned it.
+- An ECC invalidate and a lookup of the same line in one cycle: the lookup hits and
+  reads the line, which is clear from the next cycle.
+- ECC invalidates of one line from the fetch and from the scrubber in one cycle: the
+  line is cleared and, in a locked way, pinned once.
+- An ECC invalidate of a locked line in the cycle in which an invalidate through
+  ``CACHE_INV`` acts, on any line: the line is cleared and not pinned.
+- An unlock of the way of a pinned line: the pin ends, and the line is placed by the
+  usual victim rules when it is filled again.

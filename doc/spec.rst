@@ -1453,12 +1453,56 @@ only the write-back, and the error is found again later.
 Cache
 -----
 
-A fill encodes every beat as the line writer installs it. Only valid lines are read, so
-the cache needs no initialization. An uncorrectable error in a line that a bundle uses
-invalidates the line, and the retry misses and reads the line again from the external
-memory. A line of a locked way that is invalidated this way is refilled into the same
-way. If the retried bundle finds an uncorrectable error again in a line before it is
-delivered, it is delivered with fault 6, so a double stuck bit cannot hold the front end.
+A fill encodes every beat as the line writer installs it, in the same cycles as
+before. Only valid lines are read, so the cache needs no initialization. A hit reads
+the check bits with the data in A, and L passes on those of the hit way. Words that L
+takes from a line buffer, for a packet that waits for a read or joins one, were never
+stored and have no check bits, so they count as clean, and so do the words of a packet
+with a region or key fault.
+
+Each of the four data macros (the even and the odd half of each way) does one access a
+cycle, and fetch, the line writer, correction write-backs and the scrubber are served in
+that order (see Cache data macro conflicts in the interface description). Neither a
+write-back nor the scrubber ever delays a fetch read or a line write, so every cycle
+figure of `Instruction cache`_ holds while they run.
+
+An uncorrectable error in a line that a bundle uses invalidates the line, and the retry
+misses and reads the line again from the external memory. The line is invalidated at
+the end of the bundle's first X cycle x, so a lookup of the line in cycle x still hits
+and the retried lookup in cycle x+1 misses. Its demand read is then presented in cycle
+x+2, unless the miss is deferred or the Q-Channel is not in run, and the bundle follows
+the rules under `Misses`_. No fill of the line can be in flight, because the line was
+valid, so nothing is covered. The scrubber invalidates a line in the same way, at the
+end of the cycle in which it acts on the line's check. If the retried bundle finds an
+uncorrectable error again in a line before it is delivered, it is delivered with fault
+6, so a double stuck bit cannot hold the front end.
+
+A line of a locked way that is invalidated this way is refilled into the same way,
+because a locked way otherwise takes no new line and the locked code would lose its
+timing for good. The cache pins the line: it keeps the line address and the way when an
+ECC invalidate, from the fetch or from the scrubber, clears a valid line of a locked
+way. When the writing of a fill of a pinned line starts, the pinned way is the victim,
+locked or not, ahead of the rules under `Installs`_. A pin ends when its line is
+installed, when ``CACHE_INV`` clears its line or every line, and when its way is
+unlocked, and the line is then placed by the usual rules. No pin is taken in a cycle in
+which an invalidate through ``CACHE_INV`` acts. There are two pins, enough for a bundle
+that spans two lines. A third pin takes the place of the older one.
+
+For example, way 0 is locked and holds the line at 0x8000_1000, and way 1 holds the line
+at 0x8000_3000 of the same set. A bundle at 0x8000_1004 finds a double-bit error, the
+line is invalidated and the retry misses. The fill goes into way 0, so the line in way 1
+stays, and from then on the locked code hits again. Without the pin the fill would have
+evicted the line in way 1, the only unlocked way.
+
+For the stale rule and the correction buffer the cache reports its row writes and line
+invalidations in the cycle in which they happen. Row writes are the halves written by
+the line writer and by scrub write-backs, not those of correction write-backs. Line
+invalidations are the victim of a fill when its writing starts and every ECC
+invalidate. An invalidate through ``CACHE_INV``, by line or all, and a zeroize count as
+an invalidation of every line, because they can reach many lines in one cycle. Such a
+write therefore removes every cache entry from the correction buffer and makes every
+cache packet held in A, L, X or the fetch buffer stale, in the cycle in which it clears
+its lines.
 
 Scrubber
 --------
