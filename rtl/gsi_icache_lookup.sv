@@ -507,8 +507,11 @@ module gsi_icache_lookup
 
     // A pin ends with the install of its line, an invalidate of it, or the unlock of its way.
     for (int pin = 0; pin < PINS; pin++) begin
+      logic inv_hit_pin;
+      inv_hit_pin = i_inv_valid &&
+          (i_inv.inv_all || (i_inv.inv_line && (i_inv.line == pin_line_r[pin])));
       if (!i_lock[pin_way_r[pin]] || (i_wr_install && (i_wr_line == pin_line_r[pin])) ||
-          (i_inv_valid && (i_inv.inv_all || (i_inv.inv_line && (i_inv.line == pin_line_r[pin]))))) begin
+          inv_hit_pin) begin
         pin_valid_nxt[pin] = 1'b0;
       end
     end
