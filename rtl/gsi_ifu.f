@@ -20,6 +20,7 @@ gsi_aligner.sv
 gsi_correction_buffer.sv
 gsi_fetch.sv
 gsi_tcm.sv
+gsi_scrub.sv
 gsi_decomp.sv
 gsi_loop_stack.sv
 gsi_loop_capture.sv
