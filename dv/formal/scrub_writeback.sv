@@ -86,13 +86,20 @@ module scrub_writeback
       .o_pass_done        (pass_done)
   );
 
-  // reset in the first cycle, tracked row fixed there
+  // reset in the first cycle, and one tracked row throughout
   logic     init_r = 1'b1;
   ecc_loc_t tracked_r;
+  ecc_loc_t tracked_past_r;
+
+  assign tracked_r = i_tracked;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
-    if (init_r) tracked_r <= i_tracked;
+    tracked_past_r <= i_tracked;
+  end
+
+  always_comb begin
+    if (!init_r) assume (i_tracked == tracked_past_r);
   end
 
   // grants
