@@ -1441,14 +1441,54 @@ Correction buffer
 
 The correction buffer holds four entries. An entry is a whole row: its place in its
 array, both words, each corrected where correctable and as read otherwise, and their
-16 check bits, fresh for a corrected word and as read for the other. The fetch address
-of each packet is compared with the entries in A, and a packet whose row has an entry
-takes the entry's row in L. New entries replace the oldest. An entry is written back
-into its macro as one full row in a cycle that fetch, the loader and fills leave that
-macro free, and it stays after its write-back. It leaves only when it is replaced, when
-another unit writes its row (loader, fill, scrubber, initialization) or when its line is
-invalidated, in the cycle of that event. An entry replaced before its write-back loses
-only the write-back, and the error is found again later.
+16 check bits, fresh for a corrected word and as read for the other. Entries are created
+in the first X cycle of a retried bundle, one for each row in which the bundle uses a
+correctable word, so at most two in a cycle.
+
+Fetch compares the row of each packet it reads with the entries in A, and a packet whose
+row has an entry takes the entry's row in L instead of the macro's. An entry that leaves
+in the A cycle is not used in L. A lookup in the cycle in which an entry is created finds
+nothing, which does not matter because the retry drops that packet.
+
+Each new entry takes the place of the entry created four creations before it, whether
+that entry is still held or has left already. An entry therefore stays through exactly
+three later creations unless it leaves earlier. Of two entries created in one cycle, the
+bundle's first row counts as the older. A new entry for a row that already has one
+removes the old entry, and the new one counts as the newest. A row that another unit
+writes or clears in the cycle of the creation gets no entry, and that creation does not
+count.
+
+A new entry is pending until it is written back. The buffer offers one pending entry at a
+time to its array as a full-row write and moves on to the next pending entry in every
+cycle, granted or not, so a half that fetch keeps busy holds up no other entry. The array
+grants the write in a cycle that its other requesters leave free, as the interface
+document gives. Nothing is offered while the loop buffer replays. An entry stays after
+its write-back. The write-back is not broadcast, so it removes no entry and marks no
+packet stale.
+
+An entry leaves in the cycle of one of these events, so a row written or cleared in
+cycle c has no entry from cycle c+1 on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Event
+     - Entries that leave
+   * - Loader row write, scrub write-back of a TCM row
+     - The entry of that row
+   * - TCM initialization, in every cycle with ``INIT_BUSY`` set
+     - Every TCM entry
+   * - Line writer write of a cache row (fill), scrub write-back of a cache row
+     - The entry of that row
+   * - Clear of a line (``CACHE_INV`` of the line, victim allocation, ECC invalidate
+       by fetch or by the scrubber)
+     - The entries of both rows of the line
+   * - Invalidate-all, key zeroize
+     - Every cache entry
+
+An entry replaced before its write-back loses only the write-back, and the error is
+found again later.
 
 Cache
 -----
@@ -1507,18 +1547,101 @@ its lines.
 Scrubber
 --------
 
-The scrubber reads every TCM row of both banks and halves and then every valid cache
-line, in a fixed order, one row every 2^(n+1) cycles, where n is ``ECC_CTRL.INTERVAL``.
-It has the lowest priority at every macro and never delays fetch, the loader, a fill or
-a write-back, so every fixed cost holds while it runs. It holds while the loop buffer
-replays, because the TCM and the cache stay idle then, and during initialization, and
-goes on from the same row after. A scrubbed row is checked in the next cycle. A
-correctable error is written back corrected as a full row in a later free cycle, unless
-another write reached the row after the scrub read or the row has a correction-buffer
-entry, in which case the write-back is dropped. An uncorrectable error in the TCM is
-recorded and the row is left as it is. In the cache an uncorrectable line is invalidated
-and a correctable one is corrected in place. A completed pass sets
-``ECC_STATUS.SCRUB_PASS`` and counts in ``ECC_STATUS.PASSES``.
+The scrubber reads one row at a time at the lowest priority of its macro, checks it in
+the next cycle and writes a corrected row back in full. It never delays fetch, the
+loader, a fill or a correction write-back, so every fixed cost holds while it runs. A
+completed pass sets ``ECC_STATUS.SCRUB_PASS`` and counts in ``ECC_STATUS.PASSES``.
+
+It walks these positions in order and starts again at position 0 after the last, where R
+is the number of rows in a half (2,048 with 64 KiB banks, 256 with 8 KiB banks):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 18 18 26
+
+   * - Position
+     - Array
+     - Half
+     - Bank or way
+     - Row or set
+   * - p = 0 to 4R-1
+     - TCM
+     - bit 0 of p
+     - bit 1 of p
+     - p / 4
+   * - q = 0 to 511, after the TCM, in builds with the cache
+     - Cache
+     - bit 0 of q
+     - bit 1 of q
+     - q / 4
+
+Row 0 is thus read in the even and the odd half of bank 0, then of bank 1, before row 1.
+A cache position is read only if its line is valid. Otherwise, while the scrubber runs,
+it is passed in one cycle without a read and without waiting for the interval.
+
+The scrubber runs while ``ECC_CTRL.SCRUB`` and ``ECC_CTRL.CHECK`` are both set, the loop
+buffer does not replay and ``INIT_BUSY`` is clear. Otherwise it holds and keeps its
+position, so it goes on from the same row. A row read before it holds is still checked,
+reported and written back or invalidated, but no write-back is requested during replay or
+initialization. A read is requested no sooner than 2^(n+1) cycles after the previous read
+grant, where n is ``ECC_CTRL.INTERVAL``. The interval keeps counting while the scrubber
+holds, and a reset starts the walk at position 0 with the interval already passed. After
+a reset the first read is therefore requested in cycle R, the first cycle with
+``INIT_BUSY`` clear.
+
+With the read granted in cycle t, the row is checked in t+1 and handled as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Row read
+     - Action
+   * - Both words clean
+     - None. The next position is taken up in t+2.
+   * - Correctable words and no uncorrectable one, in the TCM or the cache
+     - The corrected row is written back. The request starts in t+2, and the next
+       position is taken up in the cycle after the grant.
+   * - A TCM row with one uncorrectable and one correctable word
+     - The row is written back with the correctable word corrected and the other as read.
+   * - A TCM row with only uncorrectable words
+     - None. The row is left as it is, and the next position is taken up in t+2.
+   * - A cache row with an uncorrectable word
+     - The line is invalidated in t+2, and the next position is taken up in t+3.
+
+A write-back is dropped when another unit writes the row or clears its line in any cycle
+from t on, the events in the table of the correction buffer and initialization included,
+because it would bring back old data. It is also dropped in any cycle in which the
+correction buffer holds an entry of the row, because the write would remove the entry
+and a stuck bit would then cost a retry after every pass. An invalidate is dropped when
+the line was written or cleared from t on. A dropped write-back or invalidate counts as
+done in the cycle of the drop, and the next position is taken up in the cycle after.
+
+Each row with an error is reported in t+2, whether its write-back or invalidate is
+dropped later or not. The report counts the corrected words, a correctable word of an
+invalidated line included, marks an uncorrectable one, and gives the address of the
+first uncorrectable word of the row, or else of the first corrected one. A cache address
+is built from the line's tag as it was at the read.
+
+Other requests on the row of the scrubber are ordered as follows:
+
+* A scrub read or write waits while fetch, the loader, a fill or a correction write-back
+  uses its half or way, and may wait without bound.
+* Another write of the row or a clear of its line between the scrub read and the
+  write-back drops the write-back, so the other unit's data stays.
+* When the correction buffer holds the row, its entry and its own write-back stay and the
+  scrub write-back is dropped. A correction write-back of the row between the scrub read
+  and a scrub write-back of the same row writes the same corrected data, so their order
+  is free.
+* A scrub write-back of a row in the cycle in which fetch creates an entry for that row
+  makes the creation void, as any row write does.
+
+With no other traffic and n = 0, a pass of clean rows takes 8R cycles in the TCM plus 4
+cycles for each valid and 2 for each invalid cache line, at most 17,408 cycles with
+64 KiB banks and 3,072 with 8 KiB banks, and 8R in the TCM-only build. At the reset
+interval (n = 9) a read is made every 1,024 cycles, so a pass with every line valid takes
+about 8.9 million cycles. The pass pulse comes in the cycle after the last position is
+done.
 
 Registers and interrupt
 -----------------------
