@@ -1,10 +1,13 @@
-# Scrubber write-back after another write of its row and requests in replay, unbounded
+# Scrubber write-back after another write of its row, its data, and requests in replay, k-induction
+# The property-directed engine did not close with the write-back data check within five minutes,
+# so this job proves by induction.
 
 [options]
 mode prove
+depth 6
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top scrub_writeback -D SYNTHESIS gsi_pkg.sv gsi_ecc_pkg.sv gsi_scrub.sv scrub_writeback.sv

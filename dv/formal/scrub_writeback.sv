@@ -1,4 +1,5 @@
-// Scrubber: no write-back or invalidate after another unit's write of the row, nothing in replay
+// Scrubber: no write-back or invalidate after another unit's write of the row, the corrected row
+// written back, nothing in replay
 module scrub_writeback
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
@@ -166,8 +167,31 @@ module scrub_writeback
     end
   end
 
+  // The row read for the tracked position, corrected word by word, is what a write-back carries.
+  logic     read_next_r;
+  logic     read_cache_r;
+  ecc_row_t fixed_r;
+  ecc_row_t read_row;
+  ecc_row_t fixed_row;
+
+  assign read_row = read_cache_r ? i_cache_rdata : i_tcm_rdata;
+
+  for (genvar half = 0; half < 2; half++) begin : g_fix
+    ecc_word_t word;
+    assign word = ecc_correct(read_row.data[64*half+:64], read_row.check[8*half+:8]);
+    assign fixed_row.data[64*half+:64] = word.data;
+    assign fixed_row.check[8*half+:8] = word.check;
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_next_r  <= tracked_read;
+    read_cache_r <= cache_granted;
+    if (read_next_r) fixed_r <= fixed_row;
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
+      if (tracked_write) assert (row == fixed_r);
       if (i_replay_hold || i_init_busy) assert (!tcm_valid && !cache_valid);
       if (tracked_write) begin
         assert (read_last_r);
@@ -179,6 +203,17 @@ module scrub_writeback
         assert (!stale_r);
       end
       assert (!(tcm_valid && cache_valid));
+
+      // The row in flight is the last one read, which makes the checks above inductive.
+      if (u_dut.state_r != 2'd0) begin
+        assert (read_last_r == (loc == tracked_r));
+        if (loc == tracked_r) assert (stale_r == u_dut.row_hit_r);
+      end
+      if (u_dut.state_r == 2'd1) begin
+        assert (read_next_r == (loc == tracked_r));
+        assert (read_cache_r == loc.cache);
+      end
+      if ((u_dut.state_r == 2'd2) && (loc == tracked_r)) assert (u_dut.wb_row_r == fixed_r);
     end
   end
 
