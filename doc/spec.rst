@@ -1446,8 +1446,10 @@ in the first X cycle of a retried bundle, one for each row in which the bundle u
 correctable word, so at most two in a cycle.
 
 Fetch compares the row of each packet it reads with the entries in A, and a packet whose
-row has an entry takes the entry's row in L instead of the macro's. An entry that leaves
-in the A cycle is not used in L. A lookup in the cycle in which an entry is created finds
+row has an entry takes the entry's row in L instead of the macro's. The way of a cache
+read is known only in L, so A compares the set and the half, and the way of the hit picks
+the entry in L. An entry of a way holds the line that the way holds, because every clear
+of the line removes it. An entry that leaves in the A cycle is not used in L. A lookup in the cycle in which an entry is created finds
 nothing, which does not matter because the retry drops that packet.
 
 Each new entry takes the place of the entry created four creations before it, whether

@@ -14,6 +14,7 @@ module gsi_correction_buffer
     input  ecc_row_t [1:0]           i_alloc_row,
     input  logic     [1:0]           i_lookup_valid,
     input  ecc_loc_t [1:0]           i_lookup_loc,
+    input  logic     [1:0]           i_l_way,
     output logic     [1:0]           o_l_hit,
     output ecc_row_t [1:0]           o_l_row,
     input  logic                     i_hold,
@@ -165,13 +166,21 @@ module gsi_correction_buffer
   // lookup in A, select in L
   // A retry drops A and L, so a lookup in the cycle of an allocation selects nothing. The entry's
   // contents then never change between its compare and its use.
+  // The way of a cache read is known only in L, so A selects the entries of both ways and the
+  // registered way of the hit picks one in L. An entry of a way holds the line that the way holds,
+  // because every clear of the line removes it.
   for (genvar lane = 0; lane < 2; lane++) begin : g_lookup
     slots_t match;
+    slots_t way_ok;
     slots_t use_slot;
 
     for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_match
       assign match[slot] = i_lookup_valid[lane] && valid_r[slot] &&
-          (loc_r[slot] == i_lookup_loc[lane]);
+          (loc_r[slot].cache == i_lookup_loc[lane].cache) &&
+          (loc_r[slot].half == i_lookup_loc[lane].half) &&
+          (loc_r[slot].row == i_lookup_loc[lane].row) &&
+          (loc_r[slot].cache || (loc_r[slot].unit == i_lookup_loc[lane].unit));
+      assign way_ok[slot] = !loc_r[slot].cache || (loc_r[slot].unit == i_l_way[lane]);
     end
 
     always_ff @(posedge i_clk) begin
@@ -183,7 +192,7 @@ module gsi_correction_buffer
     end
 
     // An entry removed in A is not used in L, and fetch has marked the packet stale.
-    assign use_slot = select_r[lane] & valid_r;
+    assign use_slot = select_r[lane] & valid_r & way_ok;
     assign o_l_hit[lane] = |use_slot;
 
     always_comb begin
@@ -252,6 +261,11 @@ module gsi_correction_buffer
     ));
     a_cbuf_pending_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[slot] |-> valid_r[slot]);
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_one_hit
+    a_cbuf_one_hit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(g_lookup[lane].use_slot));
   end
 
   a_cbuf_alloc_rows_differ :

@@ -10,6 +10,7 @@ module ecc_cbuf
     input ecc_row_t [1:0]             i_alloc_row,
     input logic     [1:0]             i_lookup_valid,
     input ecc_loc_t [1:0]             i_lookup_loc,
+    input logic     [1:0]             i_l_way,
     input logic                       i_hold,
     input logic                       i_wb_grant,
     input logic                       i_tcm_write_valid,
@@ -42,6 +43,7 @@ module ecc_cbuf
       .i_alloc_row        (i_alloc_row),
       .i_lookup_valid     (i_lookup_valid),
       .i_lookup_loc       (i_lookup_loc),
+      .i_l_way            (i_l_way),
       .o_l_hit            (l_hit),
       .o_l_row            (l_row),
       .i_hold             (i_hold),
@@ -196,8 +198,11 @@ module ecc_cbuf
     written_r <= tracked_written;
     any_alloc_r <= |i_alloc_valid;
     held_r <= held && !tracked_written;
+    // A cache lookup gives its way only in L.
     for (int lane = 0; lane < 2; lane++) begin
-      looked_up_r[lane] <= i_lookup_valid[lane] && (i_lookup_loc[lane] == tracked_r);
+      looked_up_r[lane] <= i_lookup_valid[lane] && (i_lookup_loc[lane].cache == tracked_r.cache) &&
+          (i_lookup_loc[lane].half == tracked_r.half) && (i_lookup_loc[lane].row == tracked_r.row) &&
+          (tracked_r.cache || (i_lookup_loc[lane].unit == tracked_r.unit));
     end
   end
 
@@ -217,10 +222,11 @@ module ecc_cbuf
         if (u_dut.pending_r[slot]) assert (u_dut.valid_r[slot]);
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (live_r && looked_up_r[lane] && !any_alloc_r) begin
+        if (live_r && looked_up_r[lane] && !any_alloc_r &&
+            (!tracked_r.cache || (i_l_way[lane] == tracked_r.unit))) begin
           assert (l_hit[lane] == held_r);
+          if (l_hit[lane]) assert (l_row[lane] == data_r);
         end
-        if (live_r && l_hit[lane] && looked_up_r[lane]) assert (l_row[lane] == data_r);
       end
       if (wb_valid && (wb_loc == tracked_r)) assert (wb_row == data_r);
       if (i_probe_loc == tracked_r) assert (probe_hit == held);

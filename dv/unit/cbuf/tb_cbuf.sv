@@ -28,6 +28,7 @@ module tb_cbuf;
   ecc_row_t [1:0]           alloc_row;
   logic     [1:0]           lookup_valid;
   ecc_loc_t [1:0]           lookup_loc;
+  logic     [1:0]           l_way;
   logic     [1:0]           l_hit;
   ecc_row_t [1:0]           l_row;
   logic                     hold;
@@ -55,6 +56,7 @@ module tb_cbuf;
       .i_alloc_row        (alloc_row),
       .i_lookup_valid     (lookup_valid),
       .i_lookup_loc       (lookup_loc),
+      .i_l_way            (l_way),
       .o_l_hit            (l_hit),
       .o_l_row            (l_row),
       .i_hold             (hold),
@@ -157,6 +159,7 @@ module tb_cbuf;
     for (int lane = 0; lane < 2; lane++) begin
       lookup_valid[lane] = ($urandom % 4) != 0;
       lookup_loc[lane]   = random_loc();
+      l_way[lane]        = ($urandom % 2) != 0;
     end
     hold = ($urandom % 100) < hold_pct;
 
@@ -192,22 +195,29 @@ module tb_cbuf;
   endtask
 
   // checks before the clock edge, model update at it
-  int expect_hit     [2];
-  int lookup_index_r [2];
+  // A cache lookup in A does not know the way, so it keeps the entries of both ways, and the way
+  // of the hit in L picks one.
+  int lookup_index_r [2][$];
+
 
   task automatic check_cycle();
     int index;
 
     // L stage
     for (int lane = 0; lane < 2; lane++) begin
+      int expected = -1;
+      for (int pick = 0; pick < lookup_index_r[lane].size(); pick++) begin
+        int candidate = lookup_index_r[lane][pick];
+        if (!list[candidate].loc.cache || list[candidate].loc.unit == l_way[lane]) expected = candidate;
+      end
       checks++;
-      if (l_hit[lane] !== (lookup_index_r[lane] >= 0)) begin
-        report($sformatf("lane %0d hit %b, expected %0b", lane, l_hit[lane],
-                         lookup_index_r[lane] >= 0));
-      end else if (l_hit[lane] && l_row[lane] !== list[lookup_index_r[lane]].row) begin
+      if (l_hit[lane] !== (expected >= 0)) begin
+        report($sformatf("lane %0d hit %b, expected %0b", lane, l_hit[lane], expected >= 0));
+      end else if (l_hit[lane] && l_row[lane] !== list[expected].row) begin
         report($sformatf("lane %0d row differs from its entry", lane));
       end
-      if (l_hit[lane]) reach("hit");
+      if (l_hit[lane]) reach(list[expected].loc.cache ? "cache hit" : "TCM hit");
+      if (lookup_index_r[lane].size() > 1) reach("lookup of both ways");
     end
 
     // write-back offer
@@ -237,12 +247,20 @@ module tb_cbuf;
 
   task automatic update_model();
     int index;
-    int next_lookup[2];
+    int next_lookup[2][$];
 
     // lookups see the entries before this cycle's events
     for (int lane = 0; lane < 2; lane++) begin
-      next_lookup[lane] = lookup_valid[lane] ? find(lookup_loc[lane]) : -1;
-      if (alloc_valid != '0) next_lookup[lane] = -1;
+      next_lookup[lane] = {};
+      if (!lookup_valid[lane] || alloc_valid != '0) continue;
+      foreach (list[entry]) begin
+        if (list[entry].live && list[entry].loc.cache == lookup_loc[lane].cache &&
+            list[entry].loc.half == lookup_loc[lane].half &&
+            list[entry].loc.row == lookup_loc[lane].row &&
+            (list[entry].loc.cache || list[entry].loc.unit == lookup_loc[lane].unit)) begin
+          next_lookup[lane].push_back(entry);
+        end
+      end
     end
 
     foreach (list[index_var]) begin
@@ -272,14 +290,16 @@ module tb_cbuf;
       if (list.size() > ENTRIES) begin
         if (list[0].live) reach(list[0].pending ? "replaced pending" : "replaced");
         void'(list.pop_front());
-        for (int lane2 = 0; lane2 < 2; lane2++) next_lookup[lane2] = -1;
       end
     end
 
-    // A lookup hit survives to L only if its entry does, and list indices move on a pop.
+    // A lookup hit survives to L only if its entry does. List indices move only on a pop, which
+    // comes with an allocation, and then nothing was looked up.
     for (int lane = 0; lane < 2; lane++) begin
-      if (next_lookup[lane] >= 0 && !list[next_lookup[lane]].live) next_lookup[lane] = -1;
-      lookup_index_r[lane] = next_lookup[lane];
+      lookup_index_r[lane] = {};
+      for (int pick = 0; pick < next_lookup[lane].size(); pick++) begin
+        if (list[next_lookup[lane][pick]].live) lookup_index_r[lane].push_back(next_lookup[lane][pick]);
+      end
     end
   endtask
 
@@ -301,6 +321,7 @@ module tb_cbuf;
     alloc_row         = '0;
     lookup_valid      = '0;
     lookup_loc        = '0;
+    l_way             = '0;
     hold              = 1'b0;
     wb_grant          = 1'b0;
     tcm_write_valid   = 1'b0;
@@ -322,7 +343,8 @@ module tb_cbuf;
     #1;
     i_rst_n = 1'b1;
     list.delete();
-    lookup_index_r = '{-1, -1};
+    lookup_index_r[0] = {};
+    lookup_index_r[1] = {};
   endtask
 
   task automatic require_reached(string what);
@@ -366,7 +388,9 @@ module tb_cbuf;
 
     case (test_name)
       "random": begin
-        require_reached("hit");
+        require_reached("TCM hit");
+        require_reached("cache hit");
+        require_reached("lookup of both ways");
         require_reached("probe hit");
         require_reached("write-back");
         require_reached("removed pending");

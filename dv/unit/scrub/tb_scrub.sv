@@ -253,6 +253,24 @@ module tb_scrub;
     foreach (held_rows[index]) if (held_rows[index] == probe_loc) probe_hit = 1'b1;
   end
 
+  // scoreboard of the row in flight
+  typedef struct {
+    bit       valid;
+    ecc_loc_t where;
+    int       read_cycle;
+    ecc_row_t raw;
+    ecc_row_t fixed;
+    int       ce;
+    bit       ue;
+    bit       hit;       // another write or clear of the row since the read
+    bit       probed;    // the correction buffer held the row after the check
+    bit       written;
+    bit       counted;
+    logic [28:0] word;
+  } flight_t;
+
+  flight_t flight;
+
   // stimulus knobs
   int busy_pct;
   int init_left;
@@ -364,23 +382,6 @@ module tb_scrub;
     #1;
   endtask
 
-  // scoreboard of the row in flight
-  typedef struct {
-    bit       valid;
-    ecc_loc_t where;
-    int       read_cycle;
-    ecc_row_t raw;
-    ecc_row_t fixed;
-    int       ce;
-    bit       ue;
-    bit       hit;       // another write or clear of the row since the read
-    bit       probed;    // the correction buffer held the row after the check
-    bit       written;
-    bit       counted;
-    logic [28:0] word;
-  } flight_t;
-
-  flight_t flight;
   int      last_read_cycle;
   int      last_position;
   int      read_count    [TCM_POSITIONS + CACHE_POSITIONS];
