@@ -1452,13 +1452,15 @@ the entry in L. An entry of a way holds the line that the way holds, because eve
 of the line removes it. An entry that leaves in the A cycle is not used in L. A lookup in the cycle in which an entry is created finds
 nothing, which does not matter because the retry drops that packet.
 
-Each new entry takes the place of the entry created four creations before it, whether
-that entry is still held or has left already. An entry therefore stays through exactly
-three later creations unless it leaves earlier. Of two entries created in one cycle, the
-bundle's first row counts as the older. A new entry for a row that already has one
-removes the old entry, and the new one counts as the newest. A row that another unit
-writes or clears in the cycle of the creation gets no entry, and that creation does not
-count.
+A new entry takes a free place if there is one, and otherwise replaces the oldest entry,
+so no entry is replaced while a place is free. An entry that leaves in the cycle of a
+creation frees its place for it. Of two entries created in one cycle, the bundle's first
+row is placed first and counts as the older, so when the buffer is full the two oldest
+entries are replaced. A row that has an entry when the cycle starts keeps that entry, and
+a creation for it makes nothing. A row that another unit writes or clears in the cycle of
+the creation gets no entry either. For example, with entries for rows A, B, C and D in
+that order, a loader write to B and the creation of E and F in one cycle leave C, D, E and
+F, because E takes the place of B and F replaces A.
 
 A new entry is pending until it is written back. The buffer offers one pending entry at a
 time to its array as a full-row write and moves on to the next pending entry in every

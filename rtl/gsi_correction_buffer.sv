@@ -1,8 +1,8 @@
 // Correction buffer of the fetch path
 // Four whole-row entries hold corrected rows that a retried bundle used. Fetch compares both lanes
-// with the entries in A and takes the selected entry's row in L. Every entry is written back once as a
-// full row when its array grants it, and stays until it is replaced in creation order or another
-// unit writes or invalidates its row.
+// with the entries in A and takes the selected entry's row in L. Every entry is written back once
+// as a full row when its array grants it. It stays until another unit writes or clears its row,
+// or until a new entry finds the buffer full and replaces the oldest.
 module gsi_correction_buffer
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
@@ -87,7 +87,6 @@ module gsi_correction_buffer
   slots_t                 pending_r;
   ecc_loc_t [ENTRIES-1:0] loc_r;
   ecc_row_t [ENTRIES-1:0] row_r;
-  slot_t                  oldest_r;
   slot_t                  wb_slot_r;
   slots_t   [        1:0] select_r;
   logic                   wb_taken;
@@ -104,39 +103,98 @@ module gsi_correction_buffer
     notice.clear_all   = i_cache_clear_all;
   end
 
-  // allocation
-  // A row that another unit writes in this cycle gets no entry, because its corrected data is
-  // already old. The kept allocations take the oldest slots in lane order.
-  for (genvar lane = 0; lane < 2; lane++) begin : g_keep
-    assign alloc_keep[lane] = i_alloc_valid[lane] && !row_written(i_alloc_loc[lane], notice);
+  // entries that stay through this cycle's row writes and clears
+  slots_t stay;
+
+  for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_stay
+    assign stay[slot] = valid_r[slot] && !row_written(loc_r[slot], notice);
   end
 
-  assign alloc_slot[0] = oldest_r;
-  assign alloc_slot[1] = alloc_keep[0] ? oldest_r + 1'b1 : oldest_r;
-  assign wb_taken      = o_wb_valid && i_wb_grant;
+  // allocation
+  // A row that another unit writes in this cycle gets no entry, because its corrected data is
+  // already old, and a row that has an entry keeps it. A kept allocation takes a free slot, the
+  // lowest first, and replaces the oldest entry only when none is free. Lane 0 goes first.
+  typedef logic [ENTRIES-1:0][ENTRIES-1:0] order_t;
 
+  // the lowest set slot, one-hot
+  function automatic slots_t lowest(slots_t slots);
+    slots_t pick;
+    pick = '0;
+    for (int slot = ENTRIES - 1; slot >= 0; slot--) begin
+      if (slots[slot]) pick = slots_t'(1) << slot;
+    end
+    return pick;
+  endfunction
+
+  // the candidate that no other candidate is older than, one-hot
+  function automatic slots_t oldest(slots_t among, order_t older);
+    slots_t pick;
+    pick = among;
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      for (int other = 0; other < ENTRIES; other++) begin
+        if ((other != slot) && among[other] && older[other][slot]) pick[slot] = 1'b0;
+      end
+    end
+    return pick;
+  endfunction
+
+  slots_t [1:0] held_match;
+  slots_t [1:0] alloc_take;
+  slots_t [1:0] free;
+  slots_t [1:0] candidates;
+  order_t       older_r;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_keep
+    for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_held
+      assign held_match[lane][slot] = valid_r[slot] && (loc_r[slot] == i_alloc_loc[lane]);
+    end
+    assign alloc_keep[lane] = i_alloc_valid[lane] && !row_written(
+        i_alloc_loc[lane], notice
+    ) && !(|held_match[lane]);
+  end
+
+  assign free[0]       = ~stay;
+  assign candidates[0] = stay;
+  assign alloc_take[0] = (free[0] != '0) ? lowest(free[0]) : oldest(candidates[0], older_r);
+  assign free[1]       = free[0] & ~(alloc_keep[0] ? alloc_take[0] : '0);
+  assign candidates[1] = stay & ~(alloc_keep[0] ? alloc_take[0] : '0);
+  assign alloc_take[1] = (free[1] != '0) ? lowest(free[1]) : oldest(candidates[1], older_r);
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_slot
+    always_comb begin
+      alloc_slot[lane] = '0;
+      for (int slot = 0; slot < ENTRIES; slot++) begin
+        if (alloc_take[lane][slot]) alloc_slot[lane] = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign wb_taken = o_wb_valid && i_wb_grant;
+
+  // age order
+  // A new entry is younger than every other one, and lane 1 is younger than lane 0.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      oldest_r <= '0;
+      older_r <= '0;
     end else begin
-      oldest_r <= oldest_r + SLOT_W'(alloc_keep[0]) + SLOT_W'(alloc_keep[1]);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_keep[lane]) begin
+          for (int slot = 0; slot < ENTRIES; slot++) begin
+            older_r[slot][alloc_slot[lane]] <= (slot != int'(alloc_slot[lane]));
+            older_r[alloc_slot[lane]][slot] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
   // entries
-  // An allocation of a row that already has an entry takes a new slot and drops the old one, so the
-  // row counts as the youngest.
   for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_entry
     logic [1:0] take;
-    logic [1:0] same_row;
-    logic       removed;
 
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-      assign take[lane]     = alloc_keep[lane] && (alloc_slot[lane] == SLOT_W'(slot));
-      assign same_row[lane] = alloc_keep[lane] && (i_alloc_loc[lane] == loc_r[slot]);
+      assign take[lane] = alloc_keep[lane] && alloc_take[lane][slot];
     end
-
-    assign removed = row_written(loc_r[slot], notice) || (|same_row);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -146,8 +204,8 @@ module gsi_correction_buffer
         valid_r[slot]   <= 1'b1;
         pending_r[slot] <= 1'b1;
       end else begin
-        valid_r[slot] <= valid_r[slot] && !removed;
-        pending_r[slot] <= pending_r[slot] && !removed &&
+        valid_r[slot] <= stay[slot];
+        pending_r[slot] <= pending_r[slot] && stay[slot] &&
             !(wb_taken && (wb_slot_r == SLOT_W'(slot)));
       end
     end
@@ -259,6 +317,14 @@ module gsi_correction_buffer
       (started_r && valid_r[slot]) |-> !row_written(
         loc_r[slot], notice_r
     ));
+    for (genvar other = 0; other < ENTRIES; other++) begin : g_order
+      if (other != slot) begin : g_pair_order
+        a_cbuf_age_order :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (valid_r[slot] && valid_r[other]) |-> (older_r[slot][other] != older_r[other][slot]));
+      end
+    end
+
     a_cbuf_pending_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[slot] |-> valid_r[slot]);
   end
@@ -267,6 +333,16 @@ module gsi_correction_buffer
     a_cbuf_one_hit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(g_lookup[lane].use_slot));
   end
+
+  // a kept allocation always finds a slot
+  a_cbuf_alloc_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_keep[0] |-> $onehot(
+      alloc_take[0]
+  ));
+  a_cbuf_alloc_slot_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_keep[1] |-> $onehot(
+      alloc_take[1]
+  ) && !(alloc_keep[0] && (alloc_take[0] == alloc_take[1])));
 
   a_cbuf_alloc_rows_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

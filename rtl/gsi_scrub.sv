@@ -165,7 +165,7 @@ module gsi_scrub
       row_written = i_init_busy || (i_tcm_write_valid && (i_tcm_write_loc == loc));
     end else begin
       row_written = i_cache_clear_all || (i_cache_write_en[loc.unit][loc.half] &&
-                                          (i_cache_write_set[loc.unit][loc.half] == loc.row[SET_W-1:0]));
+          (i_cache_write_set[loc.unit][loc.half] == loc.row[SET_W-1:0]));
       for (int port = 0; port < 3; port++) begin
         if (i_cache_clear_valid[port] && (i_cache_clear_way[port] == loc.unit) &&
             (i_cache_clear_set[port] == loc.row[SET_W-1:0])) begin

@@ -1,29 +1,31 @@
-// Correction buffer: one entry a row, no entry for a row another unit writes, and the right data
+// Correction buffer: one entry a row, no entry for a row another unit writes, the right data, and
+// replacement of the oldest entry only when every slot is taken
 module ecc_cbuf
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
 (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input logic     [1:0]             i_alloc_valid,
-    input ecc_loc_t [1:0]             i_alloc_loc,
-    input ecc_row_t [1:0]             i_alloc_row,
-    input logic     [1:0]             i_lookup_valid,
-    input ecc_loc_t [1:0]             i_lookup_loc,
-    input logic     [1:0]             i_l_way,
-    input logic                       i_hold,
-    input logic                       i_wb_grant,
-    input logic                       i_tcm_write_valid,
-    input ecc_loc_t                   i_tcm_write_loc,
-    input logic                       i_tcm_init,
-    input logic     [1:0][1:0]        i_cache_write_en,
-    input logic     [1:0][1:0][6:0]   i_cache_write_set,
-    input logic     [2:0]             i_cache_clear_valid,
-    input logic     [2:0]             i_cache_clear_way,
-    input logic     [2:0][6:0]        i_cache_clear_set,
-    input logic                       i_cache_clear_all,
-    input ecc_loc_t                   i_probe_loc,
-    input ecc_loc_t                   i_tracked
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic     [1:0]           i_alloc_valid,
+    input ecc_loc_t [1:0]           i_alloc_loc,
+    input ecc_row_t [1:0]           i_alloc_row,
+    input logic     [1:0]           i_lookup_valid,
+    input ecc_loc_t [1:0]           i_lookup_loc,
+    input logic     [1:0]           i_l_way,
+    input logic                     i_hold,
+    input logic                     i_wb_grant,
+    input logic                     i_tcm_write_valid,
+    input ecc_loc_t                 i_tcm_write_loc,
+    input logic                     i_tcm_init,
+    input logic     [1:0][1:0]      i_cache_write_en,
+    input logic     [1:0][1:0][6:0] i_cache_write_set,
+    input logic     [2:0]           i_cache_clear_valid,
+    input logic     [2:0]           i_cache_clear_way,
+    input logic     [2:0][6:0]      i_cache_clear_set,
+    input logic                     i_cache_clear_all,
+    input ecc_loc_t                 i_probe_loc,
+    input ecc_loc_t                 i_tracked,
+    input ecc_loc_t                 i_other
 );
 
   localparam int unsigned ENTRIES = 4;
@@ -64,20 +66,25 @@ module ecc_cbuf
       .o_probe_hit        (probe_hit)
   );
 
-  // reset in the first cycle, and one tracked row throughout
+  // reset in the first cycle, and two tracked rows throughout
   logic     init_r = 1'b1;
   ecc_loc_t tracked_r;
+  ecc_loc_t other_r;
   ecc_loc_t tracked_past_r;
+  ecc_loc_t other_past_r;
 
   assign tracked_r = i_tracked;
+  assign other_r   = i_other;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
     tracked_past_r <= i_tracked;
+    other_past_r <= i_other;
   end
 
   always_comb begin
-    if (!init_r) assume (i_tracked == tracked_past_r);
+    if (!init_r) assume ((i_tracked == tracked_past_r) && (i_other == other_past_r));
+    assume (i_tracked != i_other);
   end
 
   // inputs as fetch and the arrays drive them
@@ -88,137 +95,131 @@ module ecc_cbuf
     assume (!(i_wb_grant && !wb_valid));
   end
 
-  // other units' writes and clears of the tracked row, written out from the port descriptions
-  logic tracked_written;
-
-  always_comb begin
-    tracked_written = 1'b0;
-    if (!tracked_r.cache) begin
-      tracked_written = i_tcm_init || (i_tcm_write_valid && (i_tcm_write_loc == tracked_r));
+  // other units' writes and clears of a row, written out from the port descriptions
+  function automatic logic written(ecc_loc_t loc);
+    logic hit;
+    hit = 1'b0;
+    if (!loc.cache) begin
+      hit = i_tcm_init || (i_tcm_write_valid && (i_tcm_write_loc == loc));
     end else begin
-      tracked_written = i_cache_clear_all ||
-          (i_cache_write_en[tracked_r.unit][tracked_r.half] &&
-           (i_cache_write_set[tracked_r.unit][tracked_r.half] == tracked_r.row[6:0]));
+      hit = i_cache_clear_all || (i_cache_write_en[loc.unit][loc.half] &&
+                                  (i_cache_write_set[loc.unit][loc.half] == loc.row[6:0]));
       for (int port = 0; port < 3; port++) begin
-        if (i_cache_clear_valid[port] && (i_cache_clear_way[port] == tracked_r.unit) &&
-            (i_cache_clear_set[port] == tracked_r.row[6:0])) begin
-          tracked_written = 1'b1;
+        if (i_cache_clear_valid[port] && (i_cache_clear_way[port] == loc.unit) &&
+            (i_cache_clear_set[port] == loc.row[6:0])) begin
+          hit = 1'b1;
         end
       end
     end
-  end
+    return hit;
+  endfunction
 
-  // Kept allocations of any row. A row another unit writes in the same cycle gets none.
-  logic [1:0] alloc_kept;
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_kept
-    logic written;
-    always_comb begin
-      written = 1'b0;
-      if (!i_alloc_loc[lane].cache) begin
-        written = i_tcm_init || (i_tcm_write_valid && (i_tcm_write_loc == i_alloc_loc[lane]));
-      end else begin
-        written = i_cache_clear_all ||
-            (i_cache_write_en[i_alloc_loc[lane].unit][i_alloc_loc[lane].half] &&
-             (i_cache_write_set[i_alloc_loc[lane].unit][i_alloc_loc[lane].half] ==
-              i_alloc_loc[lane].row[6:0]));
-        for (int port = 0; port < 3; port++) begin
-          if (i_cache_clear_valid[port] && (i_cache_clear_way[port] == i_alloc_loc[lane].unit) &&
-              (i_cache_clear_set[port] == i_alloc_loc[lane].row[6:0])) begin
-            written = 1'b1;
-          end
-        end
-      end
-    end
-    assign alloc_kept[lane] = i_alloc_valid[lane] && !written;
-  end
-
-  // Shadow of the tracked row: whether it has an entry, the row last allocated for it, and how
-  // many kept allocations came after it. The fourth one replaces it.
-  logic     [1:0] tracked_alloc;
-  logic           has_r;
-  ecc_row_t       data_r;
-  logic     [2:0] after_r;
-  logic     [2:0] after_count;
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_tracked
-    assign tracked_alloc[lane] = alloc_kept[lane] && (i_alloc_loc[lane] == tracked_r);
-  end
-
-  always_comb begin
-    if (tracked_alloc[0]) after_count = 3'(alloc_kept[1]);
-    else if (tracked_alloc[1]) after_count = '0;
-    else after_count = after_r + 3'(alloc_kept[0]) + 3'(alloc_kept[1]);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      has_r   <= 1'b0;
-      after_r <= '0;
-    end else begin
-      if (tracked_written) begin
-        has_r <= 1'b0;
-      end else if (|tracked_alloc) begin
-        has_r <= 1'b1;
-      end else if (after_count >= 3'd4) begin
-        has_r <= 1'b0;
-      end
-      after_r <= (after_count >= 3'd4) ? 3'd4 : after_count;
-    end
-    if (tracked_alloc[1]) data_r <= i_alloc_row[1];
-    else if (tracked_alloc[0]) data_r <= i_alloc_row[0];
-  end
-
-  // entries holding the tracked row
+  // entries holding each tracked row, and the slots that stay through this cycle
   logic [ENTRIES-1:0] holds;
+  logic [ENTRIES-1:0] other_holds;
+  logic [ENTRIES-1:0] stay;
   logic               held;
+  logic               other_held;
 
   for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_holds
     assign holds[slot] = u_dut.valid_r[slot] && (u_dut.loc_r[slot] == tracked_r);
+    assign other_holds[slot] = u_dut.valid_r[slot] && (u_dut.loc_r[slot] == other_r);
+    assign stay[slot] = u_dut.valid_r[slot] && !written(u_dut.loc_r[slot]);
   end
 
-  assign held = |holds;
+  assign held       = |holds;
+  assign other_held = |other_holds;
 
-  // slots allocated after each one, in the replacement order
-  logic [ENTRIES-1:0][1:0] distance;
+  // New entries: an allocation of a row that another unit writes in the same cycle, or that has
+  // an entry, makes none.
+  logic [1:0] alloc_new;
+  logic [1:0] tracked_alloc;
+  logic [1:0] other_alloc;
+  logic       tracked_written;
+  logic       other_written;
 
-  for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_distance
-    assign distance[slot] = u_dut.oldest_r - 2'(slot) - 2'd1;
+  assign tracked_written = written(tracked_r);
+  assign other_written   = written(other_r);
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_new
+    logic has_entry;
+    always_comb begin
+      has_entry = 1'b0;
+      for (int slot = 0; slot < ENTRIES; slot++) begin
+        if (u_dut.valid_r[slot] && (u_dut.loc_r[slot] == i_alloc_loc[lane])) has_entry = 1'b1;
+      end
+    end
+    assign alloc_new[lane] = i_alloc_valid[lane] && !written(i_alloc_loc[lane]) && !has_entry;
+    assign tracked_alloc[lane] = alloc_new[lane] && (i_alloc_loc[lane] == tracked_r);
+    assign other_alloc[lane] = alloc_new[lane] && (i_alloc_loc[lane] == other_r);
+  end
+
+  // Shadow of the tracked row: the row last allocated for it, and whether the other tracked row
+  // was created before it.
+  ecc_row_t data_r;
+  logic     other_older_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tracked_alloc[1]) data_r <= i_alloc_row[1];
+    else if (tracked_alloc[0]) data_r <= i_alloc_row[0];
+
+    if (tracked_alloc[1] || (tracked_alloc[0] && !other_alloc[1])) other_older_r <= 1'b1;
+    else if (|other_alloc) other_older_r <= 1'b0;
   end
 
   // previous cycle, for the checks in L and after a write
+  logic       live_r;
   logic       written_r;
   logic [1:0] looked_up_r;
   logic       any_alloc_r;
   logic       held_r;
-  logic       live_r;
+  logic       new_r;
+  logic       stays_r;
+  logic [2:0] free_r;
+  logic [1:0] new_count_r;
+  logic       other_stays_older_r;
+  logic       other_leaves;
 
   always_ff @(posedge i_clk) begin
     live_r <= i_rst_n && !init_r;
     written_r <= tracked_written;
     any_alloc_r <= |i_alloc_valid;
     held_r <= held && !tracked_written;
+    new_r <= |tracked_alloc;
+    stays_r <= held && !tracked_written;
+    free_r <= 3'(ENTRIES - $countones(stay));
+    new_count_r <= 2'(alloc_new[0]) + 2'(alloc_new[1]);
+    other_stays_older_r <= other_held && !other_written && other_older_r && held &&
+        !tracked_written;
     // A cache lookup gives its way only in L.
     for (int lane = 0; lane < 2; lane++) begin
-      looked_up_r[lane] <= i_lookup_valid[lane] && (i_lookup_loc[lane].cache == tracked_r.cache) &&
-          (i_lookup_loc[lane].half == tracked_r.half) && (i_lookup_loc[lane].row == tracked_r.row) &&
+      looked_up_r[lane] <= i_lookup_valid[lane] &&
+          (i_lookup_loc[lane].cache == tracked_r.cache) &&
+          (i_lookup_loc[lane].half == tracked_r.half) &&
+          (i_lookup_loc[lane].row == tracked_r.row) &&
           (tracked_r.cache || (i_lookup_loc[lane].unit == tracked_r.unit));
     end
   end
+
+  assign other_leaves = !other_held;
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
       // ownership
       assert ($countones(holds) <= 1);
       if (live_r && written_r) assert (!held);
-      assert (held == has_r);
+      if (live_r && new_r) assert (held);
+
+      // An entry that stays through the writes is replaced only by a new entry that found no
+      // free slot, and never while an older one stays.
+      if (live_r && stays_r && !held) begin
+        assert (3'(new_count_r) > free_r);
+        if (other_stays_older_r) assert (other_leaves && (3'(new_count_r) >= free_r + 3'd2));
+      end
 
       // data of every use of the entry
       for (int slot = 0; slot < ENTRIES; slot++) begin
         if (holds[slot]) assert (u_dut.row_r[slot] == data_r);
-        // the replacement pointer has moved on by the allocations since the tracked one
-        if (holds[slot]) assert (after_r < 3'd4);
-        if (holds[slot]) assert ({1'b0, distance[slot]} == after_r);
         if (u_dut.pending_r[slot]) assert (u_dut.valid_r[slot]);
       end
       for (int lane = 0; lane < 2; lane++) begin
@@ -231,6 +232,25 @@ module ecc_cbuf
       if (wb_valid && (wb_loc == tracked_r)) assert (wb_row == data_r);
       if (i_probe_loc == tracked_r) assert (probe_hit == held);
       if (i_hold) assert (!wb_valid);
+
+      // The age order is a strict order of the entries held, and the shadow agrees with it,
+      // which makes the checks above inductive.
+      for (int first = 0; first < ENTRIES; first++) begin
+        for (int second = 0; second < ENTRIES; second++) begin
+          if (u_dut.valid_r[first] && u_dut.valid_r[second] && (first != second)) begin
+            assert (u_dut.older_r[first][second] != u_dut.older_r[second][first]);
+            for (int third = 0; third < ENTRIES; third++) begin
+              if (u_dut.valid_r[third] && u_dut.older_r[first][second] &&
+                  u_dut.older_r[second][third]) begin
+                assert (u_dut.older_r[first][third]);
+              end
+            end
+          end
+          if (holds[second] && other_holds[first]) begin
+            assert (u_dut.older_r[first][second] == other_older_r);
+          end
+        end
+      end
     end
   end
 

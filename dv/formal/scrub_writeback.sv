@@ -4,47 +4,47 @@ module scrub_writeback
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
 (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input logic                     i_enable,
-    input logic                     i_check,
-    input logic     [3:0]           i_interval,
-    input logic                     i_replay_hold,
-    input logic                     i_init_busy,
-    input logic                     i_tcm_grant,
-    input ecc_row_t                 i_tcm_rdata,
-    input logic                     i_cache_grant,
-    input ecc_row_t                 i_cache_rdata,
-    input logic     [1:0]           i_line_valid,
-    input logic     [1:0][26:0]     i_line_addr,
-    input logic                     i_tcm_write_valid,
-    input ecc_loc_t                 i_tcm_write_loc,
-    input logic     [1:0][1:0]      i_cache_write_en,
-    input logic     [1:0][1:0][6:0] i_cache_write_set,
-    input logic     [2:0]           i_cache_clear_valid,
-    input logic     [2:0]           i_cache_clear_way,
-    input logic     [2:0][6:0]      i_cache_clear_set,
-    input logic                     i_cache_clear_all,
-    input logic                     i_probe_hit,
-    input ecc_loc_t                 i_tracked
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_enable,
+    input logic                      i_check,
+    input logic     [3:0]            i_interval,
+    input logic                      i_replay_hold,
+    input logic                      i_init_busy,
+    input logic                      i_tcm_grant,
+    input ecc_row_t                  i_tcm_rdata,
+    input logic                      i_cache_grant,
+    input ecc_row_t                  i_cache_rdata,
+    input logic     [1:0]            i_line_valid,
+    input logic     [1:0][26:0]      i_line_addr,
+    input logic                      i_tcm_write_valid,
+    input ecc_loc_t                  i_tcm_write_loc,
+    input logic     [1:0][ 1:0]      i_cache_write_en,
+    input logic     [1:0][ 1:0][6:0] i_cache_write_set,
+    input logic     [2:0]            i_cache_clear_valid,
+    input logic     [2:0]            i_cache_clear_way,
+    input logic     [2:0][ 6:0]      i_cache_clear_set,
+    input logic                      i_cache_clear_all,
+    input logic                      i_probe_hit,
+    input ecc_loc_t                  i_tracked
 );
 
   // two rows a half
   localparam int unsigned BANK_BYTES = 64;
 
-  logic       tcm_valid;
-  logic       tcm_write;
-  ecc_loc_t   loc;
-  ecc_row_t   row;
-  logic       cache_valid;
-  logic       cache_write;
-  logic [6:0] query_set;
-  logic       inv_valid;
-  logic       inv_way;
-  logic [6:0] inv_set;
-  ecc_loc_t   probe_loc;
-  ecc_event_t scrub_event;
-  logic       pass_done;
+  logic             tcm_valid;
+  logic             tcm_write;
+  ecc_loc_t         loc;
+  ecc_row_t         row;
+  logic             cache_valid;
+  logic             cache_write;
+  logic       [6:0] query_set;
+  logic             inv_valid;
+  logic             inv_way;
+  logic       [6:0] inv_set;
+  ecc_loc_t         probe_loc;
+  ecc_event_t       scrub_event;
+  logic             pass_done;
 
   gsi_scrub #(
       .TCM_BANK_BYTES(BANK_BYTES),

@@ -78,8 +78,8 @@ module tb_cbuf;
   );
 
   // model
-  // The list holds the last four kept allocations in creation order, oldest first. An entry that
-  // left through a write or a newer allocation of its row keeps its place as a gone entry.
+  // The list holds the entries in creation order, oldest first. An entry that leaves stays in the
+  // list as a gone entry until the next cycle, so that lookup indices stay put.
   typedef struct {
     bit       live;
     bit       pending;
@@ -89,7 +89,7 @@ module tb_cbuf;
     bit       offered;
   } entry_t;
 
-  entry_t list[$];
+  entry_t list  [$];
   int     cycle;
 
   function automatic void report(string what);
@@ -197,7 +197,7 @@ module tb_cbuf;
   // checks before the clock edge, model update at it
   // A cache lookup in A does not know the way, so it keeps the entries of both ways, and the way
   // of the hit in L picks one.
-  int lookup_index_r [2][$];
+  int lookup_index_r[2][$];
 
 
   task automatic check_cycle();
@@ -208,7 +208,8 @@ module tb_cbuf;
       int expected = -1;
       for (int pick = 0; pick < lookup_index_r[lane].size(); pick++) begin
         int candidate = lookup_index_r[lane][pick];
-        if (!list[candidate].loc.cache || list[candidate].loc.unit == l_way[lane]) expected = candidate;
+        if (!list[candidate].loc.cache || list[candidate].loc.unit == l_way[lane])
+          expected = candidate;
       end
       checks++;
       if (l_hit[lane] !== (expected >= 0)) begin
@@ -247,7 +248,12 @@ module tb_cbuf;
 
   task automatic update_model();
     int index;
-    int next_lookup[2][$];
+    int live_count;
+    bit held_before[2];
+    int next_lookup[2] [$];
+
+    for (int entry = list.size() - 1; entry >= 0; entry--)
+      if (!list[entry].live) list.delete(entry);
 
     // lookups see the entries before this cycle's events
     for (int lane = 0; lane < 2; lane++) begin
@@ -275,30 +281,43 @@ module tb_cbuf;
       reach("write-back");
     end
 
+    // Rows held when the cycle starts keep their entries, even one that lane 0 replaces.
+    for (int lane = 0; lane < 2; lane++) held_before[lane] = find(alloc_loc[lane]) >= 0;
+
     for (int lane = 0; lane < 2; lane++) begin
       if (!alloc_valid[lane]) continue;
       if (written(alloc_loc[lane])) begin
         reach("allocation dropped");
         continue;
       end
-      index = find(alloc_loc[lane]);
-      if (index >= 0) begin
-        list[index].live = 1'b0;
+      // a row that has an entry keeps it
+      if (held_before[lane]) begin
         reach("allocation of a held row");
+        continue;
+      end
+      // a full buffer gives up its oldest entry
+      live_count = 0;
+      foreach (list[entry]) live_count += list[entry].live;
+      if (live_count == ENTRIES) begin
+        foreach (list[entry]) begin
+          if (list[entry].live) begin
+            list[entry].live = 1'b0;
+            reach(list[entry].pending ? "replaced pending" : "replaced");
+            break;
+          end
+        end
+      end else if (live_count > 0 && list.size() > live_count) begin
+        reach("allocation into a freed slot");
       end
       list.push_back('{1'b1, 1'b1, alloc_loc[lane], alloc_row[lane], cycle, 1'b0});
-      if (list.size() > ENTRIES) begin
-        if (list[0].live) reach(list[0].pending ? "replaced pending" : "replaced");
-        void'(list.pop_front());
-      end
     end
 
-    // A lookup hit survives to L only if its entry does. List indices move only on a pop, which
-    // comes with an allocation, and then nothing was looked up.
+    // A lookup hit survives to L only if its entry does.
     for (int lane = 0; lane < 2; lane++) begin
       lookup_index_r[lane] = {};
       for (int pick = 0; pick < next_lookup[lane].size(); pick++) begin
-        if (list[next_lookup[lane][pick]].live) lookup_index_r[lane].push_back(next_lookup[lane][pick]);
+        if (list[next_lookup[lane][pick]].live)
+          lookup_index_r[lane].push_back(next_lookup[lane][pick]);
       end
     end
   endtask
@@ -349,8 +368,14 @@ module tb_cbuf;
 
   task automatic require_reached(string what);
     if (!reached.exists(what) || reached[what] < REACH_MIN) begin
-      report($sformatf("%s reached %0d times, fewer than %0d", what,
-                       reached.exists(what) ? reached[what] : 0, REACH_MIN));
+      report($sformatf(
+             "%s reached %0d times, fewer than %0d",
+             what,
+             reached.exists(
+                 what
+             ) ? reached[what] : 0,
+             REACH_MIN
+             ));
     end
   endtask
 
@@ -383,7 +408,7 @@ module tb_cbuf;
           run(1);
         end
       end
-      default: report($sformatf("unknown test %s", test_name));
+      default:  report($sformatf("unknown test %s", test_name));
     endcase
 
     case (test_name)
@@ -399,6 +424,7 @@ module tb_cbuf;
         require_reached("allocation of a held row");
         require_reached("replaced pending");
         require_reached("replaced");
+        require_reached("allocation into a freed slot");
       end
       "writeback": require_reached("write-back");
       default: ;

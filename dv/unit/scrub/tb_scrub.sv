@@ -45,7 +45,8 @@ module tb_scrub;
         index++;
       end
     end
-    for (int turn = 0; turn < 8; turn++) columns[56+turn] = 8'((16'h1F << turn) | (16'h1F >> (8 - turn)));
+    for (int turn = 0; turn < 8; turn++)
+    columns[56+turn] = 8'((16'h1F << turn) | (16'h1F >> (8 - turn)));
   endfunction
 
   function automatic logic [7:0] encode(logic [63:0] data);
@@ -75,7 +76,7 @@ module tb_scrub;
 
   function automatic ecc_row_t fresh_row();
     ecc_row_t row;
-    row.data = {$urandom, $urandom, $urandom, $urandom};
+    row.data  = {$urandom, $urandom, $urandom, $urandom};
     row.check = {encode(row.data[127:64]), encode(row.data[63:0])};
     return row;
   endfunction
@@ -101,45 +102,45 @@ module tb_scrub;
   endfunction
 
   // arrays
-  ecc_row_t    tcm      [2][2][ROWS];
-  ecc_row_t    cache    [2][2][SETS];
-  logic        line_ok  [2][SETS];
-  logic [26:0] line_tag [2][SETS];
+  ecc_row_t                     tcm               [2][   2] [ROWS];
+  ecc_row_t                     cache             [2][   2] [SETS];
+  logic                         line_ok           [2][SETS];
+  logic       [26:0]            line_tag          [2][SETS];
 
   // DUT ports
-  logic                     enable;
-  logic                     check_en;
-  logic     [3:0]           interval;
-  logic                     replay_hold;
-  logic                     init_busy;
-  logic                     tcm_valid;
-  logic                     tcm_write;
-  ecc_loc_t                 loc;
-  ecc_row_t                 row;
-  logic                     tcm_grant;
-  ecc_row_t                 tcm_rdata;
-  logic                     cache_valid;
-  logic                     cache_write;
-  logic                     cache_grant;
-  ecc_row_t                 cache_rdata;
-  logic     [6:0]           query_set;
-  logic     [1:0]           line_valid;
-  logic     [1:0][26:0]     line_addr;
-  logic                     inv_valid;
-  logic                     inv_way;
-  logic     [6:0]           inv_set;
-  logic                     tcm_write_valid;
-  ecc_loc_t                 tcm_write_loc;
-  logic     [1:0][1:0]      cache_write_en;
-  logic     [1:0][1:0][6:0] cache_write_set;
-  logic     [2:0]           cache_clear_valid;
-  logic     [2:0]           cache_clear_way;
-  logic     [2:0][6:0]      cache_clear_set;
-  logic                     cache_clear_all;
-  ecc_loc_t                 probe_loc;
-  logic                     probe_hit;
-  ecc_event_t               scrub_event;
-  logic                     pass_done;
+  logic                         enable;
+  logic                         check_en;
+  logic       [ 3:0]            interval;
+  logic                         replay_hold;
+  logic                         init_busy;
+  logic                         tcm_valid;
+  logic                         tcm_write;
+  ecc_loc_t                     loc;
+  ecc_row_t                     row;
+  logic                         tcm_grant;
+  ecc_row_t                     tcm_rdata;
+  logic                         cache_valid;
+  logic                         cache_write;
+  logic                         cache_grant;
+  ecc_row_t                     cache_rdata;
+  logic       [ 6:0]            query_set;
+  logic       [ 1:0]            line_valid;
+  logic       [ 1:0][26:0]      line_addr;
+  logic                         inv_valid;
+  logic                         inv_way;
+  logic       [ 6:0]            inv_set;
+  logic                         tcm_write_valid;
+  ecc_loc_t                     tcm_write_loc;
+  logic       [ 1:0][ 1:0]      cache_write_en;
+  logic       [ 1:0][ 1:0][6:0] cache_write_set;
+  logic       [ 2:0]            cache_clear_valid;
+  logic       [ 2:0]            cache_clear_way;
+  logic       [ 2:0][ 6:0]      cache_clear_set;
+  logic                         cache_clear_all;
+  ecc_loc_t                     probe_loc;
+  logic                         probe_hit;
+  ecc_event_t                   scrub_event;
+  logic                         pass_done;
 
   gsi_scrub #(
       .TCM_BANK_BYTES(BANK_BYTES),
@@ -184,19 +185,19 @@ module tb_scrub;
   );
 
   // The TCM-only build runs beside it on the same TCM side and must never leave the TCM walk.
-  logic       tcm_only_valid;
-  logic       tcm_only_write;
-  ecc_loc_t   tcm_only_loc;
-  ecc_row_t   tcm_only_row;
-  logic       tcm_only_cache_valid;
-  logic       tcm_only_cache_write;
-  logic [6:0] tcm_only_query;
-  logic       tcm_only_inv_valid;
-  logic       tcm_only_inv_way;
-  logic [6:0] tcm_only_inv_set;
-  ecc_loc_t   tcm_only_probe_loc;
-  ecc_event_t tcm_only_event;
-  logic       tcm_only_pass_done;
+  logic             tcm_only_valid;
+  logic             tcm_only_write;
+  ecc_loc_t         tcm_only_loc;
+  ecc_row_t         tcm_only_row;
+  logic             tcm_only_cache_valid;
+  logic             tcm_only_cache_write;
+  logic       [6:0] tcm_only_query;
+  logic             tcm_only_inv_valid;
+  logic             tcm_only_inv_way;
+  logic       [6:0] tcm_only_inv_set;
+  ecc_loc_t         tcm_only_probe_loc;
+  ecc_event_t       tcm_only_event;
+  logic             tcm_only_pass_done;
 
   gsi_scrub #(
       .TCM_BANK_BYTES(BANK_BYTES),
@@ -255,17 +256,17 @@ module tb_scrub;
 
   // scoreboard of the row in flight
   typedef struct {
-    bit       valid;
-    ecc_loc_t where;
-    int       read_cycle;
-    ecc_row_t raw;
-    ecc_row_t fixed;
-    int       ce;
-    bit       ue;
-    bit       hit;       // another write or clear of the row since the read
-    bit       probed;    // the correction buffer held the row after the check
-    bit       written;
-    bit       counted;
+    bit          valid;
+    ecc_loc_t    where;
+    int          read_cycle;
+    ecc_row_t    raw;
+    ecc_row_t    fixed;
+    int          ce;
+    bit          ue;
+    bit          hit;         // another write or clear of the row since the read
+    bit          probed;      // the correction buffer held the row after the check
+    bit          written;
+    bit          counted;
     logic [28:0] word;
   } flight_t;
 
@@ -353,7 +354,7 @@ module tb_scrub;
       if (!flight.where.cache) begin
         busy_tcm[flight.where.unit][flight.where.half] = 1'b1;
         tcm_write_valid = 1'b1;
-        tcm_write_loc   = flight.where;
+        tcm_write_loc = flight.where;
       end else begin
         busy_cache[flight.where.unit][flight.where.half] = 1'b1;
         cache_write_en[flight.where.unit][flight.where.half] = 1'b1;
@@ -365,11 +366,11 @@ module tb_scrub;
       ecc_loc_t entry = '0;
       if (flight.valid && ($urandom % 2) != 0) held_rows.push_back(flight.where);
       else begin
-      entry.cache = ($urandom % 2) != 0;
-      entry.unit  = ($urandom % 2) != 0;
-      entry.half  = ($urandom % 2) != 0;
-      entry.row   = ECC_ROW_W'($urandom % (entry.cache ? SETS : ROWS));
-      held_rows.push_back(entry);
+        entry.cache = ($urandom % 2) != 0;
+        entry.unit  = ($urandom % 2) != 0;
+        entry.half  = ($urandom % 2) != 0;
+        entry.row   = ECC_ROW_W'($urandom % (entry.cache ? SETS : ROWS));
+        held_rows.push_back(entry);
       end
       if (held_rows.size() > 4) void'(held_rows.pop_front());
     end
@@ -382,13 +383,13 @@ module tb_scrub;
     #1;
   endtask
 
-  int      last_read_cycle;
-  int      last_position;
-  int      read_count    [TCM_POSITIONS + CACHE_POSITIONS];
-  int      passes;
-  int      pass_cycle;
-  int      tcm_only_passes;
-  int      tcm_only_pass_cycle;
+  int last_read_cycle;
+  int last_position;
+  int read_count          [TCM_POSITIONS + CACHE_POSITIONS];
+  int passes;
+  int pass_cycle;
+  int tcm_only_passes;
+  int tcm_only_pass_cycle;
 
   function automatic bit row_hit_now(ecc_loc_t where);
     if (!where.cache) return init_busy || (tcm_write_valid && tcm_write_loc == where);
@@ -417,8 +418,9 @@ module tb_scrub;
     if (pass_done) begin
       passes++;
       for (int index = 0; index < TCM_POSITIONS; index++) begin
-        if (read_count[index] != 1) report($sformatf("TCM position %0d read %0d times in the pass",
-                                                     index, read_count[index]));
+        if (read_count[index] != 1)
+          report($sformatf("TCM position %0d read %0d times in the pass", index, read_count[index]
+                 ));
       end
       for (int index = TCM_POSITIONS; index < TCM_POSITIONS + CACHE_POSITIONS; index++) begin
         if (read_count[index] > 1) report($sformatf("cache position %0d read twice", index));
@@ -439,15 +441,18 @@ module tb_scrub;
       if (flight.ce != 0 || flight.ue) begin
         if (scrub_event.ce !== 2'(flight.ce) || scrub_event.ue !== flight.ue ||
             scrub_event.cache !== flight.where.cache || !scrub_event.scrub) begin
-          report($sformatf("event %p for %0d corrected, ue %0b", scrub_event, flight.ce, flight.ue));
+          report($sformatf("event %p for %0d corrected, ue %0b", scrub_event, flight.ce, flight.ue
+                 ));
         end
         if (scrub_event.word !== flight.word) report("word address of the event");
       end else if (scrub_event !== '0) begin
         report("event for a clean row");
       end
       if (inv_valid !== (flight.where.cache && flight.ue && !flight.hit)) begin
-        report($sformatf("invalidate %0b for a cache row with ue %0b, hit %0b", inv_valid, flight.ue,
-                         flight.hit));
+        report(
+            $sformatf(
+            "invalidate %0b for a cache row with ue %0b, hit %0b", inv_valid, flight.ue, flight.hit
+            ));
       end
       if (inv_valid && (inv_way != flight.where.unit || inv_set != flight.where.row[6:0])) begin
         report("invalidate of the wrong line");
@@ -488,15 +493,16 @@ module tb_scrub;
           position != (last_position + 1) % TCM_POSITIONS) begin
         report($sformatf("TCM position %0d after %0d", position, last_position));
       end
-      if (position >= TCM_POSITIONS && last_position >= TCM_POSITIONS && position <= last_position) begin
+      if (position >= TCM_POSITIONS && last_position >= TCM_POSITIONS &&
+          position <= last_position) begin
         report($sformatf("cache position %0d after %0d", position, last_position));
       end
       if (loc.cache && !line_valid[loc.unit]) report("read of an invalid line");
       read_count[position]++;
-      last_position   = position;
-      last_read_cycle = cycle;
+      last_position     = position;
+      last_read_cycle   = cycle;
 
-      flight = '{default: 0};
+      flight            = '{default: 0};
       flight.valid      = 1'b1;
       flight.where      = loc;
       flight.read_cycle = cycle;
@@ -509,7 +515,7 @@ module tb_scrub;
         if (outcome == 1) begin
           flight.ce++;
           flight.fixed.data[64*half+:64] = data;
-          flight.fixed.check[8*half+:8] = check_bits;
+          flight.fixed.check[8*half+:8]  = check_bits;
         end
         if (outcome == 2 && !flight.ue) begin
           flight.ue   = 1'b1;
@@ -525,7 +531,8 @@ module tb_scrub;
       if (flight.ue) reach(loc.cache ? "cache uncorrectable" : "TCM uncorrectable");
     end
 
-    if (flight.valid && cycle >= flight.read_cycle + 2 && probe_hit && probe_loc == flight.where) begin
+    if (flight.valid && cycle >= flight.read_cycle + 2 && probe_hit &&
+        probe_loc == flight.where) begin
       flight.probed = 1'b1;
     end
     if (flight.valid && row_hit_now(flight.where)) flight.hit = 1'b1;
@@ -539,17 +546,18 @@ module tb_scrub;
 
   // Array updates of a cycle, applied just after its clock edge so that the scrubber samples the
   // old state. The scrubber's own outputs are taken before the edge.
-  logic     scrub_inv_valid;
-  logic     scrub_inv_way;
-  logic [6:0] scrub_inv_set;
-  logic     scrub_tcm_write;
-  logic     scrub_cache_write;
-  ecc_loc_t scrub_loc;
-  ecc_row_t scrub_row;
+  logic           scrub_inv_valid;
+  logic           scrub_inv_way;
+  logic     [6:0] scrub_inv_set;
+  logic           scrub_tcm_write;
+  logic           scrub_cache_write;
+  ecc_loc_t       scrub_loc;
+  ecc_row_t       scrub_row;
 
   task automatic update_arrays();
     if (tcm_write_valid) begin
-      tcm[tcm_write_loc.unit][tcm_write_loc.half][tcm_write_loc.row[$clog2(ROWS)-1:0]] = planted_row();
+      tcm[tcm_write_loc.unit][tcm_write_loc.half][tcm_write_loc.row[$clog2(ROWS)-1:0]] =
+          planted_row();
     end
     for (int way = 0; way < 2; way++) begin
       for (int half = 0; half < 2; half++) begin
@@ -566,7 +574,8 @@ module tb_scrub;
     if (scrub_inv_valid) line_ok[scrub_inv_way][scrub_inv_set] = 1'b0;
     if (init_busy) tcm = '{default: '{default: '{default: '0}}};
 
-    if (scrub_tcm_write) tcm[scrub_loc.unit][scrub_loc.half][scrub_loc.row[$clog2(ROWS)-1:0]] = scrub_row;
+    if (scrub_tcm_write)
+      tcm[scrub_loc.unit][scrub_loc.half][scrub_loc.row[$clog2(ROWS)-1:0]] = scrub_row;
     if (scrub_cache_write) cache[scrub_loc.unit][scrub_loc.half][scrub_loc.row[6:0]] = scrub_row;
   endtask
 
@@ -578,9 +587,9 @@ module tb_scrub;
       drive();
       grant();
       check_cycle();
-      read_tcm   = tcm_grant && !tcm_write;
-      read_cache = cache_grant && !cache_write;
-      read_data  = array_row(loc);
+      read_tcm          = tcm_grant && !tcm_write;
+      read_cache        = cache_grant && !cache_write;
+      read_data         = array_row(loc);
       scrub_inv_valid   = inv_valid;
       scrub_inv_way     = inv_way;
       scrub_inv_set     = inv_set;
@@ -632,19 +641,28 @@ module tb_scrub;
     busy_cache        = '{default: '{default: 1'b0}};
     repeat (2) @(posedge i_clk);
     #1;
-    i_rst_n         = 1'b1;
-    flight          = '{default: 0};
-    last_read_cycle = -1;
-    last_position   = -1;
-    read_count      = '{default: 0};
-    pass_cycle      = -1;
+    i_rst_n             = 1'b1;
+    flight              = '{default: 0};
+    last_read_cycle     = -1;
+    last_position       = -1;
+    read_count          = '{default: 0};
+    pass_cycle          = -1;
     tcm_only_pass_cycle = -1;
   endtask
 
-  string random_cases[] = '{"TCM corrected", "TCM uncorrectable", "cache corrected",
-                            "cache uncorrectable", "write-back", "write-back dropped",
-                            "write-back dropped for an entry", "invalidate", "invalidate dropped",
-                            "initialization meets a write-back", "clear at the position"};
+  string random_cases[] = '{
+      "TCM corrected",
+      "TCM uncorrectable",
+      "cache corrected",
+      "cache uncorrectable",
+      "write-back",
+      "write-back dropped",
+      "write-back dropped for an entry",
+      "invalidate",
+      "invalidate dropped",
+      "initialization meets a write-back",
+      "clear at the position"
+  };
 
   function automatic bit all_reached(string cases[]);
     foreach (cases[index]) begin
@@ -655,8 +673,14 @@ module tb_scrub;
 
   task automatic require_reached(string what);
     if (!reached.exists(what) || reached[what] < REACH_MIN) begin
-      report($sformatf("%s reached %0d times, fewer than %0d", what,
-                       reached.exists(what) ? reached[what] : 0, REACH_MIN));
+      report($sformatf(
+             "%s reached %0d times, fewer than %0d",
+             what,
+             reached.exists(
+                 what
+             ) ? reached[what] : 0,
+             REACH_MIN
+             ));
     end
   endtask
 
@@ -686,17 +710,17 @@ module tb_scrub;
     first = tcm_only_pass_cycle;
     run(8 * ROWS);
     if (tcm_only_pass_cycle - first != 8 * ROWS) begin
-      report($sformatf("TCM-only pass took %0d cycles, expected %0d", tcm_only_pass_cycle - first,
-                       8 * ROWS));
+      report($sformatf(
+             "TCM-only pass took %0d cycles, expected %0d", tcm_only_pass_cycle - first, 8 * ROWS));
     end
   endtask
 
   // After a quiet pass every correctable row is clean, a TCM row with an uncorrectable word is
   // left with only its correctable word fixed, and a cache line with one is invalid.
   task automatic find_all();
-    ecc_row_t before_tcm[2][2][ROWS];
-    ecc_row_t before_cache[2][2][SETS];
-    logic     before_ok[2][SETS];
+    ecc_row_t before_tcm  [2][   2] [ROWS];
+    ecc_row_t before_cache[2][   2] [SETS];
+    logic     before_ok   [2][SETS];
     interval = 4'd1;
     ce_pct   = 30;
     ue_pct   = 10;
@@ -712,10 +736,10 @@ module tb_scrub;
           ecc_row_t expected = before_tcm[unit][half][index];
           for (int word = 0; word < 2; word++) begin
             logic [63:0] data = expected.data[64*word+:64];
-            logic [7:0] check_bits = expected.check[8*word+:8];
+            logic [ 7:0] check_bits = expected.check[8*word+:8];
             if (fix_word(data, check_bits) == 1) begin
               expected.data[64*word+:64] = data;
-              expected.check[8*word+:8] = check_bits;
+              expected.check[8*word+:8]  = check_bits;
             end
           end
           checks++;
@@ -729,14 +753,15 @@ module tb_scrub;
           if (!before_ok[unit][set]) continue;
           for (int word = 0; word < 2; word++) begin
             logic [63:0] data = expected.data[64*word+:64];
-            logic [7:0] check_bits = expected.check[8*word+:8];
+            logic [ 7:0] check_bits = expected.check[8*word+:8];
             outcome[word] = fix_word(data, check_bits);
             expected.data[64*word+:64] = data;
             expected.check[8*word+:8] = check_bits;
           end
           checks++;
           if (outcome[0] == 2 || outcome[1] == 2) begin
-            if (line_ok[unit][set]) report($sformatf("cache way %0d set %0d left valid", unit, set));
+            if (line_ok[unit][set])
+              report($sformatf("cache way %0d set %0d left valid", unit, set));
           end else if (line_ok[unit][set] && cache[unit][half][set] !== expected) begin
             report($sformatf("cache way %0d half %0d set %0d after the pass", unit, half, set));
           end
@@ -748,31 +773,31 @@ module tb_scrub;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     make_columns();
-    busy_pct  = 0;
-    write_pct = 0;
-    clear_pct = 0;
-    hold_pct  = 0;
-    probe_pct = 0;
-    interval  = 4'd0;
-    ce_pct    = 10;
-    ue_pct    = 3;
-    cycle     = 0;
-    passes    = 0;
+    busy_pct        = 0;
+    write_pct       = 0;
+    clear_pct       = 0;
+    hold_pct        = 0;
+    probe_pct       = 0;
+    interval        = 4'd0;
+    ce_pct          = 10;
+    ue_pct          = 3;
+    cycle           = 0;
+    passes          = 0;
     tcm_only_passes = 0;
-    tcm_rdata = 'x;
-    cache_rdata = 'x;
+    tcm_rdata       = 'x;
+    cache_rdata     = 'x;
 
     case (test_name)
       "pass_length": pass_length();
       "find": find_all();
       "random": begin
         // busy arrays, other writers, clears, holds and correction-buffer entries
-        busy_pct  = 40;
+        busy_pct = 40;
         write_pct = 8;
         clear_pct = 1;
-        hold_pct  = 5;
+        hold_pct = 5;
         probe_pct = 2;
-        interval  = 4'($urandom % 3);
+        interval = 4'($urandom % 3);
         ue_pct = 6;
         fill_arrays(70);
         reset_dut();
