@@ -1462,13 +1462,14 @@ the creation gets no entry either. For example, with entries for rows A, B, C an
 that order, a loader write to B and the creation of E and F in one cycle leave C, D, E and
 F, because E takes the place of B and F replaces A.
 
-A new entry is pending until it is written back. The buffer offers one pending entry at a
-time to its array as a full-row write and moves on to the next pending entry in every
-cycle, granted or not, so a half that fetch keeps busy holds up no other entry. The array
-grants the write in a cycle that its other requesters leave free, as the interface
-document gives. Nothing is offered while the loop buffer replays. An entry stays after
-its write-back. The write-back is not broadcast, so it removes no entry and marks no
-packet stale.
+A new entry is pending until it is written back. In every cycle in which an entry is
+pending, the buffer offers one pending entry to its array as a full-row write, and it
+moves on to the next pending entry in every cycle, granted or not, so a half that fetch
+keeps busy holds up no other entry. A lone new entry is therefore offered from the cycle
+after its creation. The array grants the write in a cycle that its other requesters
+leave free, as the interface document gives. Nothing is offered while the loop buffer
+replays. An entry stays after its write-back. The write-back is not broadcast, so it
+removes no entry and marks no packet stale.
 
 An entry leaves in the cycle of one of these events, so a row written or cleared in
 cycle c has no entry from cycle c+1 on:

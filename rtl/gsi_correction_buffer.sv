@@ -189,6 +189,9 @@ module gsi_correction_buffer
   end
 
   // entries
+  slots_t valid_nxt;
+  slots_t pending_nxt;
+
   for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_entry
     logic [1:0] take;
 
@@ -196,17 +199,17 @@ module gsi_correction_buffer
       assign take[lane] = alloc_keep[lane] && alloc_take[lane][slot];
     end
 
+    assign valid_nxt[slot] = (|take) || stay[slot];
+    assign pending_nxt[slot] = (|take) ||
+        (pending_r[slot] && stay[slot] && !(wb_taken && (wb_slot_r == SLOT_W'(slot))));
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         valid_r[slot]   <= 1'b0;
         pending_r[slot] <= 1'b0;
-      end else if (|take) begin
-        valid_r[slot]   <= 1'b1;
-        pending_r[slot] <= 1'b1;
       end else begin
-        valid_r[slot] <= stay[slot];
-        pending_r[slot] <= pending_r[slot] && stay[slot] &&
-            !(wb_taken && (wb_slot_r == SLOT_W'(slot)));
+        valid_r[slot]   <= valid_nxt[slot];
+        pending_r[slot] <= pending_nxt[slot];
       end
     end
 
@@ -262,8 +265,9 @@ module gsi_correction_buffer
   end
 
   // write-back
-  // The offer moves on every cycle to the next pending entry, granted or not, so an entry whose
-  // half fetch keeps busy holds up no other. The offered row comes from flops only.
+  // The offer moves on every cycle to the next entry that will be pending, granted or not, so an
+  // entry whose half fetch keeps busy holds up no other, and a new entry is offered in the cycle
+  // after its creation when no other one waits. The offered row comes from flops only.
   slot_t  wb_slot_nxt;
   slots_t waiting;
 
@@ -271,8 +275,8 @@ module gsi_correction_buffer
 
   always_comb begin
     wb_slot_nxt = wb_slot_r;
-    for (int step = ENTRIES - 1; step >= 1; step--) begin
-      if (waiting[wb_slot_r+SLOT_W'(step)]) wb_slot_nxt = wb_slot_r + SLOT_W'(step);
+    for (int step = ENTRIES; step >= 1; step--) begin
+      if (pending_nxt[wb_slot_r+SLOT_W'(step)]) wb_slot_nxt = wb_slot_r + SLOT_W'(step);
     end
   end
 
@@ -352,6 +356,9 @@ module gsi_correction_buffer
     i_tcm_write_valid |-> !i_tcm_write_loc.cache);
   a_cbuf_idle_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_wb_valid);
+  a_cbuf_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((waiting != '0) && !i_hold) |-> o_wb_valid);
   a_cbuf_grant_needs_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_grant |-> o_wb_valid);
 

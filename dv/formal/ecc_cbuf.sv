@@ -232,6 +232,7 @@ module ecc_cbuf
       if (wb_valid && (wb_loc == tracked_r)) assert (wb_row == data_r);
       if (i_probe_loc == tracked_r) assert (probe_hit == held);
       if (i_hold) assert (!wb_valid);
+      if ((u_dut.valid_r & u_dut.pending_r) != '0) assert (wb_valid || i_hold);
 
       // The age order is a strict order of the entries held, and the shadow agrees with it,
       // which makes the checks above inductive.

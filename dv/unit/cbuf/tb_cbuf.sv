@@ -221,8 +221,15 @@ module tb_cbuf;
       if (lookup_index_r[lane].size() > 1) reach("lookup of both ways");
     end
 
-    // write-back offer
+    // write-back offer, made whenever an entry is pending
     if (hold && wb_valid) report("write-back offered in hold");
+    if (!hold && !wb_valid) begin
+      foreach (list[index])
+      if (list[index].live && list[index].pending) begin
+        report("an entry is pending and nothing is offered");
+        break;
+      end
+    end
     if (wb_valid) begin
       index = find(wb_loc);
       checks++;
