@@ -59,7 +59,19 @@ module gsi_aligner
     input  logic                               i_lbuf_en,
     output logic                               o_x_held,
     output logic                               o_x_corrected,
-    output logic                               o_x_wait_parked
+    output logic                               o_x_wait_parked,
+    // ECC view of the ring and the cut, and the decision in X
+    output logic        [      1:0]            o_head,
+    output logic        [      2:0]            o_occ,
+    output logic        [      1:0]            o_live,
+    output packet_t     [BUF_PACKETS-1:0]      o_slot_data,
+    output logic                               o_x_free,
+    output logic                               o_x_first,
+    output logic        [      3:0]            o_cut_beats,
+    output logic                               o_cut_head_beat,
+    output logic        [      3:0]            o_beat_faulted,
+    input  logic                               i_ecc_retry,
+    input  logic                               i_ecc_fault
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -528,6 +540,8 @@ module gsi_aligner
       .i_exit_pkt       (x_exit_pkt_r),
       .i_lpred          (i_lpred),
       .i_lbuf_en        (raw_r.lbuf_en),
+      .i_ecc_retry      (i_ecc_retry),
+      .i_ecc_fault      (i_ecc_fault),
       .o_fault          (x_fault),
       .o_next           (x_next),
       .o_taken          (x_taken),
@@ -559,6 +573,22 @@ module gsi_aligner
   end
   assign o_raw_valid = raw_valid_r && !x_drop && !i_flush;
   assign o_raw_seq_next = x_seq_next_r;
+
+  // ECC view
+  assign o_head          = head_r;
+  assign o_occ           = occ_r;
+  assign o_live          = live_r;
+  assign o_slot_data     = slot_data_r;
+  assign o_x_free        = x_free;
+  assign o_x_first       = raw_valid_r && x_first_r;
+  assign o_cut_beats     = cut_beats;
+  assign o_cut_head_beat = start[2];
+
+  always_comb begin
+    for (int beat = 0; beat < 4; beat++) begin
+      o_beat_faulted[beat] = beat_valid[beat] && (beat_fault[beat] != FAULT_NONE);
+    end
+  end
 
   // oldest block still held
   assign o_oldest_valid = held != 3'd0;

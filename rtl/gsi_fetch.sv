@@ -7,6 +7,7 @@
 // cache in the same cycle, and one that misses is completed later from its line buffer.
 module gsi_fetch
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 #(
     parameter bit                 DECOMP_EN      = 1'b1,
     parameter bit                 XIP_EN         = 1'b1,
@@ -63,7 +64,32 @@ module gsi_fetch
     output pred_ckpt_t        o_front_ckpt,
     output logic              o_x_held,
     output logic              o_x_corrected,
-    output logic              o_x_wait_parked
+    output logic              o_x_wait_parked,
+    // ECC
+    input  logic              i_ecc_check,
+    input  ecc_row_check_t [1:0] i_tcm_check,
+    input  logic              i_tcm_init_busy,
+    input  ecc_row_check_t [1:0] i_l_check,
+    input  logic        [1:0] i_l_macro,
+    input  logic        [1:0] i_l_way,
+    input  logic              i_tcm_write_valid,
+    input  ecc_loc_t          i_tcm_write_loc,
+    input  logic        [1:0][1:0] i_cache_write_en,
+    input  logic        [1:0][1:0][6:0] i_cache_write_set,
+    input  logic        [2:0] i_cache_clear_valid,
+    input  logic        [2:0] i_cache_clear_way,
+    input  logic        [2:0][6:0] i_cache_clear_set,
+    input  logic              i_cache_clear_all,
+    output logic              o_cbuf_wb_valid,
+    output ecc_loc_t          o_cbuf_wb_loc,
+    output ecc_row_t          o_cbuf_wb_row,
+    input  logic              i_cbuf_wb_grant,
+    output logic              o_fetch_inv_valid,
+    output logic              o_fetch_inv_way,
+    output logic        [6:0] o_fetch_inv_set,
+    input  ecc_loc_t          i_probe_loc,
+    output logic              o_probe_hit,
+    output ecc_event_t        o_event
 );
 
   localparam int unsigned PTR_W = FTQ_IDX_W + 1;
@@ -87,7 +113,11 @@ module gsi_fetch
 
   // packets landing in L
   logic        [      1:0]            lane_tcm_r;
+  pkt_addr_t   [      1:0]            lane_pkt_r;
+  logic        [      1:0]            lane_macro;
+  logic        [      1:0]            lane_fixed;
   packet_t     [      1:0]            lane_data;
+  ecc_row_check_t [   1:0]            lane_check;
   logic        [      1:0][      1:0] lane_beat_valid;
   fault_e      [      1:0][      1:0] lane_beat_fault;
   logic        [      1:0]            lane_defer;
@@ -102,6 +132,29 @@ module gsi_fetch
   logic                               fill_valid;
   logic        [PTR_W-1:0]            fill_ptr;
   logic        [PTR_W-1:0]            fix_ptr;
+  logic        [      1:0]            ring_head;
+  logic        [      2:0]            ring_occ;
+  logic        [      1:0]            ring_live;
+  packet_t     [BUF_PACKETS-1:0]      ring_data;
+  logic                               x_free;
+  logic                               x_first;
+  logic        [      3:0]            cut_beats;
+  logic                               cut_head_beat;
+  logic        [      3:0]            beat_faulted;
+  logic                               ecc_retry;
+  logic                               ecc_fault;
+
+  // correction buffer
+  pkt_addr_t   [      1:0]            lookup_pkt;
+  ecc_loc_t    [      1:0]            lookup_loc;
+  logic        [      1:0]            alloc_valid;
+  ecc_loc_t    [      1:0]            alloc_loc;
+  ecc_row_t    [      1:0]            alloc_row;
+  logic        [      1:0]            cbuf_hit;
+  ecc_row_t    [      1:0]            cbuf_row;
+  logic        [      1:0]            l_cache;
+  logic                               tcm_held;
+  logic                               hand_on;
 
   // fetch target queue
   gsi_ftq u_ftq (
@@ -144,10 +197,15 @@ module gsi_fetch
   assign outside[0] = !cand_attr[0].in_tcm;
   assign outside[1] = !cand_attr[1].in_tcm;
 
+  // No TCM packet is read while the TCM is being initialized. A pair that enters the TCM goes
+  // without its second packet.
+  assign tcm_held = i_tcm_init_busy && cand_attr[0].in_tcm;
+
   always_comb begin
     credit_count = 2'd0;
-    if (cand_valid[0] && (credit != 3'd0) && !i_hold) begin
-      credit_count = (cand_valid[1] && consecutive && (credit >= 3'd2)) ? 2'd2 : 2'd1;
+    if (cand_valid[0] && (credit != 3'd0) && !i_hold && !tcm_held) begin
+      credit_count = (cand_valid[1] && consecutive && (credit >= 3'd2) &&
+                      !(i_tcm_init_busy && cand_attr[1].in_tcm)) ? 2'd2 : 2'd1;
     end
   end
 
@@ -192,28 +250,49 @@ module gsi_fetch
   // The T block is read before its kill is known, so a killed one is dropped when it lands.
   assign issue_kill = cand_from_t & {2{t_killed}};
 
-  // TCM or cache data in L
+  // TCM, cache or correction-buffer data in L
+  assign lookup_pkt[0] = cand_pkt[0];
+  assign lookup_pkt[1] = lookup_next;
+
   always_ff @(posedge i_clk) begin
     lane_tcm_r[0] <= !outside[0];
     lane_tcm_r[1] <= !outside[1];
+    lane_pkt_r    <= lookup_pkt;
+  end
+
+  // A row held in the correction buffer replaces the macro's read. The select comes from the
+  // buffer's registered compare and the lane kind registered in A, so it is ready early in L.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_macro[lane] = lane_tcm_r[lane] || (XIP_EN && i_l_macro[lane]);
+      lane_fixed[lane] = cbuf_hit[lane] && lane_macro[lane];
+      l_cache[lane]    = !lane_tcm_r[lane];
+    end
   end
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       lane_data[lane]       = i_tcm_data[lane];
+      lane_check[lane]      = i_tcm_check[lane];
       lane_beat_valid[lane] = 2'b11;
       lane_defer[lane]      = 1'b0;
       lane_beat_fault[lane] = {FAULT_NONE, FAULT_NONE};
       if (!lane_tcm_r[lane]) begin
         if (XIP_EN) begin
           lane_data[lane]       = i_xip_data[lane];
+          lane_check[lane]      = i_l_check[lane];
           lane_beat_valid[lane] = i_xip_beat_valid[lane];
           lane_beat_fault[lane] = i_xip_beat_fault[lane];
           lane_defer[lane]      = i_xip_defer[lane];
         end else begin
           lane_data[lane]       = '0;
+          lane_check[lane]      = '0;
           lane_beat_fault[lane] = {FAULT_REGION, FAULT_REGION};
         end
+      end
+      if (lane_fixed[lane]) begin
+        lane_data[lane]  = cbuf_row[lane].data;
+        lane_check[lane] = cbuf_row[lane].check;
       end
     end
   end
@@ -267,7 +346,98 @@ module gsi_fetch
       .i_lbuf_en        (i_lbuf_en),
       .o_x_held         (o_x_held),
       .o_x_corrected    (o_x_corrected),
-      .o_x_wait_parked  (o_x_wait_parked)
+      .o_x_wait_parked  (o_x_wait_parked),
+      .o_head           (ring_head),
+      .o_occ            (ring_occ),
+      .o_live           (ring_live),
+      .o_slot_data      (ring_data),
+      .o_x_free         (x_free),
+      .o_x_first        (x_first),
+      .o_cut_beats      (cut_beats),
+      .o_cut_head_beat  (cut_head_beat),
+      .o_beat_faulted   (beat_faulted),
+      .i_ecc_retry      (ecc_retry),
+      .i_ecc_fault      (ecc_fault)
+  );
+
+  // ECC checks of the words a bundle uses
+  assign hand_on = o_raw_valid && i_raw_ready;
+
+  gsi_fetch_ecc #(
+      .TCM_BANK_BYTES(TCM_BANK_BYTES)
+  ) u_ecc (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (i_flush),
+      .i_check            (i_ecc_check),
+      .i_a_pkt            (lookup_pkt),
+      .i_a_cache          (outside),
+      .o_a_loc            (lookup_loc),
+      .i_l_data           (lane_data),
+      .i_l_check          (lane_check),
+      .i_l_macro          (lane_macro),
+      .i_l_cache          (l_cache),
+      .i_l_way            (i_l_way),
+      .i_l_pkt            (lane_pkt_r),
+      .i_head             (ring_head),
+      .i_occ              (ring_occ),
+      .i_live             (ring_live),
+      .i_slot_data        (ring_data),
+      .i_x_free           (x_free),
+      .i_cut_beats        (cut_beats),
+      .i_cut_head_beat    (cut_head_beat),
+      .i_beat_faulted     (beat_faulted),
+      .i_x_first          (x_first),
+      .i_x_pc             (o_raw.pc),
+      .i_hand_on          (hand_on),
+      .o_retry            (ecc_retry),
+      .o_fault            (ecc_fault),
+      .o_alloc_valid      (alloc_valid),
+      .o_alloc_loc        (alloc_loc),
+      .o_alloc_row        (alloc_row),
+      .o_inv_valid        (o_fetch_inv_valid),
+      .o_inv_way          (o_fetch_inv_way),
+      .o_inv_set          (o_fetch_inv_set),
+      .i_tcm_write_valid  (i_tcm_write_valid),
+      .i_tcm_write_loc    (i_tcm_write_loc),
+      .i_tcm_init         (i_tcm_init_busy),
+      .i_cache_write_en   (i_cache_write_en),
+      .i_cache_write_set  (i_cache_write_set),
+      .i_cache_clear_valid(i_cache_clear_valid),
+      .i_cache_clear_way  (i_cache_clear_way),
+      .i_cache_clear_set  (i_cache_clear_set),
+      .i_cache_clear_all  (i_cache_clear_all),
+      .o_event            (o_event)
+  );
+
+  // correction buffer
+  gsi_correction_buffer u_cbuf (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_alloc_valid      (alloc_valid),
+      .i_alloc_loc        (alloc_loc),
+      .i_alloc_row        (alloc_row),
+      .i_lookup_valid     (cand_valid),
+      .i_lookup_loc       (lookup_loc),
+      .i_l_way            (i_l_way),
+      .o_l_hit            (cbuf_hit),
+      .o_l_row            (cbuf_row),
+      .i_hold             (i_hold),
+      .o_wb_valid         (o_cbuf_wb_valid),
+      .o_wb_loc           (o_cbuf_wb_loc),
+      .o_wb_row           (o_cbuf_wb_row),
+      .i_wb_grant         (i_cbuf_wb_grant),
+      .i_tcm_write_valid  (i_tcm_write_valid),
+      .i_tcm_write_loc    (i_tcm_write_loc),
+      .i_tcm_init         (i_tcm_init_busy),
+      .i_cache_write_en   (i_cache_write_en),
+      .i_cache_write_set  (i_cache_write_set),
+      .i_cache_clear_valid(i_cache_clear_valid),
+      .i_cache_clear_way  (i_cache_clear_way),
+      .i_cache_clear_set  (i_cache_clear_set),
+      .i_cache_clear_all  (i_cache_clear_all),
+      .i_probe_loc        (i_probe_loc),
+      .o_probe_hit        (o_probe_hit)
   );
 
   logic unused_params;

@@ -17,6 +17,7 @@ gsi_inflight.sv
 gsi_ftq.sv
 gsi_predecode.sv
 gsi_aligner.sv
+gsi_fetch_ecc.sv
 gsi_correction_buffer.sv
 gsi_fetch.sv
 gsi_tcm.sv

@@ -343,6 +343,23 @@ module gsi_ifu
   );
 
   // fetch queue, fetch buffer and aligner
+  // ECC ports of the fetch side not yet wired
+  struct packed {
+    logic                   wb_valid;
+    gsi_ecc_pkg::ecc_loc_t   wb_loc;
+    gsi_ecc_pkg::ecc_row_t   wb_row;
+    logic                   inv_valid;
+    logic                   inv_way;
+    logic [6:0]             inv_set;
+    logic                   probe_hit;
+    gsi_ecc_pkg::ecc_event_t event_out;
+  } fetch_ecc_unused;
+  logic unused_fetch_ecc;
+  assign unused_fetch_ecc = ^fetch_ecc_unused;
+  gsi_ecc_pkg::ecc_row_check_t [1:0] fetch_tcm_check;
+  gsi_ecc_pkg::ecc_row_check_t [1:0] fetch_l_check;
+
+
   gsi_fetch #(
     .DECOMP_EN     (DECOMP_EN),
     .XIP_EN        (XIP_EN),
@@ -398,8 +415,40 @@ module gsi_ifu
     .o_front_ckpt     (front_ckpt),
     .o_x_held         (x_held),
     .o_x_corrected    (x_corrected),
-    .o_x_wait_parked  (x_wait_parked)
+    .o_x_wait_parked  (x_wait_parked),
+    .i_ecc_check        (1'b1),
+    .i_tcm_check        (fetch_tcm_check),
+    .i_tcm_init_busy    (1'b0),
+    .i_l_check          (fetch_l_check),
+    .i_l_macro          (2'b00),
+    .i_l_way            (2'b00),
+    .i_tcm_write_valid  (1'b0),
+    .i_tcm_write_loc    ('0),
+    .i_cache_write_en   ('0),
+    .i_cache_write_set  ('0),
+    .i_cache_clear_valid('0),
+    .i_cache_clear_way  ('0),
+    .i_cache_clear_set  ('0),
+    .i_cache_clear_all  (1'b0),
+    .o_cbuf_wb_valid    (fetch_ecc_unused.wb_valid),
+    .o_cbuf_wb_loc      (fetch_ecc_unused.wb_loc),
+    .o_cbuf_wb_row      (fetch_ecc_unused.wb_row),
+    .i_cbuf_wb_grant    (1'b0),
+    .o_fetch_inv_valid  (fetch_ecc_unused.inv_valid),
+    .o_fetch_inv_way    (fetch_ecc_unused.inv_way),
+    .o_fetch_inv_set    (fetch_ecc_unused.inv_set),
+    .i_probe_loc        ('0),
+    .o_probe_hit        (fetch_ecc_unused.probe_hit),
+    .o_event            (fetch_ecc_unused.event_out)
   );
+
+  // clean check bits until the arrays supply theirs
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      fetch_tcm_check[lane] = gsi_ecc_pkg::ecc_encode_row(tcm_data[lane]);
+      fetch_l_check[lane]   = gsi_ecc_pkg::ecc_encode_row(xip_data[lane]);
+    end
+  end
 
   // tightly coupled memory and loader port
   // TCM ECC ports, tied until the registers, correction buffer and scrubber drive them

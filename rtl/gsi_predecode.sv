@@ -35,6 +35,8 @@ module gsi_predecode
     input  pkt_addr_t                     i_exit_pkt,
     input  loop_stack_t                   i_lpred,
     input  logic                          i_lbuf_en,
+    input  logic                          i_ecc_retry,
+    input  logic                          i_ecc_fault,
     output fault_e                        o_fault,
     output pc_t                           o_next,
     output logic                          o_taken,
@@ -111,6 +113,7 @@ module gsi_predecode
   logic              exit_match;
   logic              false_hit;
   logic              refetch;
+  logic              refetch_any;
   logic              fix_needed;
 
   // loops run from fetch
@@ -134,8 +137,10 @@ module gsi_predecode
   assign illegal = header_illegal(
       header, DECOMP_EN
   ) || ((header.ctrl == CTRL_LOOP) && (last_slot[31:27] != '0));
-  assign faulted = !refetch && ((i_fetch_fault != FAULT_NONE) || illegal);
-  assign o_fault = refetch ? FAULT_NONE : (i_fetch_fault != FAULT_NONE) ? i_fetch_fault :
+  // An ECC fault lies in a word before any faulted beat, so it wins over the fetch fault.
+  assign faulted = !refetch_any && ((i_fetch_fault != FAULT_NONE) || i_ecc_fault || illegal);
+  assign o_fault = refetch_any ? FAULT_NONE : i_ecc_fault ? FAULT_ECC :
+                   (i_fetch_fault != FAULT_NONE) ? i_fetch_fault :
                    illegal ? FAULT_ILLEGAL : FAULT_NONE;
 
   // packet increments
@@ -232,6 +237,10 @@ module gsi_predecode
   // the wrong bytes too and are ignored.
   assign refetch = !i_head_fault && false_hit && i_last[3] && !i_contig;
 
+  // A bundle with an ECC error in a word it uses is fetched again in the same way. Its bytes may
+  // be wrong, so it neither moves the aligner to an exit nor removes a BTB entry.
+  assign refetch_any = refetch || i_ecc_retry;
+
   // The two packets after each possible target are formed beside the target itself, so the FTG
   // takes a correction without an adder behind the select.
   pkt_addr_t next_second;
@@ -266,32 +275,32 @@ module gsi_predecode
       pop_fix;
 
   // actions of the first X cycle
-  assign o_corrected = !faulted && (fix_needed || refetch);
+  assign o_corrected = !faulted && (fix_needed || refetch_any);
   assign o_fix_valid = i_first && o_corrected;
-  assign o_relocate = i_first && !faulted && exit_match && !fix_needed;
-  assign o_kill_cut = i_first && (faulted || fix_needed || exit_match);
+  assign o_relocate = i_first && !faulted && exit_match && !fix_needed && !i_ecc_retry;
+  assign o_kill_cut = i_first && (faulted || fix_needed || exit_match || i_ecc_retry);
   assign o_stop = i_first && faulted;
-  assign o_drop = i_first && refetch;
+  assign o_drop = i_first && refetch_any;
 
   // a wait bundle that parked the front end in its first X cycle
   assign o_wait_parked = !i_first && is_wait && !faulted;
 
-  assign o_btb_inval_valid = i_first && !faulted && false_hit && !i_exit_loop;
+  assign o_btb_inval_valid = i_first && !faulted && false_hit && !i_exit_loop && !i_ecc_retry;
   assign o_btb_inval_pkt = i_exit_pkt + pkt_addr_t'(!i_known && i_exit_second);
 
   always_comb begin
     o_fix = '0;
-    o_fix.target = refetch ? i_pc : o_next;
-    o_fix.target_second = refetch ? pc_packet[1] : next_second;
-    o_fix.target_third = refetch ? pc_packet[2] : next_third;
-    o_fix.park = is_wait && !refetch;
+    o_fix.target = refetch_any ? i_pc : o_next;
+    o_fix.target_second = refetch_any ? pc_packet[1] : next_second;
+    o_fix.target_third = refetch_any ? pc_packet[2] : next_third;
+    o_fix.park = is_wait && !refetch_any;
     o_fix.keep_live = 1'b0;
     o_fix.ckpt = i_ckpt;
-    o_fix.ckpt.lpred = refetch ? i_lpred : loop_bundle_effect(
+    o_fix.ckpt.lpred = refetch_any ? i_lpred : loop_bundle_effect(
         i_lpred, header.ctrl, header.loop_pop, setup_level, loop_step.after, o_taken);
-    o_fix.apply = !refetch && !i_static_mode;
-    o_fix.kind = refetch ? CTRL_NONE : header.ctrl;
-    o_fix.taken = !refetch && o_taken;
+    o_fix.apply = !refetch_any && !i_static_mode;
+    o_fix.kind = refetch_any ? CTRL_NONE : header.ctrl;
+    o_fix.taken = !refetch_any && o_taken;
     o_fix.pc = i_pc;
     o_fix.seq_next = seq_next;
     o_fix.exit_pc = exit_pc;

@@ -2,6 +2,7 @@
 
 module tb_aligner;
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 
   parameter bit DECOMP_EN = 1'b1;
 
@@ -9,6 +10,9 @@ module tb_aligner;
   localparam int TCM_PARCELS = 8192;
   localparam int TCM_PACKETS = TCM_PARCELS / 8;
   localparam int WATCHDOG_IDLE = 400;
+
+  // cycles a bundle is presented later when an ECC error makes it fetch itself again
+  localparam int RETRY_CYCLES = 3;
 
   // refetch of a false hit that straddles into a faulted packet
   localparam int REFETCH_BLOCK = 312;
@@ -34,6 +38,9 @@ module tb_aligner;
   bit    check_timing;
   bit    directed;  // fixed program from first_pc, no alignment sweep
   int    first_pc;
+  int    ce_per_mille;  // 8-byte words with a single-bit error
+  int    ue_per_mille;  // 8-byte words with a double-bit error
+  int    stuck_percent;  // errors that a row write does not remove
 
   // clock, reset, cycle count
   logic  clk;
@@ -67,6 +74,15 @@ module tb_aligner;
   logic              raw_valid;
   raw_bundle_t       raw;
   logic              raw_ready;
+  logic              ecc_check;
+  ecc_row_check_t [1:0] tcm_check;
+  logic              tcm_write_valid;
+  ecc_loc_t          tcm_write_loc;
+  logic              wb_valid;
+  ecc_loc_t          wb_loc;
+  ecc_row_t          wb_row;
+  logic              wb_grant;
+  ecc_event_t        ecc_event;
 
   gsi_fetch #(
       .DECOMP_EN     (DECOMP_EN),
@@ -120,7 +136,31 @@ module tb_aligner;
       .i_fwd_fault      ({16{FAULT_NONE}}),
       .o_raw_valid      (raw_valid),
       .o_raw            (raw),
-      .i_raw_ready      (raw_ready)
+      .i_raw_ready      (raw_ready),
+      .i_ecc_check        (ecc_check),
+      .i_tcm_check        (tcm_check),
+      .i_tcm_init_busy    (1'b0),
+      .i_l_check          ('0),
+      .i_l_macro          (2'b00),
+      .i_l_way            (2'b00),
+      .i_tcm_write_valid  (tcm_write_valid),
+      .i_tcm_write_loc    (tcm_write_loc),
+      .i_cache_write_en   ('0),
+      .i_cache_write_set  ('0),
+      .i_cache_clear_valid('0),
+      .i_cache_clear_way  ('0),
+      .i_cache_clear_set  ('0),
+      .i_cache_clear_all  (1'b0),
+      .o_cbuf_wb_valid    (wb_valid),
+      .o_cbuf_wb_loc      (wb_loc),
+      .o_cbuf_wb_row      (wb_row),
+      .i_cbuf_wb_grant    (wb_grant),
+      .o_fetch_inv_valid  (),
+      .o_fetch_inv_way    (),
+      .o_fetch_inv_set    (),
+      .i_probe_loc        ('0),
+      .o_probe_hit        (),
+      .o_event            (ecc_event)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -281,22 +321,166 @@ module tb_aligner;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // TCM with a one-cycle read
+  // TCM with a one-cycle read, check bits and injected errors
+
+  // Errors are bit masks over {check, data} of an 8-byte word. A row write removes an error
+  // unless it is stuck.
+  logic [71:0] word_flip [int];
+  bit          word_stuck[int];
+
+  // rows held in the correction buffer, oldest first, as seen at its allocation port
+  int          entry_pkts[$];
+
+  function automatic logic [63:0] clean_word(int word);
+    logic [63:0] data;
+    for (int parcel = 0; parcel < 4; parcel++) data[16*parcel+:16] = mem[4*word+parcel];
+    return data;
+  endfunction
+
+  function automatic logic [71:0] flip_of(int word);
+    return word_flip.exists(word) ? word_flip[word] : 72'd0;
+  endfunction
+
+  function automatic bit has_entry(int packet);
+    foreach (entry_pkts[index]) if (entry_pkts[index] == packet) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit word_ue(int word);
+    return $countones(flip_of(word)) == 2;
+  endfunction
+
+  // a single-bit error that a fetch of the word sees, because its row has no entry
+  function automatic bit word_ce(int word);
+    return ($countones(flip_of(word)) == 1) && !has_entry(word >> 1);
+  endfunction
 
   function automatic packet_t read_packet(int packet);
     packet_t data;
-    for (int parcel = 0; parcel < 8; parcel++) data[16*parcel+:16] = mem[8*packet+parcel];
+    for (int word = 0; word < 2; word++) begin
+      data[64*word+:64] = clean_word(2 * packet + word) ^ flip_of(2 * packet + word)[63:0];
+    end
     return data;
+  endfunction
+
+  function automatic ecc_row_check_t read_check(int packet);
+    ecc_row_check_t check;
+    for (int word = 0; word < 2; word++) begin
+      check[8*word+:8] = ecc_encode(clean_word(2 * packet + word)) ^
+                         flip_of(2 * packet + word)[71:64];
+    end
+    return check;
   endfunction
 
   always @(posedge clk) begin
     if (tcm_en) begin
-      tcm_data[0] <= read_packet(int'(tcm_pkt) % TCM_PACKETS);
-      tcm_data[1] <= tcm_two ? read_packet((int'(tcm_pkt) + 1) % TCM_PACKETS) : 'x;
+      tcm_data[0]  <= read_packet(int'(tcm_pkt) % TCM_PACKETS);
+      tcm_check[0] <= read_check(int'(tcm_pkt) % TCM_PACKETS);
+      tcm_data[1]  <= tcm_two ? read_packet((int'(tcm_pkt) + 1) % TCM_PACKETS) : 'x;
+      tcm_check[1] <= tcm_two ? read_check((int'(tcm_pkt) + 1) % TCM_PACKETS) : 'x;
     end else begin
-      tcm_data <= 'x;
+      tcm_data  <= 'x;
+      tcm_check <= 'x;
     end
   end
+
+  task automatic inject_errors();
+    word_flip.delete();
+    word_stuck.delete();
+    for (int word = 0; word < TCM_PARCELS / 4; word++) begin
+      int first_bit;
+      int second_bit;
+      first_bit = $urandom_range(71);
+      if ($urandom_range(999) < ce_per_mille) begin
+        word_flip[word] = 72'd1 << first_bit;
+      end else if ($urandom_range(999) < ue_per_mille) begin
+        second_bit = (first_bit + $urandom_range(1, 71)) % 72;
+        word_flip[word] = (72'd1 << first_bit) | (72'd1 << second_bit);
+      end
+      if (word_flip.exists(word)) word_stuck[word] = chance(stuck_percent);
+    end
+  endtask
+
+  // packet of a TCM row place, with 8 KiB banks
+  function automatic int loc_packet(ecc_loc_t loc);
+    return (int'(loc.unit) << 9) | (int'(loc.row[7:0]) << 1) | int'(loc.half);
+  endfunction
+
+  // An entry holds each word corrected where correctable and as read otherwise, with check bits
+  // to match.
+  task automatic check_row(string what, int packet, ecc_row_t row);
+    for (int word = 0; word < 2; word++) begin
+      logic [63:0] data;
+      logic [ 7:0] check;
+      data  = clean_word(2 * packet + word);
+      check = ecc_encode(data);
+      if (word_ue(2 * packet + word)) begin
+        data  = data ^ flip_of(2 * packet + word)[63:0];
+        check = check ^ flip_of(2 * packet + word)[71:64];
+      end
+      if (row.data[64*word+:64] !== data || row.check[8*word+:8] !== check) begin
+        $error("cycle %0d: %s of packet %0h word %0d is %h/%h, expected %h/%h", cycle, what,
+               packet, word, row.data[64*word+:64], row.check[8*word+:8], data, check);
+        errors++;
+      end
+    end
+  endtask
+
+  // write-backs are granted in cycles without a fetch read
+  logic wb_grant_r;
+  int   cover_writeback;
+  int   cover_alloc;
+
+  assign wb_grant        = wb_grant_r && !tcm_en;
+  assign tcm_write_valid = 1'b0;
+  assign tcm_write_loc   = '0;
+
+  always @(posedge clk) wb_grant_r <= chance(50);
+
+  // The model's rows and entries follow the write-backs and allocations of the cycle. It runs
+  // from the checker below, after the checks that read it.
+  task automatic ecc_model_step();
+    if (wb_valid && wb_grant) begin
+      int packet;
+      packet = loc_packet(wb_loc);
+      check_row("write-back", packet, wb_row);
+      if (!has_entry(packet)) begin
+        $error("cycle %0d: write-back of packet %0h, which has no entry", cycle, packet);
+        errors++;
+      end
+      for (int word = 2 * packet; word < 2 * packet + 2; word++) begin
+        if (word_flip.exists(word) && !word_stuck[word] && !word_ue(word)) word_flip.delete(word);
+      end
+      cover_writeback++;
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (u_dut.alloc_valid[lane]) begin
+        int packet;
+        packet = loc_packet(u_dut.alloc_loc[lane]);
+        check_row("new entry", packet, u_dut.alloc_row[lane]);
+        if (!has_entry(packet)) begin
+          entry_pkts.push_back(packet);
+          if (entry_pkts.size() > 4) void'(entry_pkts.pop_front());
+        end
+        cover_alloc++;
+      end
+    end
+  endtask
+
+  // A bundle is retried when a word it uses has a single-bit error in a row without an entry,
+  // unless its header word is uncorrectable.
+  function automatic bit expect_retry(int pc);
+    int len;
+    int last;
+    if (pc < 0 || pc >= TCM_PARCELS) return 1'b0;
+    if (word_ue(pc >> 2)) return 1'b0;
+    len = 1;
+    for (int slot = 0; slot <= mem[pc][1:0]; slot++) len += mem[pc][2+slot] ? 1 : 2;
+    last = pc + len - 1;
+    if (last >= TCM_PARCELS) last = TCM_PARCELS - 1;
+    for (int word = pc >> 2; word <= last >> 2; word++) if (word_ce(word)) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // fetch target generator stand-in: sequential blocks, BTB lookup from the table
@@ -478,6 +662,13 @@ module tb_aligner;
     result.len = 1;
     for (int slot = 0; slot <= header[1:0]; slot++) result.len += header[2+slot] ? 1 : 2;
     last = pc + result.len - 1;
+    for (int word = pc >> 2; word <= ((last < TCM_PARCELS) ? last : TCM_PARCELS - 1) >> 2; word++) begin
+      if (word_ue(word) || word_ue(pc >> 2)) begin
+        result.fault = FAULT_ECC;
+        result.gap   = -1;
+        return result;
+      end
+    end
     if (last >= TCM_PARCELS) begin
       result.fault = FAULT_REGION;
       result.gap   = -1;
@@ -526,6 +717,7 @@ module tb_aligner;
   int cover_refetch;
   int cover_late_exit;
   int cover_known_exit;
+  int cover_retry;
 
   // coverage counters
   int cover_alignment[8];
@@ -654,6 +846,7 @@ module tb_aligner;
         errors++;
       end
       reset_seen = 1'b1;
+      entry_pkts.delete();
       ref_stopped = 1'b0;
       expect_cycle = -1;
       expect_wake = 1'b0;
@@ -667,6 +860,19 @@ module tb_aligner;
         redirect((first_pc >= 0) ? first_pc : pick_start(), chance(static_percent));
       end
     end else begin
+      if (!flush && u_dut.x_first) begin
+        int x_pc;
+        x_pc = int'(u_dut.u_aligner.raw_r.pc);
+        if (u_dut.ecc_retry !== expect_retry(x_pc)) begin
+          $error("cycle %0d: bundle %0h retry %0d, expected %0d", cycle, x_pc, u_dut.ecc_retry,
+                 expect_retry(x_pc));
+          errors++;
+        end
+        if (u_dut.ecc_retry) begin
+          cover_retry++;
+          if (expect_cycle >= 0) expect_cycle += RETRY_CYCLES;
+        end
+      end
       if (!flush) begin
         if (raw_valid && raw_ready) begin
           check_bundle();
@@ -700,6 +906,7 @@ module tb_aligner;
         reset_cycles = $urandom_range(1, 4);
         cover_reset++;
       end
+      ecc_model_step();
       if (idle_cycles > WATCHDOG_IDLE) begin
         $fatal(1, "cycle %0d: no bundle for %0d cycles, at %0h", cycle, idle_cycles, ref_pc);
       end
@@ -755,6 +962,10 @@ module tb_aligner;
     check_timing        = 1'b0;
     reset_per_10k       = 0;
     directed            = 1'b0;
+    ce_per_mille        = 0;
+    ue_per_mille        = 0;
+    stuck_percent       = 0;
+    ecc_check           = 1'b1;
     case (test_name)
       "random": reset_per_10k = 5;
       "reset": begin
@@ -801,6 +1012,23 @@ module tb_aligner;
         flush_per_mille = 0;
         static_percent = 0;
       end
+      "ecc_timing": begin
+        // single-bit errors, some stuck, with the fixed costs checked, retries included
+        illegal_percent = 0;
+        false_entry_percent = 0;
+        ready_percent = 100;
+        flush_per_mille = 5;
+        check_timing = 1'b1;
+        ce_per_mille = 30;
+        stuck_percent = 30;
+      end
+      "ecc_random": begin
+        // single and double-bit errors under backpressure, redirects and resets
+        reset_per_10k = 5;
+        ce_per_mille = 40;
+        ue_per_mille = 4;
+        stuck_percent = 30;
+      end
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -818,6 +1046,9 @@ module tb_aligner;
     cover_refetch = 0;
     cover_late_exit = 0;
     cover_known_exit = 0;
+    cover_retry = 0;
+    cover_writeback = 0;
+    cover_alloc = 0;
     reset_seen = 1'b0;
     cover_straddle = 0;
     cover_exit = 0;
@@ -835,6 +1066,7 @@ module tb_aligner;
     set_test();
     if (test_name == "refetch_fault") build_refetch_program();
     else build_program();
+    inject_errors();
     flush = 1'b0;
     raw_ready = 1'b0;
     reset_cycles = 3;
@@ -849,6 +1081,16 @@ module tb_aligner;
     $display("  faults %p", cover_fault);
     $display("  exits found late %0d, found at the cut %0d, refetches %0d, resets %0d",
              cover_late_exit, cover_known_exit, cover_refetch, cover_reset);
+    $display("  ECC retries %0d, entries %0d, write-backs %0d", cover_retry, cover_alloc,
+             cover_writeback);
+    if ((ce_per_mille != 0) && (cover_retry == 0 || cover_alloc == 0 || cover_writeback == 0)) begin
+      $error("no ECC retry, entry or write-back");
+      errors++;
+    end
+    if ((ue_per_mille != 0) && (cover_fault[FAULT_ECC] == 0)) begin
+      $error("no ECC fault delivered");
+      errors++;
+    end
     foreach (cover_alignment[index]) begin
       if (!directed && cover_alignment[index] == 0) begin
         $error("no bundle started at parcel %0d of a packet", index);

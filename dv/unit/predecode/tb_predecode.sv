@@ -57,6 +57,9 @@ module tb_predecode;
   pkt_addr_t                     exit_pkt;
   loop_stack_t                   lpred;
   logic                          lbuf_en;
+  logic                          ecc_retry;
+  logic                          ecc_fault;
+  fault_e                        fetch_fault;
   fault_e                        fault;
   pc_t                           next;
   logic                          taken;
@@ -80,7 +83,7 @@ module tb_predecode;
       .i_len            (len),
       .i_seq_next       (seq_next),
       .i_parcels        (parcels),
-      .i_fetch_fault    (FAULT_NONE),
+      .i_fetch_fault    (fetch_fault),
       .i_static_mode    (static_mode),
       .i_ckpt           (ckpt),
       .i_last           (last),
@@ -99,6 +102,8 @@ module tb_predecode;
       .i_exit_pkt       (exit_pkt),
       .i_lpred          (lpred),
       .i_lbuf_en        (lbuf_en),
+      .i_ecc_retry      (ecc_retry),
+      .i_ecc_fault      (ecc_fault),
       .o_fault          (fault),
       .o_next           (next),
       .o_taken          (taken),
@@ -155,6 +160,9 @@ module tb_predecode;
     lpred       = '0;
     lbuf_en     = 1'b0;
     static_mode = 1'b0;
+    ecc_retry   = 1'b0;
+    ecc_fault   = 1'b0;
+    fetch_fault = FAULT_NONE;
   endtask
 
   // One bundle in its first X cycle. A direct transfer or a loop setup sits in a full last slot,
@@ -772,6 +780,89 @@ module tb_predecode;
     end
   endtask
 
+  // ECC outcomes of the first X cycle, on bundles of every kind with and without a predicted exit
+  // and a fetch fault. A retry restarts at the bundle itself with the state before it, whatever
+  // the bundle holds, and an ECC fault wins over every other fault and stops delivery.
+  task automatic check_ecc(int unsigned pc_byte, bit retry);
+    int ctrl;
+    logic [15:0] header;
+    logic [31:0] slot;
+    loop_stack_t stack;
+    quiet_inputs();
+    ctrl = $urandom_range(0, 6);
+    header = plan_header(ctrl, 1'($urandom()), 2'd0);
+    if ((ctrl == CTRL_NONE) && ($urandom_range(0, 3) == 0)) header[11:10] = 2'($urandom_range(1, 2));
+    if ($urandom_range(0, 9) == 0) header = 16'($urandom());
+    slot = (ctrl == CTRL_LOOP) ? loop_slot($urandom_range(1, 1023)) : transfer_slot(24'(runs(24)));
+    load_bundle(pc_byte & ~32'd1, header, slot);
+    static_mode = 1'($urandom());
+    // A false hit into a packet that does not follow is fetched again anyway, so the fault case
+    // keeps the parcels contiguous.
+    contig = retry ? 1'($urandom()) : 1'b1;
+    stack = idle_levels($urandom_range(0, 3), seq_next);
+    lpred = stack;
+    ckpt.lpred = stack;
+    ckpt.ghr = ghr_t'($urandom());
+    case ($urandom_range(0, 2))
+      0: predict_exit(seq_next - 1'b1, ctrl_kind_e'($urandom_range(1, 5)), 1'b0, pc_t'(runs(31)));
+      1: predict_exit(pc + pc_t'($urandom_range(0, 7)), ctrl_kind_e'($urandom_range(1, 3)), 1'b0,
+                      pc_t'(runs(31)));
+      default: ;
+    endcase
+    if ($urandom_range(0, 3) == 0) fetch_fault = fault_e'($urandom_range(FAULT_BUS, FAULT_REGION));
+    ecc_retry = retry;
+    ecc_fault = !retry;
+    #1;
+
+    checks++;
+    seen_alignment[pc[2:0]]++;
+    if (retry) begin
+      count_reached("ECC retry");
+      if (fault !== FAULT_NONE) report("ECC retry fault", fault, FAULT_NONE, {pc, 1'b0}, ctrl, slot);
+      check_bit("ECC retry fix_valid", fix_valid, 1'b1);
+      check_bit("ECC retry drop", drop, 1'b1);
+      check_bit("ECC retry kill_cut", kill_cut, 1'b1);
+      check_bit("ECC retry stop", stop, 1'b0);
+      check_bit("ECC retry relocate", relocate, 1'b0);
+      check_bit("ECC retry BTB invalidation", btb_inval_valid, 1'b0);
+      check_bit("ECC retry apply", fix.apply, 1'b0);
+      check_bit("ECC retry park", fix.park, 1'b0);
+      check_bit("ECC retry taken", fix.taken, 1'b0);
+      if (fix.kind !== CTRL_NONE) report("ECC retry kind", fix.kind, CTRL_NONE, {pc, 1'b0}, ctrl, slot);
+      check_sums("ECC retry", pc);
+      check_levels("ECC retry levels", fix.ckpt.lpred, stack);
+      if (fix.ckpt.ghr !== ckpt.ghr) report("ECC retry history", fix.ckpt.ghr, ckpt.ghr, {pc, 1'b0}, ctrl, slot);
+    end else begin
+      count_reached("ECC fault");
+      if (fault !== FAULT_ECC) report("ECC fault code", fault, FAULT_ECC, {pc, 1'b0}, ctrl, slot);
+      check_bit("ECC fault fix_valid", fix_valid, 1'b0);
+      check_bit("ECC fault drop", drop, 1'b0);
+      check_bit("ECC fault kill_cut", kill_cut, 1'b1);
+      check_bit("ECC fault stop", stop, 1'b1);
+      check_bit("ECC fault relocate", relocate, 1'b0);
+      check_bit("ECC fault BTB invalidation", btb_inval_valid, 1'b0);
+      first = 1'b0;
+      #1;
+      if (fault !== FAULT_ECC) report("ECC fault code, held", fault, FAULT_ECC, {pc, 1'b0}, ctrl, slot);
+      check_bit("ECC fault held, wait parked", wait_parked, 1'b0);
+    end
+  endtask
+
+  task automatic run_ecc();
+    int unsigned addresses[$];
+    corner_addresses(addresses);
+    foreach (addresses[index]) begin
+      for (int parcel = 0; parcel < 8; parcel++) begin
+        for (int repeat_index = 0; repeat_index < 8; repeat_index++) begin
+          check_ecc((addresses[index] & ~32'hF) | (parcel * 2), repeat_index[0]);
+        end
+      end
+    end
+    for (int count = 0; count < RANDOM_PATH_BUNDLES; count++) begin
+      check_ecc(runs(32), 1'($urandom()));
+    end
+  endtask
+
   task automatic run_refetch();
     int unsigned addresses[$];
     corner_addresses(addresses);
@@ -875,6 +966,7 @@ module tb_predecode;
       "btb_exit": run_btb_exit();
       "loop_back": run_loop_back();
       "lbuf_setup": run_lbuf_setup();
+      "ecc": run_ecc();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -897,6 +989,10 @@ module tb_predecode;
         require_seen("restarting within two packets of the top of memory", seen_wrap);
       end
       "refetch": require_reached("refetch");
+      "ecc": begin
+        require_reached("ECC retry");
+        require_reached("ECC fault");
+      end
       "btb_exit": begin
         require_reached("BTB exit, no correction");
         require_reached("BTB exit leaving loop levels");

@@ -1,0 +1,396 @@
+// ECC checks on the fetch path
+//
+// The syndromes of the packets arriving in L are registered into a ring that runs beside the
+// aligner's four slots, and every row write or line clear reported by the arrays marks the packets
+// it meets as stale. In the first X cycle of a bundle the words it uses are judged from these
+// registers alone: a correctable or stale error retries the bundle and enters its rows into the
+// correction buffer, an uncorrectable TCM word faults it, and an uncorrectable cache line is
+// invalidated and the bundle retried.
+module gsi_fetch_ecc
+  import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
+#(
+    parameter int unsigned TCM_BANK_BYTES = 65536
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_flush,
+    input  logic                                 i_check,
+    // correction-buffer lookup in A
+    input  pkt_addr_t      [BLOCK_PACKETS-1:0]   i_a_pkt,
+    input  logic           [BLOCK_PACKETS-1:0]   i_a_cache,
+    output ecc_loc_t       [BLOCK_PACKETS-1:0]   o_a_loc,
+    // packets in L
+    input  packet_t        [BLOCK_PACKETS-1:0]   i_l_data,
+    input  ecc_row_check_t [BLOCK_PACKETS-1:0]   i_l_check,
+    input  logic           [BLOCK_PACKETS-1:0]   i_l_macro,
+    input  logic           [BLOCK_PACKETS-1:0]   i_l_cache,
+    input  logic           [BLOCK_PACKETS-1:0]   i_l_way,
+    input  pkt_addr_t      [BLOCK_PACKETS-1:0]   i_l_pkt,
+    // aligner ring and cut
+    input  logic           [              1:0]   i_head,
+    input  logic           [              2:0]   i_occ,
+    input  logic           [              1:0]   i_live,
+    input  packet_t        [  BUF_PACKETS-1:0]   i_slot_data,
+    input  logic                                 i_x_free,
+    input  logic           [              3:0]   i_cut_beats,
+    input  logic                                 i_cut_head_beat,
+    input  logic           [              3:0]   i_beat_faulted,
+    // bundle in X
+    input  logic                                 i_x_first,
+    input  pc_t                                  i_x_pc,
+    input  logic                                 i_hand_on,
+    output logic                                 o_retry,
+    output logic                                 o_fault,
+    // correction buffer entries
+    output logic           [BLOCK_PACKETS-1:0]   o_alloc_valid,
+    output ecc_loc_t       [BLOCK_PACKETS-1:0]   o_alloc_loc,
+    output ecc_row_t       [BLOCK_PACKETS-1:0]   o_alloc_row,
+    // uncorrectable cache line
+    output logic                                 o_inv_valid,
+    output logic                                 o_inv_way,
+    output logic           [              6:0]   o_inv_set,
+    // row writes and line clears
+    input  logic                                 i_tcm_write_valid,
+    input  ecc_loc_t                             i_tcm_write_loc,
+    input  logic                                 i_tcm_init,
+    input  logic           [              1:0][1:0] i_cache_write_en,
+    input  logic           [              1:0][1:0][6:0] i_cache_write_set,
+    input  logic           [              2:0]   i_cache_clear_valid,
+    input  logic           [              2:0]   i_cache_clear_way,
+    input  logic           [              2:0][6:0] i_cache_clear_set,
+    input  logic                                 i_cache_clear_all,
+    output ecc_event_t                           o_event
+);
+
+  localparam int unsigned BANK_BIT = $clog2(TCM_BANK_BYTES);
+  localparam int unsigned TCM_ROW_W = BANK_BIT - 5;
+
+  typedef logic [1:0] slot_idx_t;
+
+  // row writes and line clears of one cycle
+  typedef struct packed {
+    logic                 tcm_valid;
+    ecc_loc_t             tcm_loc;
+    logic                 tcm_init;
+    logic [1:0][1:0]      write_en;
+    logic [1:0][1:0][6:0] write_set;
+    logic [2:0]           clear_valid;
+    logic [2:0]           clear_way;
+    logic [2:0][6:0]      clear_set;
+    logic                 clear_all;
+  } notice_t;
+
+  // what the ring keeps of a packet
+  typedef struct packed {
+    logic [1:0][7:0] syndrome;
+    logic [1:0]      ce;
+    logic [1:0]      ue;
+    ecc_row_check_t  check;
+    logic            cache;
+    ecc_loc_t        loc;
+  } ring_entry_t;
+
+  function automatic ecc_loc_t packet_loc(pkt_addr_t pkt, logic cache, logic way);
+    ecc_loc_t loc;
+    loc = '0;
+    loc.cache = cache;
+    loc.half  = pkt[0];
+    if (cache) begin
+      loc.unit     = way;
+      loc.row[6:0] = pkt[7:1];
+    end else begin
+      loc.unit = pkt[TCM_ROW_W+1];
+      loc.row[TCM_ROW_W-1:0] = pkt[TCM_ROW_W:1];
+    end
+    return loc;
+  endfunction
+
+  function automatic logic meets(ecc_loc_t loc, notice_t seen);
+    logic hit;
+    hit = 1'b0;
+    if (!loc.cache) begin
+      hit = seen.tcm_init || (seen.tcm_valid && (seen.tcm_loc == loc));
+    end else begin
+      hit = seen.clear_all || (seen.write_en[loc.unit][loc.half] &&
+                                 (seen.write_set[loc.unit][loc.half] == loc.row[6:0]));
+      for (int clear = 0; clear < 3; clear++) begin
+        if (seen.clear_valid[clear] && (seen.clear_way[clear] == loc.unit) &&
+            (seen.clear_set[clear] == loc.row[6:0])) begin
+          hit = 1'b1;
+        end
+      end
+    end
+    return hit;
+  endfunction
+
+  // A single-bit syndrome names the bit to flip, in the data or in the check bits. Any other
+  // syndrome leaves the word as read.
+  function automatic logic [71:0] word_correct(logic [63:0] data, ecc_check_t check,
+                                               logic [7:0] syndrome);
+    logic [63:0] data_fix;
+    ecc_check_t  check_fix;
+    data_fix  = data;
+    check_fix = check;
+    for (int bit_idx = 0; bit_idx < 64; bit_idx++) begin
+      if (syndrome == ECC_COLUMNS[bit_idx]) data_fix[bit_idx] = !data[bit_idx];
+    end
+    for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
+      if (syndrome == 8'(1 << bit_idx)) check_fix[bit_idx] = !check[bit_idx];
+    end
+    return {check_fix, data_fix};
+  endfunction
+
+  notice_t                         notice;
+  notice_t                         notice_r;
+
+  // syndromes in L
+  ring_entry_t [BLOCK_PACKETS-1:0] lane_entry;
+  logic        [BLOCK_PACKETS-1:0] lane_stale;
+
+  // ring beside the aligner's slots
+  ring_entry_t [  BUF_PACKETS-1:0] ring_r;
+  logic        [  BUF_PACKETS-1:0] stale_r;
+
+  // bundle in X
+  slot_idx_t                       x_slot_r;
+  logic        [              3:0] x_used_r;
+  logic                            x_head_beat_r;
+  logic                            x_fault_r;
+  logic        [              3:0] used;
+
+  // words of the bundle, by window beat
+  logic        [              3:0] beat_ce;
+  logic        [              3:0] beat_ue;
+  logic        [              3:0] beat_stale;
+  logic        [              3:0] beat_cache;
+  ecc_loc_t    [              3:0] beat_loc;
+  logic        [              1:0] head_beat;
+  logic                            head_ue;
+  logic                            retry_ce;
+  logic                            any_ue;
+  logic        [              1:0] ue_beat;
+  logic        [BLOCK_PACKETS-1:0] row_ce;
+  logic                            ue_take;
+  logic                            ue_cache;
+  logic                            ue_again;
+  logic                            decide;
+  logic                            cache_retry;
+  logic                            fault_first;
+
+  // second uncorrectable error of one cache line on one bundle
+  logic                            ue_seen_r;
+  pc_t                             ue_pc_r;
+  logic                            ue_way_r;
+  logic        [              6:0] ue_set_r;
+
+  logic        [              2:0] ce_words;
+  ecc_event_t                      event_nxt;
+
+  logic unused_occ;
+  assign unused_occ = i_occ[2];
+
+  assign notice.tcm_valid   = i_tcm_write_valid;
+  assign notice.tcm_loc     = i_tcm_write_loc;
+  assign notice.tcm_init    = i_tcm_init;
+  assign notice.write_en    = i_cache_write_en;
+  assign notice.write_set   = i_cache_write_set;
+  assign notice.clear_valid = i_cache_clear_valid;
+  assign notice.clear_way   = i_cache_clear_way;
+  assign notice.clear_set   = i_cache_clear_set;
+  assign notice.clear_all   = i_cache_clear_all;
+
+  // The way of a cache packet is not known in A, so its lookup leaves the way at zero and the
+  // buffer matches it in L.
+  always_comb begin
+    for (int lane = 0; lane < BLOCK_PACKETS; lane++) begin
+      o_a_loc[lane] = packet_loc(i_a_pkt[lane], i_a_cache[lane], 1'b0);
+    end
+  end
+
+  // A line can be cleared in the A cycle of its read, so the lanes in L also check the notices of
+  // the cycle before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_r <= '0;
+    end else begin
+      notice_r <= notice;
+    end
+  end
+
+  // syndromes of the lanes
+  always_comb begin
+    for (int lane = 0; lane < BLOCK_PACKETS; lane++) begin
+      lane_entry[lane]       = '0;
+      lane_entry[lane].check = i_l_check[lane];
+      lane_entry[lane].cache = i_l_cache[lane];
+      lane_entry[lane].loc   = packet_loc(i_l_pkt[lane], i_l_cache[lane], i_l_way[lane]);
+      if (i_check && i_l_macro[lane]) begin
+        for (int word = 0; word < 2; word++) begin
+          lane_entry[lane].syndrome[word] = ecc_syndrome(
+              i_l_data[lane][64*word+:64], i_l_check[lane][8*word+:8]);
+          {lane_entry[lane].ce[word], lane_entry[lane].ue[word]} =
+              ecc_classify(lane_entry[lane].syndrome[word]);
+        end
+      end
+      lane_stale[lane] = meets(lane_entry[lane].loc, notice) ||
+                         meets(lane_entry[lane].loc, notice_r);
+    end
+  end
+
+  // ring, loaded where the aligner lands its packets
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < BUF_PACKETS; slot++) begin
+      if (meets(ring_r[slot].loc, notice)) stale_r[slot] <= 1'b1;
+    end
+    for (int lane = 0; lane < BLOCK_PACKETS; lane++) begin
+      if (lane < int'(i_live)) begin
+        ring_r[i_head+i_occ[1:0]+slot_idx_t'(lane)]  <= lane_entry[lane];
+        stale_r[i_head+i_occ[1:0]+slot_idx_t'(lane)] <= lane_stale[lane];
+      end
+    end
+  end
+
+  // Words at or after the first faulted beat are not looked at, because the bundle delivers that
+  // fault and a faulted header leaves the length unknown.
+  always_comb begin
+    used = i_cut_beats;
+    for (int beat = 0; beat < 4; beat++) begin
+      if (i_cut_beats[beat] && i_beat_faulted[beat]) begin
+        used = used & ~(4'b1111 << beat);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_x_free) begin
+      x_slot_r      <= i_head;
+      x_used_r      <= used;
+      x_head_beat_r <= i_cut_head_beat;
+    end
+  end
+
+  // the bundle's words, from registers only
+  always_comb begin
+    for (int beat = 0; beat < 4; beat++) begin
+      beat_ce[beat]    = ring_r[x_slot_r+slot_idx_t'(beat>>1)].ce[beat%2] && x_used_r[beat];
+      beat_ue[beat]    = ring_r[x_slot_r+slot_idx_t'(beat>>1)].ue[beat%2] && x_used_r[beat];
+      beat_stale[beat] = stale_r[x_slot_r+slot_idx_t'(beat>>1)];
+      beat_cache[beat] = ring_r[x_slot_r+slot_idx_t'(beat>>1)].cache;
+      beat_loc[beat]   = ring_r[x_slot_r+slot_idx_t'(beat>>1)].loc;
+    end
+  end
+
+  assign head_beat = {1'b0, x_head_beat_r};
+  assign head_ue   = beat_ue[head_beat] && !beat_stale[head_beat];
+  assign retry_ce  = |((beat_ce | beat_ue) & beat_stale) || |(beat_ce & ~beat_stale);
+  assign any_ue    = |(beat_ue & ~beat_stale);
+
+  always_comb begin
+    ue_beat = 2'd0;
+    for (int beat = 3; beat >= 0; beat--) begin
+      if (beat_ue[beat] && !beat_stale[beat]) ue_beat = 2'(beat);
+    end
+    if (head_ue) ue_beat = head_beat;
+  end
+
+  // A header with an uncorrectable error comes first, because the words it seems to use are not
+  // known. Otherwise any correctable or stale error retries the bundle.
+  assign ue_take  = head_ue || (!retry_ce && any_ue);
+  assign ue_cache = beat_cache[ue_beat];
+  assign ue_again = ue_seen_r && (ue_pc_r == i_x_pc) && (ue_way_r == beat_loc[ue_beat].unit) &&
+                    (ue_set_r == beat_loc[ue_beat].row[6:0]);
+
+  assign decide      = i_x_first && !i_flush;
+  assign cache_retry = ue_take && ue_cache && !ue_again;
+  assign fault_first = ue_take && !cache_retry;
+
+  assign o_retry = i_x_first && ((!head_ue && retry_ce) || cache_retry);
+  assign o_fault = i_x_first ? fault_first : x_fault_r;
+
+  // The decision is kept for the later X cycles of a held bundle, because its ring slots can be
+  // reloaded once it has left the buffer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_fault_r <= 1'b0;
+    end else if (i_x_first) begin
+      x_fault_r <= fault_first;
+    end
+  end
+
+  // entries for the rows of a correctable error
+  always_comb begin
+    for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
+      row_ce[packet] = (beat_ce[2*packet] && !beat_stale[2*packet]) ||
+                       (beat_ce[2*packet+1] && !beat_stale[2*packet+1]);
+      o_alloc_valid[packet] = decide && !head_ue && row_ce[packet];
+      o_alloc_loc[packet] = ring_r[x_slot_r+slot_idx_t'(packet)].loc;
+      for (int word = 0; word < 2; word++) begin
+        {o_alloc_row[packet].check[8*word+:8], o_alloc_row[packet].data[64*word+:64]} =
+            word_correct(i_slot_data[x_slot_r+slot_idx_t'(packet)][64*word+:64],
+                         ring_r[x_slot_r+slot_idx_t'(packet)].check[8*word+:8],
+                         ring_r[x_slot_r+slot_idx_t'(packet)].syndrome[word]);
+      end
+    end
+  end
+
+  // uncorrectable cache line
+  assign o_inv_valid = decide && cache_retry;
+  assign o_inv_way   = beat_loc[ue_beat].unit;
+  assign o_inv_set   = beat_loc[ue_beat].row[6:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_hand_on) begin
+      ue_seen_r <= 1'b0;
+    end else if (o_inv_valid) begin
+      ue_seen_r <= 1'b1;
+      ue_pc_r   <= i_x_pc;
+      ue_way_r  <= o_inv_way;
+      ue_set_r  <= o_inv_set;
+    end
+  end
+
+  // events: words entered into the correction buffer, and invalidated lines
+  always_comb begin
+    ce_words = '0;
+    for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
+      if (o_alloc_valid[packet]) begin
+        ce_words = ce_words + 3'(ring_r[x_slot_r+slot_idx_t'(packet)].ce[0]) +
+                   3'(ring_r[x_slot_r+slot_idx_t'(packet)].ce[1]);
+      end
+    end
+    event_nxt       = '0;
+    event_nxt.ce    = (ce_words > 3'd3) ? 2'd3 : ce_words[1:0];
+    event_nxt.ue    = o_inv_valid;
+    event_nxt.cache = o_inv_valid;
+    event_nxt.word  = {i_x_pc[PC_W-1:3] + PKT_W'(ue_beat[1]), ue_beat[0]};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_event <= '0;
+    end else begin
+      o_event <= event_nxt;
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  a_retry_or_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_retry && o_fault));
+  a_alloc_only_on_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_alloc_valid != '0) |-> o_retry);
+  a_inv_only_on_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inv_valid |-> o_retry);
+  a_inv_of_cache_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_inv_valid |-> beat_loc[ue_beat].cache);
+  a_stale_word_keeps_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_inv_valid |-> !beat_stale[ue_beat]);
+  a_fault_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_x_first && !i_flush && !i_x_free) |=> (o_fault == $past(o_fault)));
+`endif
+
+endmodule
