@@ -102,7 +102,18 @@ module aligner_order
       .i_lpred          ('0),
       .i_lbuf_en        (i_lbuf_en),
       .o_x_held         (x_held),
-      .o_x_wait_parked  (x_wait_parked)
+      .o_x_wait_parked  (x_wait_parked),
+      .o_head           (),
+      .o_occ            (),
+      .o_live           (),
+      .o_slot_data      (),
+      .o_x_free         (),
+      .o_x_first        (),
+      .o_cut_beats      (),
+      .o_cut_head_beat  (),
+      .o_beat_faulted   (),
+      .i_ecc_retry      (1'b0),
+      .i_ecc_fault      (1'b0)
   );
 
   // reset in the first cycle

@@ -41,6 +41,7 @@ module tb_aligner;
   int    ce_per_mille;  // 8-byte words with a single-bit error
   int    ue_per_mille;  // 8-byte words with a double-bit error
   int    stuck_percent;  // errors that a row write does not remove
+  int    init_percent;  // cycles of TCM initialization, in bursts
 
   // clock, reset, cycle count
   logic  clk;
@@ -75,6 +76,7 @@ module tb_aligner;
   raw_bundle_t       raw;
   logic              raw_ready;
   logic              ecc_check;
+  logic              tcm_init_busy;
   ecc_row_check_t [1:0] tcm_check;
   logic              tcm_write_valid;
   ecc_loc_t          tcm_write_loc;
@@ -139,7 +141,7 @@ module tb_aligner;
       .i_raw_ready      (raw_ready),
       .i_ecc_check        (ecc_check),
       .i_tcm_check        (tcm_check),
-      .i_tcm_init_busy    (1'b0),
+      .i_tcm_init_busy    (tcm_init_busy),
       .i_l_check          ('0),
       .i_l_macro          (2'b00),
       .i_l_way            (2'b00),
@@ -436,6 +438,24 @@ module tb_aligner;
   assign tcm_write_loc   = '0;
 
   always @(posedge clk) wb_grant_r <= chance(50);
+
+  // No TCM read is issued while the TCM is initialized.
+  int cover_init_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tcm_init_busy <= 1'b0;
+    end else begin
+      if (tcm_init_busy) cover_init_cycles++;
+      if (tcm_init_busy && tcm_en) begin
+        $error("cycle %0d: TCM read while the TCM is initialized", cycle);
+        errors++;
+      end
+      if (tcm_init_busy ? chance(10) : ($urandom_range(999) < init_percent)) begin
+        tcm_init_busy <= !tcm_init_busy;
+      end
+    end
+  end
 
   // The model's rows and entries follow the write-backs and allocations of the cycle. It runs
   // from the checker below, after the checks that read it.
@@ -964,6 +984,7 @@ module tb_aligner;
     directed            = 1'b0;
     ce_per_mille        = 0;
     ue_per_mille        = 0;
+    init_percent        = 0;
     stuck_percent       = 0;
     ecc_check           = 1'b1;
     case (test_name)
@@ -1022,6 +1043,11 @@ module tb_aligner;
         ce_per_mille = 30;
         stuck_percent = 30;
       end
+      "init_hold": begin
+        // TCM initialization in bursts of about ten cycles
+        init_percent = 10;
+        flush_per_mille = 4;
+      end
       "ecc_random": begin
         // single and double-bit errors under backpressure, redirects and resets
         reset_per_10k = 5;
@@ -1047,6 +1073,7 @@ module tb_aligner;
     cover_late_exit = 0;
     cover_known_exit = 0;
     cover_retry = 0;
+    cover_init_cycles = 0;
     cover_writeback = 0;
     cover_alloc = 0;
     reset_seen = 1'b0;
@@ -1085,6 +1112,10 @@ module tb_aligner;
              cover_writeback);
     if ((ce_per_mille != 0) && (cover_retry == 0 || cover_alloc == 0 || cover_writeback == 0)) begin
       $error("no ECC retry, entry or write-back");
+      errors++;
+    end
+    if ((init_percent != 0) && (cover_init_cycles == 0)) begin
+      $error("no cycle of TCM initialization");
       errors++;
     end
     if ((ue_per_mille != 0) && (cover_fault[FAULT_ECC] == 0)) begin

@@ -2175,6 +2175,8 @@ module tb_ftg;
       .i_exit_pkt       (pd_pc[30:3]),
       .i_lpred          (pd_lpred),
       .i_lbuf_en        (pd_lbuf_en),
+      .i_ecc_retry      (1'b0),
+      .i_ecc_fault      (1'b0),
       .o_fault          (pd_fault),
       .o_next           (pd_next),
       .o_taken          (pd_taken),
