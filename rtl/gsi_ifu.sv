@@ -358,6 +358,9 @@ module gsi_ifu
   assign unused_fetch_ecc = ^fetch_ecc_unused;
   gsi_ecc_pkg::ecc_row_check_t [1:0] fetch_tcm_check;
   gsi_ecc_pkg::ecc_row_check_t [1:0] fetch_l_check;
+  logic                              fetch_tcm_init_busy;
+  logic                              fetch_tcm_write_valid;
+  gsi_ecc_pkg::ecc_loc_t             fetch_tcm_write_loc;
 
 
   gsi_fetch #(
@@ -418,12 +421,12 @@ module gsi_ifu
     .o_x_wait_parked  (x_wait_parked),
     .i_ecc_check        (1'b1),
     .i_tcm_check        (fetch_tcm_check),
-    .i_tcm_init_busy    (1'b0),
+    .i_tcm_init_busy    (fetch_tcm_init_busy),
     .i_l_check          (fetch_l_check),
     .i_l_macro          (2'b00),
     .i_l_way            (2'b00),
-    .i_tcm_write_valid  (1'b0),
-    .i_tcm_write_loc    ('0),
+    .i_tcm_write_valid  (fetch_tcm_write_valid),
+    .i_tcm_write_loc    (fetch_tcm_write_loc),
     .i_cache_write_en   ('0),
     .i_cache_write_set  ('0),
     .i_cache_clear_valid('0),
@@ -442,11 +445,10 @@ module gsi_ifu
     .o_event            (fetch_ecc_unused.event_out)
   );
 
-  // clean check bits until the arrays supply theirs
+  // clean cache check bits until the cache supplies its own
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      fetch_tcm_check[lane] = gsi_ecc_pkg::ecc_encode_row(tcm_data[lane]);
-      fetch_l_check[lane]   = gsi_ecc_pkg::ecc_encode_row(xip_data[lane]);
+      fetch_l_check[lane] = gsi_ecc_pkg::ecc_encode_row(xip_data[lane]);
     end
   end
 
@@ -529,6 +531,11 @@ module gsi_ifu
     .o_write_valid(tcm_write_valid),
     .o_write_loc (tcm_write_loc)
   );
+
+  assign fetch_tcm_check       = tcm_check;
+  assign fetch_tcm_init_busy   = tcm_init_busy;
+  assign fetch_tcm_write_valid = tcm_write_valid;
+  assign fetch_tcm_write_loc   = tcm_write_loc;
 
   // loop: loop stack, loop buffer and replay
   logic                      d_valid;
