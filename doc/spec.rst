@@ -324,7 +324,8 @@ The earliest cut cycle depends on how the bundle was reached:
      - x+2
    * - Successor of a wait bundle, released by a wake in cycle w
      - w+1
-   * - Bundle retried for a correctable error, first in X in cycle x
+   * - Bundle retried for an ECC error, first in X in cycle x (TCM or
+       cache hit)
      - x+2
 
 With decode always ready these rules give the fixed costs below, the same for every
@@ -1259,8 +1260,8 @@ Faults
      - see `Illegal encodings`_
    * - 6
      - ECC
-     - a word of the bundle read from the TCM holds an uncorrectable error, or a
-       cache line again after its refetch (see `Fetch path`_)
+     - a word of the bundle read from the TCM holds an uncorrectable error, or
+       the same cache line does again after the bundle's retry (see `Fetch path`_)
 
 A bundle's parcels are those its header's slot count and compressed mask give. A fetch
 fault (bus error, key, region or ECC) on any of them wins over the illegal-encoding and loop
@@ -1397,44 +1398,141 @@ Fetch path
 ----------
 
 The syndromes of the words read in L are computed beside the aligner and registered
-with the packets, and nothing in L waits for them. A word's error matters only when a
-bundle that would be delivered uses one of its bytes, and the decision is taken when the
-bundle is first in X:
+with the packets, and nothing in L waits for them. A word read from the correction
+buffer is checked like a macro word, so a corrected word reads clean and a word kept as
+read still reads uncorrectable. Words from a line buffer and words of a faulted beat are
+not checked. A word's error matters only when a bundle that would be delivered uses one
+of its bytes, and the decision is taken from registers alone when the bundle is first in
+X. The words a bundle uses are those that hold its parcels, up to but not including the
+first word with a bus-error, key or region fault, because the bundle delivers that fault
+anyway. The rules apply in this order:
 
-#. The header's word is uncorrectable. From the TCM, the bundle is delivered with fault
-   6. From the cache, the line is invalidated and the bundle is retried.
+#. The header's word is uncorrectable and not stale. From the TCM, the bundle is
+   delivered with fault 6. From the cache, the line is invalidated and the bundle is
+   retried. The header's length is unknown then, so no other word is looked at.
 #. A word that the bundle uses holds a correctable error, or holds any error and is
    stale (see below). The bundle is retried.
-#. A word that the bundle uses is uncorrectable. From the TCM the bundle is delivered
-   with fault 6, following the first-faulted-parcel rule of `Faults`_ together with the
-   other fetch faults. From the cache the line is invalidated and the bundle is retried.
+#. A word that the bundle uses is uncorrectable. The first such word decides. From the
+   TCM the bundle is delivered with fault 6. From the cache the line is invalidated and
+   the bundle is retried.
 
 A retried bundle is not delivered. It and everything younger is dropped, and the front
 end restarts at the bundle's own address with the prediction and loop state from before
-it, as for the refetch of a BTB false hit. The retry is a front-end correction raised by
-the bundle in its first X cycle x, so the bundle is cut again in x+2, is in X in x+3 and
-is presented in x+4 instead of x+1. **A retry costs exactly 3 cycles** when the
-packets hit again, for the TCM and for a cache hit. For example, a redirect in cycle 10
-into a TCM row with a flipped bit presents its first bundle in cycle 17 instead of 14.
-A bundle with errors in both of its rows is retried once. A retried bundle changes no
-loop, park, history or return-stack state, raises no correction of its own and does not
-train or remove a BTB entry. A bundle that a redirect, a correction or a park drops
-before its decision raises nothing, and neither does a word that no bundle uses.
+it, as for the refetch of a BTB false hit. A retry wins over every fault and over an
+illegal encoding of the same bundle, because its bytes may be wrong. A retried bundle
+changes no loop, park, history or return-stack state, raises no correction of its own
+and does not train or remove a BTB entry. A bundle that a redirect, a correction or a
+park drops before its decision raises nothing, and neither does a word that no bundle
+uses. A decision taken in a cycle with a redirect is dropped with the bundle.
 
 The row of every correctable word that a retried bundle uses is entered into the
-correction buffer, unless the packet is stale. A later fetch of a row that has an entry
-takes the entry's data, which decodes clean, so the retry delivers correct data even
-with a stuck bit, and every later fetch of that row costs nothing.
+correction buffer, unless the packet is stale. The entry holds both words of the row,
+so a bundle that uses two rows enters both in the same cycle. A later fetch of a row
+that has an entry takes the entry's data, which decodes clean, so the retry delivers
+correct data even with a stuck bit, and every later fetch of that row costs nothing
+until the entry leaves.
+
+Cost of a retry
+~~~~~~~~~~~~~~~
+
+The retry is a front-end correction raised by the bundle in its first X cycle x, with
+the bundle's own address as the target. The bundle is cut again in x+2, is in X in x+3
+and is presented in x+4 instead of x+1. **A retry costs exactly 3 cycles** when the
+packets hit again, for the TCM and for a cache hit, whether the bundle uses one row or
+two. A row that already has an entry costs nothing. For example, a redirect sampled in
+cycle 10 into a TCM row with a flipped bit in the first bundle presents that bundle in
+cycle 17 instead of 14, and a wake in cycle w whose successor has a flipped bit presents
+it in w+6 instead of w+3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Error in a word the bundle uses
+     - Cost
+   * - Correctable, row without an entry (TCM or cache hit)
+     - 3 cycles, once
+   * - Any error, row with an entry (its corrected words read clean)
+     - none, or fault 6 for a word kept uncorrectable
+   * - Any error in a stale packet, the error gone when read again
+     - 3 cycles
+   * - Correctable error in a stale packet that is still there when read again
+     - 6 cycles (a second retry, which enters the row)
+   * - Uncorrectable, TCM
+     - no retry, fault 6
+   * - Uncorrectable, cache
+     - the retry misses, and the miss takes its usual time
+
+Under backpressure the retry's cycles are absorbed like those of a correction. When the
+retried bundle is the fall-through of a buffered loop, it is decided before the replay
+starts, and its read waits until the replay ends, as every fetch does. With the last
+replayed bundle accepted in cycle r, the fall-through is cut in r+2 and presented in r+4
+instead of r+1, so that loop exit costs 3 cycles. The buffer holds four entries and
+replaces the oldest, so a loop body whose errors lie in more than four rows pays the
+retry again for each row whose entry was replaced.
+
+Loops, wait bundles and capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A retried loop setup pushes no level, and a retried loop-end bundle counts nothing.
+Both do so when they are delivered after the retry. A retried wait bundle does not park
+the front end or stop the prefetcher, and it parks when it is delivered after its retry,
+so a wake that comes before that is kept as for any wait bundle. The loop buffer
+captures bundles as they enter D, so a captured body bundle is always the corrected
+one, and replay reads the loop buffer, whose bundles are not checked.
+
+Uncorrectable errors
+~~~~~~~~~~~~~~~~~~~~
+
+Fault 6 is precise like a bus error. An uncorrectable TCM word that a delivered bundle
+uses, before any word with another fetch fault, gives that bundle fault 6, and nothing
+else raises it. The decision is kept while the bundle waits in X, so a row write after
+the decision does not change it.
+
+An uncorrectable cache word invalidates its line in the bundle's first X cycle, so the
+retry misses, and the invalidation is reported to the registers then. The fetch side
+keeps the bundle's address with the way and set of the line. If the same bundle finds an
+uncorrectable error again in the same way and set before any bundle is handed on from X
+and before a redirect, it is delivered with fault 6 instead, so a double stuck bit in a
+locked way cannot hold the front end. An uncorrectable error in another line of the same
+bundle invalidates that line and retries again.
+
+Counting
+~~~~~~~~
+
+A retry that enters rows reports the correctable words of those rows, used or not, at
+most three a retry. A retry on a path that a later redirect drops is counted as well,
+because the decision comes first. A retry that enters no row adds nothing to the
+count.
 
 Stale reads
 ~~~~~~~~~~~
 
 A packet can wait in A, L, X or the fetch buffer for many cycles while the loader, a
-fill or the scrubber writes its row. Every row write and every line invalidation is
-compared with the rows of the packets held there, and a match marks the packet stale
-from the next cycle on. A stale packet never creates a correction-buffer entry, and a
-bundle that uses a stale word with an error is retried, so the retry reads the row
-afresh. A stale word without an error is used as read.
+fill or the scrubber writes its row. Every row write, every line invalidation and every
+cycle of TCM initialization is compared with the rows of the packets held there. A
+match from the packet's A cycle up to the cycle before its bundle's first X cycle marks
+the packet stale. A stale packet never creates a correction-buffer entry, and a bundle
+that uses a stale word with an error is retried, so the retry reads the row afresh. A
+stale word without an error is used as read. A write to the row in the first X cycle
+itself does not change the decision, but the correction buffer drops the entry for that
+row, so no old word is written back over the new one.
+
+Reads during initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``ECC_STATUS.INIT_BUSY`` is set the fetch side reads no TCM packet. A pair of
+packets whose second lies in the TCM is read as its first packet alone. Packets in the
+fetch buffer are stale from the first initialization cycle.
+
+Static timing
+~~~~~~~~~~~~~
+
+In the TCM-only timing model a bundle is retried when it is first in X and a word it
+uses holds a correctable error in a row without an entry. The model keeps the four
+entries, replaced oldest first, two a retry at most, and removes an entry when the
+loader writes its row or the TCM is initialized. The retried bundle's earliest cut is
+x+2, and its fixed costs are those above.
 
 Correction buffer
 -----------------
