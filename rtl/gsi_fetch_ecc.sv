@@ -286,12 +286,13 @@ module gsi_fetch_ecc
   assign retry_ce  = |((beat_ce | beat_ue) & beat_stale) || |(beat_ce & ~beat_stale);
   assign any_ue    = |(beat_ue & ~beat_stale);
 
+  // The header's word is the first one used, so the lowest word with an error is the header's
+  // whenever that one has it.
   always_comb begin
     ue_beat = 2'd0;
     for (int beat = 3; beat >= 0; beat--) begin
       if (beat_ue[beat] && !beat_stale[beat]) ue_beat = 2'(beat);
     end
-    if (head_ue) ue_beat = head_beat;
   end
 
   // A header with an uncorrectable error comes first, because the words it seems to use are not

@@ -1,0 +1,572 @@
+// Unit testbench of the fetch-side ECC decision: random packets, errors, row writes and cuts
+
+module tb_fetch_ecc;
+  import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
+
+  localparam int HALF_PERIOD = 5;
+  localparam int CASES = 20000;
+  localparam int MAX_REPORTS = 20;
+
+  string test_name;
+  int    errors;
+  int    cases;
+  int    reached[string];
+
+  logic  clk;
+  logic  rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  // DUT ports
+  logic                          flush;
+  logic                          check_on;
+  pkt_addr_t       [1:0]         a_pkt;
+  ecc_loc_t        [1:0]         a_loc;
+  packet_t         [1:0]         l_data;
+  ecc_row_check_t  [1:0]         l_check;
+  logic            [1:0]         l_macro;
+  logic            [1:0]         l_cache;
+  logic            [1:0]         l_way;
+  pkt_addr_t       [1:0]         l_pkt;
+  logic            [1:0]         head;
+  logic            [2:0]         occ;
+  logic            [1:0]         live;
+  packet_t         [3:0]         slot_data;
+  logic                          x_free;
+  logic            [3:0]         cut_beats;
+  logic                          cut_head_beat;
+  logic            [3:0]         beat_faulted;
+  logic                          x_first;
+  pc_t                           x_pc;
+  logic                          hand_on;
+  logic                          retry;
+  logic                          fault;
+  logic            [1:0]         alloc_valid;
+  ecc_loc_t        [1:0]         alloc_loc;
+  ecc_row_t        [1:0]         alloc_row;
+  logic                          inv_valid;
+  logic                          inv_way;
+  logic            [6:0]         inv_set;
+  logic                          tcm_write_valid;
+  ecc_loc_t                      tcm_write_loc;
+  logic                          tcm_init;
+  logic            [1:0][1:0]    cache_write_en;
+  logic            [1:0][1:0][6:0] cache_write_set;
+  logic            [2:0]         cache_clear_valid;
+  logic            [2:0]         cache_clear_way;
+  logic            [2:0][6:0]    cache_clear_set;
+  logic                          cache_clear_all;
+  ecc_event_t                    event_out;
+
+  gsi_fetch_ecc #(
+      .TCM_BANK_BYTES(65536)
+  ) u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_flush            (flush),
+      .i_check            (check_on),
+      .i_a_pkt            (a_pkt),
+      .i_a_cache          (2'b00),
+      .o_a_loc            (a_loc),
+      .i_l_data           (l_data),
+      .i_l_check          (l_check),
+      .i_l_macro          (l_macro),
+      .i_l_cache          (l_cache),
+      .i_l_way            (l_way),
+      .i_l_pkt            (l_pkt),
+      .i_head             (head),
+      .i_occ              (occ),
+      .i_live             (live),
+      .i_slot_data        (slot_data),
+      .i_x_free           (x_free),
+      .i_cut_beats        (cut_beats),
+      .i_cut_head_beat    (cut_head_beat),
+      .i_beat_faulted     (beat_faulted),
+      .i_x_first          (x_first),
+      .i_x_pc             (x_pc),
+      .i_hand_on          (hand_on),
+      .o_retry            (retry),
+      .o_fault            (fault),
+      .o_alloc_valid      (alloc_valid),
+      .o_alloc_loc        (alloc_loc),
+      .o_alloc_row        (alloc_row),
+      .o_inv_valid        (inv_valid),
+      .o_inv_way          (inv_way),
+      .o_inv_set          (inv_set),
+      .i_tcm_write_valid  (tcm_write_valid),
+      .i_tcm_write_loc    (tcm_write_loc),
+      .i_tcm_init         (tcm_init),
+      .i_cache_write_en   (cache_write_en),
+      .i_cache_write_set  (cache_write_set),
+      .i_cache_clear_valid(cache_clear_valid),
+      .i_cache_clear_way  (cache_clear_way),
+      .i_cache_clear_set  (cache_clear_set),
+      .i_cache_clear_all  (cache_clear_all),
+      .o_event            (event_out)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // the two packets of one case, written from the storage layout
+
+  typedef struct {
+    packet_t         clean;
+    ecc_row_check_t  clean_check;
+    logic [1:0][71:0] flip;     // {check, data} mask of each word
+    bit              cache;
+    bit              way;
+    bit              macro;
+    pkt_addr_t       pkt;
+    bit              stale;
+  } packet_case_t;
+
+  packet_case_t pkt_case[2];
+
+  function automatic ecc_loc_t place(packet_case_t packet);
+    ecc_loc_t loc;
+    loc = '0;
+    loc.cache = packet.cache;
+    loc.half  = packet.pkt[0];
+    if (packet.cache) begin
+      loc.unit     = packet.way;
+      loc.row[6:0] = packet.pkt[7:1];
+    end else begin
+      loc.unit = packet.pkt[12];
+      loc.row  = packet.pkt[11:1];
+    end
+    return loc;
+  endfunction
+
+  // 0 clean, 1 correctable, 2 uncorrectable, as the checker sees the word
+  function automatic int word_kind(int packet, int word);
+    if (!check_on || !pkt_case[packet].macro) return 0;
+    return $countones(pkt_case[packet].flip[word]);
+  endfunction
+
+  function automatic packet_t read_data(int packet);
+    packet_t data;
+    for (int word = 0; word < 2; word++) begin
+      data[64*word+:64] = pkt_case[packet].clean[64*word+:64] ^ pkt_case[packet].flip[word][63:0];
+    end
+    return data;
+  endfunction
+
+  function automatic ecc_row_check_t read_check(int packet);
+    ecc_row_check_t check;
+    for (int word = 0; word < 2; word++) begin
+      check[8*word+:8] = pkt_case[packet].clean_check[8*word+:8] ^
+                         pkt_case[packet].flip[word][71:64];
+    end
+    return check;
+  endfunction
+
+  task automatic make_packet(int packet, bit force_cache);
+    pkt_case[packet].clean = {$urandom(), $urandom(), $urandom(), $urandom()};
+    for (int word = 0; word < 2; word++) begin
+      int first_bit;
+      int kind;
+      pkt_case[packet].clean_check[8*word+:8] = ecc_encode(pkt_case[packet].clean[64*word+:64]);
+      pkt_case[packet].flip[word] = '0;
+      kind = $urandom_range(0, 9);
+      first_bit = $urandom_range(71);
+      if (kind < 3) begin
+        pkt_case[packet].flip[word] = 72'd1 << first_bit;
+      end else if (kind < 5) begin
+        pkt_case[packet].flip[word] = (72'd1 << first_bit) |
+                                      (72'd1 << ((first_bit + $urandom_range(1, 71)) % 72));
+      end
+    end
+    pkt_case[packet].cache = force_cache || ($urandom_range(0, 2) == 0);
+    pkt_case[packet].way   = 1'($urandom());
+    pkt_case[packet].macro = ($urandom_range(0, 7) != 0);
+    pkt_case[packet].stale = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // row writes and line clears
+
+  task automatic quiet_notices();
+    tcm_write_valid   = 1'b0;
+    tcm_write_loc     = '0;
+    tcm_init          = 1'b0;
+    cache_write_en    = '0;
+    cache_write_set   = '0;
+    cache_clear_valid = '0;
+    cache_clear_way   = '0;
+    cache_clear_set   = '0;
+    cache_clear_all   = 1'b0;
+  endtask
+
+  // A notice aimed at a packet's row, or near it: another row, half or way.
+  task automatic aim_notice(int packet, bit exact);
+    ecc_loc_t loc;
+    int       pick;
+    loc = place(pkt_case[packet]);
+    if (!exact) begin
+      case ($urandom_range(0, 2))
+        0: loc.row = loc.row ^ ECC_ROW_W'(1 << $urandom_range(0, 6));
+        1: loc.half = !loc.half;
+        default: loc.unit = !loc.unit;
+      endcase
+    end
+    pick = $urandom_range(0, 4);
+    if (!loc.cache) begin
+      if (exact && (pick == 0)) begin
+        tcm_init = 1'b1;
+      end else begin
+        tcm_write_valid = 1'b1;
+        tcm_write_loc   = loc;
+      end
+    end else begin
+      case (pick)
+        0, 1: begin
+          cache_write_en[loc.unit][loc.half]  = 1'b1;
+          cache_write_set[loc.unit][loc.half] = loc.row[6:0];
+        end
+        2, 3: begin
+          cache_clear_valid[pick-1] = 1'b1;
+          cache_clear_way[pick-1]   = loc.unit;
+          cache_clear_set[pick-1]   = loc.row[6:0];
+        end
+        default: cache_clear_all = exact;
+      endcase
+    end
+  endtask
+
+  // the notices of this cycle that meet a packet, from the storage layout
+  function automatic bit notice_hits(int packet);
+    ecc_loc_t loc;
+    loc = place(pkt_case[packet]);
+    if (!loc.cache) return tcm_init || (tcm_write_valid && (tcm_write_loc == loc));
+    if (cache_clear_all) return 1'b1;
+    if (cache_write_en[loc.unit][loc.half] && (cache_write_set[loc.unit][loc.half] == loc.row[6:0]))
+      return 1'b1;
+    for (int clear = 0; clear < 3; clear++) begin
+      if (cache_clear_valid[clear] && (cache_clear_way[clear] == loc.unit) &&
+          (cache_clear_set[clear] == loc.row[6:0])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic mark_stale();
+    for (int packet = 0; packet < 2; packet++) begin
+      if (notice_hits(packet)) pkt_case[packet].stale = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // reference decision
+
+  typedef struct {
+    bit          retry;
+    bit          fault;
+    bit [1:0]    alloc;
+    bit          inv;
+    int          inv_packet;
+    int          ue_beat;
+    int          ce_words;
+  } outcome_t;
+
+  // second uncorrectable error of one cache line on one bundle
+  bit        ue_seen;
+  pc_t       ue_pc;
+  bit        ue_way;
+  bit [6:0]  ue_set;
+
+  function automatic outcome_t decide(logic [3:0] beats, logic head_beat, logic [3:0] faulted,
+                                      pc_t pc);
+    outcome_t   result;
+    logic [3:0] used;
+    int         head;
+    bit         head_ue;
+    bit         retry_ce;
+    int         first_ue;
+    int         kind[4];
+    bit         stale[4];
+    result = '{default: 0};
+    used = beats;
+    for (int beat = 0; beat < 4; beat++) begin
+      if (beats[beat] && faulted[beat]) begin
+        for (int later = beat; later < 4; later++) used[later] = 1'b0;
+        break;
+      end
+    end
+    for (int beat = 0; beat < 4; beat++) begin
+      kind[beat]  = used[beat] ? word_kind(beat / 2, beat % 2) : 0;
+      stale[beat] = pkt_case[beat/2].stale;
+    end
+    head = head_beat;
+    head_ue = (kind[head] == 2) && !stale[head];
+    retry_ce = 1'b0;
+    first_ue = -1;
+    for (int beat = 0; beat < 4; beat++) begin
+      if ((kind[beat] == 1) || ((kind[beat] != 0) && stale[beat])) retry_ce = 1'b1;
+      if ((kind[beat] == 2) && !stale[beat] && (first_ue < 0)) first_ue = beat;
+    end
+    if (head_ue) first_ue = head;
+    result.ue_beat = (first_ue < 0) ? 0 : first_ue;
+    if (head_ue || (!retry_ce && first_ue >= 0)) begin
+      if (pkt_case[first_ue/2].cache && !(ue_seen && ue_pc == pc &&
+                                         ue_way == pkt_case[first_ue/2].way &&
+                                         ue_set == pkt_case[first_ue/2].pkt[7:1])) begin
+        result.retry = 1'b1;
+        result.inv = 1'b1;
+        result.inv_packet = first_ue / 2;
+      end else begin
+        result.fault = 1'b1;
+      end
+    end else if (retry_ce) begin
+      result.retry = 1'b1;
+      for (int packet = 0; packet < 2; packet++) begin
+        for (int word = 0; word < 2; word++) begin
+          if ((kind[2*packet+word] == 1) && !stale[2*packet+word]) result.alloc[packet] = 1'b1;
+        end
+        if (result.alloc[packet]) begin
+          result.ce_words += (word_kind(packet, 0) == 1) + (word_kind(packet, 1) == 1);
+        end
+      end
+    end
+    if (result.ce_words > 3) result.ce_words = 3;
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // one case: land two packets, wait, cut, decide
+
+  task automatic quiet_inputs();
+    flush         = 1'b0;
+    a_pkt         = '0;
+    l_data        = '0;
+    l_check       = '0;
+    l_macro       = '0;
+    l_cache       = '0;
+    l_way         = '0;
+    l_pkt         = '0;
+    occ           = '0;
+    live          = '0;
+    x_free        = 1'b0;
+    cut_beats     = '0;
+    cut_head_beat = 1'b0;
+    beat_faulted  = '0;
+    x_first       = 1'b0;
+    x_pc          = '0;
+    hand_on       = 1'b0;
+    quiet_notices();
+  endtask
+
+  function automatic void report(string what, longint unsigned got, longint unsigned expected);
+    errors++;
+    if (errors <= MAX_REPORTS) $error("case %0d: %s %0h, expected %0h", cases, what, got, expected);
+  endfunction
+
+  function automatic void count(string path);
+    if (reached.exists(path)) reached[path]++;
+    else reached[path] = 1;
+  endfunction
+
+  task automatic run_case();
+    int         wait_cycles;
+    logic [1:0] slot_head;
+    logic [3:0] beats;
+    logic       head_beat;
+    logic [3:0] faulted;
+    pc_t        pc;
+    outcome_t   expected;
+    bit         same_line;
+    bit         case_flush;
+
+    // packets, sometimes a retried bundle again to reach the second cache rule
+    same_line = ue_seen && ($urandom_range(0, 1) == 0);
+    make_packet(0, same_line);
+    make_packet(1, 1'b0);
+    pkt_case[0].pkt = pkt_addr_t'({$urandom(), $urandom()});
+    pkt_case[1].pkt = pkt_case[0].pkt + 1'b1;
+    if (same_line) begin
+      pkt_case[0].way = ue_way;
+      pkt_case[0].pkt[7:1] = ue_set;
+      pkt_case[0].macro = 1'b1;
+      pkt_case[0].flip[0] = 72'h3;
+      pkt_case[0].flip[1] = 72'h3 << 8;
+    end
+    check_on = ($urandom_range(0, 19) != 0);
+    slot_head = 2'($urandom());
+    wait_cycles = $urandom_range(0, 2);
+
+    // cut: a head beat, a run of beats from it, and beats with a fetch fault
+    head_beat = 1'($urandom());
+    beats = '0;
+    for (int beat = head_beat; beat < 4; beat++) begin
+      if (beat == head_beat || $urandom_range(0, 2) != 0) beats[beat] = 1'b1;
+      else break;
+    end
+    faulted = ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'd0;
+    pc = same_line ? ue_pc : {pkt_case[0].pkt, 3'($urandom())};
+    if (same_line) begin
+      head_beat = 1'b0;
+      beats = 4'b0001;
+      faulted = '0;
+    end
+
+    // A notice in the cycle before the landing, which the lanes see as a read in A
+    @(negedge clk);
+    quiet_inputs();
+    // Only a cache line clear can meet a packet in its A cycle, because fetch owns the macro.
+    for (int packet = 0; packet < 2; packet++) begin
+      if (pkt_case[packet].cache && ($urandom_range(0, 7) == 0)) begin
+        aim_notice(packet, 1'($urandom()));
+        cache_write_en = '0;
+      end
+    end
+    mark_stale();
+
+    // landing in L, and the cut in the same cycle when there is no wait
+    @(negedge clk);
+    quiet_notices();
+    for (int packet = 0; packet < 2; packet++) begin
+      l_data[packet]  = read_data(packet);
+      l_check[packet] = read_check(packet);
+      l_macro[packet] = pkt_case[packet].macro;
+      l_cache[packet] = pkt_case[packet].cache;
+      l_way[packet]   = pkt_case[packet].way;
+      l_pkt[packet]   = pkt_case[packet].pkt;
+      if ($urandom_range(0, 5) == 0) aim_notice(packet, 1'($urandom()));
+    end
+    mark_stale();
+    head = slot_head;
+    occ  = 3'd0;
+    live = 2'd2;
+    slot_data = 'x;
+    for (int cycle = 0; cycle <= wait_cycles; cycle++) begin
+      if (cycle == wait_cycles) begin
+        x_free        = 1'b1;
+        cut_beats     = beats;
+        cut_head_beat = head_beat;
+        beat_faulted  = faulted;
+      end
+      @(negedge clk);
+      l_data = 'x;
+      l_check = 'x;
+      live = 2'd0;
+      occ = 3'd2;
+      x_free = 1'b0;
+      quiet_notices();
+      slot_data[slot_head]       = read_data(0);
+      slot_data[slot_head+2'd1]  = read_data(1);
+      if (cycle < wait_cycles) begin
+        for (int packet = 0; packet < 2; packet++) begin
+          if ($urandom_range(0, 5) == 0) aim_notice(packet, 1'($urandom()));
+        end
+        mark_stale();
+      end
+    end
+
+    // first X cycle, with a notice that must not change the decision
+    x_first = 1'b1;
+    x_pc = pc;
+    flush = ($urandom_range(0, 49) == 0);
+    if ($urandom_range(0, 3) == 0) aim_notice($urandom_range(0, 1), 1'b1);
+    expected = decide(beats, head_beat, faulted, pc);
+    #1;
+    cases++;
+    if (retry !== expected.retry) report("retry", retry, expected.retry);
+    if (fault !== expected.fault) report("fault", fault, expected.fault);
+    if (inv_valid !== (expected.inv && !flush)) report("invalidate", inv_valid, expected.inv && !flush);
+    if (expected.inv && !flush) begin
+      if (inv_way !== pkt_case[expected.inv_packet].way) report("invalidate way", inv_way,
+                                                                pkt_case[expected.inv_packet].way);
+      if (inv_set !== pkt_case[expected.inv_packet].pkt[7:1])
+        report("invalidate set", inv_set, pkt_case[expected.inv_packet].pkt[7:1]);
+    end
+    for (int packet = 0; packet < 2; packet++) begin
+      bit want;
+      want = expected.alloc[packet] && !flush;
+      if (alloc_valid[packet] !== want) report($sformatf("entry %0d", packet), alloc_valid[packet], want);
+      if (want) begin
+        if (alloc_loc[packet] !== place(pkt_case[packet]))
+          report($sformatf("entry %0d place", packet), alloc_loc[packet], place(pkt_case[packet]));
+        for (int word = 0; word < 2; word++) begin
+          logic [71:0] row_word;
+          logic [71:0] want_word;
+          row_word  = {alloc_row[packet].check[8*word+:8], alloc_row[packet].data[64*word+:64]};
+          want_word = {pkt_case[packet].clean_check[8*word+:8], pkt_case[packet].clean[64*word+:64]};
+          if (word_kind(packet, word) == 2) want_word = want_word ^ pkt_case[packet].flip[word];
+          if (row_word !== want_word) report($sformatf("entry %0d word %0d", packet, word), row_word,
+                                             want_word);
+        end
+      end
+    end
+    if (expected.retry && expected.alloc != 0) count("retry with entries");
+    if (expected.retry && expected.alloc == 0 && !expected.inv) count("stale retry");
+    if (expected.inv) count("cache invalidate");
+    if (expected.fault && pkt_case[expected.ue_beat/2].cache) count("second cache error fault");
+    if (expected.fault && !pkt_case[expected.ue_beat/2].cache) count("TCM fault");
+    if (expected.alloc == 2'b11) count("two entries");
+    if (!expected.retry && !expected.fault && (faulted & beats) != 0) count("error past a fetch fault ignored");
+
+    // record of the second cache rule
+    if (expected.inv && !flush) begin
+      ue_seen = 1'b1;
+      ue_pc   = pc;
+      ue_way  = pkt_case[expected.inv_packet].way;
+      ue_set  = pkt_case[expected.inv_packet].pkt[7:1];
+    end
+
+    // events, one cycle later; the decision is held while the bundle waits
+    case_flush = flush;
+    if (case_flush) ue_seen = 1'b0;
+    @(negedge clk);
+    x_first = 1'b0;
+    flush = 1'b0;
+    quiet_notices();
+    #1;
+    if (event_out.ce !== 2'(case_flush ? 0 : expected.ce_words))
+      report("corrected words", event_out.ce, case_flush ? 0 : expected.ce_words);
+    if (event_out.ue !== (expected.inv && !case_flush))
+      report("cache error event", event_out.ue, expected.inv && !case_flush);
+    if (event_out.ue && (event_out.word !== {pc[PC_W-1:3] + PKT_W'(expected.ue_beat / 2),
+                                             1'(expected.ue_beat % 2)}))
+      report("cache error word", event_out.word, {pc[PC_W-1:3] + PKT_W'(expected.ue_beat / 2),
+                                                  1'(expected.ue_beat % 2)});
+    if (!case_flush && (fault !== expected.fault)) report("held fault", fault, expected.fault);
+
+    // a hand-on or a redirect between bundles ends the record
+    if ($urandom_range(0, 3) == 0) begin
+      hand_on = 1'b1;
+      ue_seen = 1'b0;
+      @(negedge clk);
+      hand_on = 1'b0;
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cases = 0;
+    ue_seen = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    quiet_inputs();
+    check_on = 1'b1;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int index = 0; index < CASES; index++) run_case();
+    foreach (reached[path]) $display("%s: %0d", path, reached[path]);
+    foreach (reached[path]) if (reached[path] < 20) begin
+      $error("%s reached only %0d times", path, reached[path]);
+      errors++;
+    end
+    if (reached.num() < 7) begin
+      $error("only %0d outcome kinds reached", reached.num());
+      errors++;
+    end
+    $display("%0d cases, %0d errors", cases, errors);
+    if (errors != 0) $fatal(1, "%s: FAILED with %0d errors", test_name, errors);
+    $display("TEST %s PASSED", test_name);
+    $finish;
+  end
+
+endmodule
