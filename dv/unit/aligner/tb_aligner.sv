@@ -433,7 +433,7 @@ module tb_aligner;
   int   cover_writeback;
   int   cover_alloc;
 
-  assign wb_grant        = wb_grant_r && !tcm_en;
+  assign wb_grant        = wb_grant_r && !tcm_en && wb_valid;
   assign tcm_write_valid = 1'b0;
   assign tcm_write_loc   = '0;
 
