@@ -389,6 +389,22 @@ module gsi_fetch_ecc
   a_stale_word_keeps_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_inv_valid |-> !beat_stale[ue_beat]);
+  // The next bundle in X after a retry is the retried one, unless a redirect comes first.
+  logic retry_open_r;
+  pc_t  retry_pc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      retry_open_r <= 1'b0;
+    end else if (i_x_first) begin
+      retry_open_r <= o_retry;
+      retry_pc_r   <= i_x_pc;
+    end
+  end
+
+  a_retry_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (retry_open_r && i_x_first && !i_flush) |-> (i_x_pc == retry_pc_r));
   a_fault_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_x_first && !i_flush && !i_x_free) |=> (o_fault == $past(o_fault)));

@@ -272,6 +272,10 @@ module tb_fetch_ecc;
     int          ce_words;
   } outcome_t;
 
+  // a retried bundle comes back as the next one in X
+  bit        retry_pending;
+  pc_t       retry_pc;
+
   // second uncorrectable error of one cache line on one bundle
   bit        ue_seen;
   pc_t       ue_pc;
@@ -381,7 +385,7 @@ module tb_fetch_ecc;
     bit         case_flush;
 
     // packets, sometimes a retried bundle again to reach the second cache rule
-    same_line = ue_seen && ($urandom_range(0, 1) == 0);
+    same_line = ue_seen && (!retry_pending || (retry_pc == ue_pc)) && ($urandom_range(0, 1) == 0);
     make_packet(0, same_line);
     make_packet(1, 1'b0);
     pkt_case[0].pkt = pkt_addr_t'({$urandom(), $urandom()});
@@ -405,7 +409,7 @@ module tb_fetch_ecc;
       else break;
     end
     faulted = ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'd0;
-    pc = same_line ? ue_pc : {pkt_case[0].pkt, 3'($urandom())};
+    pc = same_line ? ue_pc : retry_pending ? retry_pc : {pkt_case[0].pkt, 3'($urandom())};
     if (same_line) begin
       head_beat = 1'b0;
       beats = 4'b0001;
@@ -519,6 +523,8 @@ module tb_fetch_ecc;
     // events, one cycle later; the decision is held while the bundle waits
     case_flush = flush;
     if (case_flush) ue_seen = 1'b0;
+    retry_pending = expected.retry && !case_flush;
+    retry_pc = pc;
     @(negedge clk);
     x_first = 1'b0;
     flush = 1'b0;
@@ -534,8 +540,8 @@ module tb_fetch_ecc;
                                                   1'(expected.ue_beat % 2)});
     if (!case_flush && (fault !== expected.fault)) report("held fault", fault, expected.fault);
 
-    // a hand-on or a redirect between bundles ends the record
-    if ($urandom_range(0, 3) == 0) begin
+    // a hand-on between bundles ends the record
+    if (!retry_pending && ($urandom_range(0, 3) == 0)) begin
       hand_on = 1'b1;
       ue_seen = 1'b0;
       @(negedge clk);
@@ -547,6 +553,7 @@ module tb_fetch_ecc;
     errors = 0;
     cases = 0;
     ue_seen = 1'b0;
+    retry_pending = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     quiet_inputs();
     check_on = 1'b1;
