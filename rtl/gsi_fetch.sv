@@ -260,8 +260,8 @@ module gsi_fetch
     lane_pkt_r    <= lookup_pkt;
   end
 
-  // A row held in the correction buffer replaces the macro's read. The select comes from the
-  // buffer's registered compare and the lane kind registered in A, so it is ready early in L.
+  // A row held in the correction buffer replaces the macro's read. The three data selects come
+  // from flops of A and the buffer's registered compare, so the lane stays one AND-OR deep.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       lane_macro[lane] = lane_tcm_r[lane] || (XIP_EN && i_l_macro[lane]);
@@ -272,27 +272,26 @@ module gsi_fetch
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      lane_data[lane]       = i_tcm_data[lane];
-      lane_check[lane]      = i_tcm_check[lane];
+      lane_data[lane]  = ({PACKET_BITS{lane_tcm_r[lane] && !lane_fixed[lane]}} & i_tcm_data[lane]) |
+                         ({PACKET_BITS{lane_fixed[lane]}} & cbuf_row[lane].data);
+      lane_check[lane] = ({ECC_ROW_CHECK_W{lane_tcm_r[lane] && !lane_fixed[lane]}} &
+                          i_tcm_check[lane]) |
+                         ({ECC_ROW_CHECK_W{lane_fixed[lane]}} & cbuf_row[lane].check);
       lane_beat_valid[lane] = 2'b11;
       lane_defer[lane]      = 1'b0;
       lane_beat_fault[lane] = {FAULT_NONE, FAULT_NONE};
       if (!lane_tcm_r[lane]) begin
         if (XIP_EN) begin
-          lane_data[lane]       = i_xip_data[lane];
-          lane_check[lane]      = i_l_check[lane];
+          lane_data[lane]       = lane_data[lane] |
+                                  ({PACKET_BITS{!lane_fixed[lane]}} & i_xip_data[lane]);
+          lane_check[lane]      = lane_check[lane] |
+                                  ({ECC_ROW_CHECK_W{!lane_fixed[lane]}} & i_l_check[lane]);
           lane_beat_valid[lane] = i_xip_beat_valid[lane];
           lane_beat_fault[lane] = i_xip_beat_fault[lane];
           lane_defer[lane]      = i_xip_defer[lane];
         end else begin
-          lane_data[lane]       = '0;
-          lane_check[lane]      = '0;
           lane_beat_fault[lane] = {FAULT_REGION, FAULT_REGION};
         end
-      end
-      if (lane_fixed[lane]) begin
-        lane_data[lane]  = cbuf_row[lane].data;
-        lane_check[lane] = cbuf_row[lane].check;
       end
     end
   end
