@@ -42,6 +42,7 @@ module tb_aligner;
   int    ue_per_mille;  // 8-byte words with a double-bit error
   int    stuck_percent;  // errors that a row write does not remove
   int    init_percent;  // cycles of TCM initialization, in bursts
+  int    write_percent;  // cycles with a row write near the fetch address
 
   // clock, reset, cycle count
   logic  clk;
@@ -330,8 +331,10 @@ module tb_aligner;
   logic [71:0] word_flip [int];
   bit          word_stuck[int];
 
-  // rows held in the correction buffer, oldest first, as seen at its allocation port
-  int          entry_pkts[$];
+  // Rows held in the correction buffer, as seen at its allocation port. New entries take the
+  // four places in turn, so the oldest is replaced even while a removed one is free.
+  int          entry_pkts[4];
+  int          entry_next;
 
   function automatic logic [63:0] clean_word(int word);
     logic [63:0] data;
@@ -344,7 +347,7 @@ module tb_aligner;
   endfunction
 
   function automatic bit has_entry(int packet);
-    foreach (entry_pkts[index]) if (entry_pkts[index] == packet) return 1'b1;
+    foreach (entry_pkts[index]) if ((packet >= 0) && (entry_pkts[index] == packet)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -433,11 +436,30 @@ module tb_aligner;
   int   cover_writeback;
   int   cover_alloc;
 
-  assign wb_grant        = wb_grant_r && !tcm_en && wb_valid;
-  assign tcm_write_valid = 1'b0;
-  assign tcm_write_loc   = '0;
+  // Row writes stand for loader writes of the same code. They land in cycles without a fetch
+  // read, remove every error that is not stuck and remove the row's entry.
+  logic write_r;
+  int   write_pkt_r;
+  int   cover_writes;
 
-  always @(posedge clk) wb_grant_r <= chance(50);
+  function automatic ecc_loc_t packet_loc(int packet);
+    ecc_loc_t loc;
+    loc = '0;
+    loc.unit = 1'(packet >> 9);
+    loc.half = 1'(packet);
+    loc.row  = ECC_ROW_W'((packet >> 1) & 255);
+    return loc;
+  endfunction
+
+  assign tcm_write_valid = write_r && !tcm_en;
+  assign tcm_write_loc   = packet_loc(write_pkt_r);
+  assign wb_grant        = wb_grant_r && !tcm_en && wb_valid && !tcm_write_valid;
+
+  always @(posedge clk) begin
+    wb_grant_r  <= chance(50);
+    write_r     <= chance(write_percent);
+    write_pkt_r <= (int'(tcm_pkt) + $urandom_range(0, 6) + TCM_PACKETS - 3) % TCM_PACKETS;
+  end
 
   // No TCM read is issued while the TCM is initialized.
   int cover_init_cycles;
@@ -478,12 +500,21 @@ module tb_aligner;
         int packet;
         packet = loc_packet(u_dut.alloc_loc[lane]);
         check_row("new entry", packet, u_dut.alloc_row[lane]);
-        if (!has_entry(packet)) begin
-          entry_pkts.push_back(packet);
-          if (entry_pkts.size() > 4) void'(entry_pkts.pop_front());
+        // the buffer drops an entry for a row written in the same cycle
+        if (!(tcm_write_valid && (write_pkt_r == packet))) begin
+          foreach (entry_pkts[index]) if (entry_pkts[index] == packet) entry_pkts[index] = -1;
+          entry_pkts[entry_next] = packet;
+          entry_next = (entry_next + 1) % 4;
         end
         cover_alloc++;
       end
+    end
+    if (tcm_write_valid) begin
+      for (int word = 2 * write_pkt_r; word < 2 * write_pkt_r + 2; word++) begin
+        if (word_flip.exists(word) && !word_stuck[word]) word_flip.delete(word);
+      end
+      foreach (entry_pkts[index]) if (entry_pkts[index] == write_pkt_r) entry_pkts[index] = -1;
+      cover_writes++;
     end
   endtask
 
@@ -738,6 +769,7 @@ module tb_aligner;
   int cover_late_exit;
   int cover_known_exit;
   int cover_retry;
+  int cover_stale_retry;
 
   // coverage counters
   int cover_alignment[8];
@@ -866,7 +898,8 @@ module tb_aligner;
         errors++;
       end
       reset_seen = 1'b1;
-      entry_pkts.delete();
+      entry_pkts = '{-1, -1, -1, -1};
+      entry_next = 0;
       ref_stopped = 1'b0;
       expect_cycle = -1;
       expect_wake = 1'b0;
@@ -883,13 +916,16 @@ module tb_aligner;
       if (!flush && u_dut.x_first) begin
         int x_pc;
         x_pc = int'(u_dut.u_aligner.raw_r.pc);
-        if (u_dut.ecc_retry !== expect_retry(x_pc)) begin
+        // With row writes a word can change between its read and its decision, so only the
+        // stream and the entries are checked then.
+        if ((write_percent == 0) && (u_dut.ecc_retry !== expect_retry(x_pc))) begin
           $error("cycle %0d: bundle %0h retry %0d, expected %0d", cycle, x_pc, u_dut.ecc_retry,
                  expect_retry(x_pc));
           errors++;
         end
         if (u_dut.ecc_retry) begin
           cover_retry++;
+          if (u_dut.alloc_valid == 2'b00) cover_stale_retry++;
           if (expect_cycle >= 0) expect_cycle += RETRY_CYCLES;
         end
       end
@@ -985,6 +1021,7 @@ module tb_aligner;
     ce_per_mille        = 0;
     ue_per_mille        = 0;
     init_percent        = 0;
+    write_percent       = 0;
     stuck_percent       = 0;
     ecc_check           = 1'b1;
     case (test_name)
@@ -1043,6 +1080,13 @@ module tb_aligner;
         ce_per_mille = 30;
         stuck_percent = 30;
       end
+      "ecc_stale": begin
+        // single-bit errors, some stuck, while rows near the fetch address are written
+        ce_per_mille = 60;
+        stuck_percent = 40;
+        write_percent = 20;
+        flush_per_mille = 4;
+      end
       "init_hold": begin
         // TCM initialization in bursts of about ten cycles
         init_percent = 10;
@@ -1074,6 +1118,8 @@ module tb_aligner;
     cover_known_exit = 0;
     cover_retry = 0;
     cover_init_cycles = 0;
+    cover_writes = 0;
+    cover_stale_retry = 0;
     cover_writeback = 0;
     cover_alloc = 0;
     reset_seen = 1'b0;
@@ -1108,8 +1154,12 @@ module tb_aligner;
     $display("  faults %p", cover_fault);
     $display("  exits found late %0d, found at the cut %0d, refetches %0d, resets %0d",
              cover_late_exit, cover_known_exit, cover_refetch, cover_reset);
-    $display("  ECC retries %0d, entries %0d, write-backs %0d", cover_retry, cover_alloc,
-             cover_writeback);
+    $display("  ECC retries %0d (%0d stale), entries %0d, write-backs %0d, row writes %0d",
+             cover_retry, cover_stale_retry, cover_alloc, cover_writeback, cover_writes);
+    if ((write_percent != 0) && (cover_stale_retry == 0)) begin
+      $error("no retry of a stale packet");
+      errors++;
+    end
     if ((ce_per_mille != 0) && (cover_retry == 0 || cover_alloc == 0 || cover_writeback == 0)) begin
       $error("no ECC retry, entry or write-back");
       errors++;
