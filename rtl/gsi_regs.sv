@@ -4,9 +4,12 @@
 // setup phase and the register it selects, its read data and its access type are registered, so
 // the access phase only checks the strobes and the live write permissions. Region and dictionary
 // writes need the stopped and held state, and key words are refused once their slot is locked.
-// A slot's key size can change only until its first key word.
+// A slot's key size can change only until its first key word. The ECC status bits and counters
+// take error events from the fetch side, the TCM and the scrubber, and an event always wins over a
+// clearing write in the same cycle.
 module gsi_regs
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 #(
     parameter bit                 KEYSTREAM_EN   = 1'b1,
     parameter bit                 DECOMP_EN      = 1'b1,
@@ -52,7 +55,21 @@ module gsi_regs
     input  logic                         i_qstopped,
     input  logic                         i_fault_valid,
     input  pc_t                          i_fault_pc,
-    input  fault_e                       i_fault_code
+    input  fault_e                       i_fault_code,
+    output logic                         o_ecc_check,
+    output logic                         o_scrub_en,
+    output logic        [           3:0] o_scrub_interval,
+    output logic                         o_init_start,
+    input  logic                         i_init_busy,
+    output logic                         o_inject_valid,
+    output ecc_row_check_t               o_inject_mask,
+    input  logic                         i_inject_taken,
+    input  ecc_event_t                   i_fetch_event,
+    input  ecc_event_t                   i_tcm_write_event,
+    input  ecc_event_t                   i_tcm_read_event,
+    input  ecc_event_t                   i_scrub_event,
+    input  logic                         i_scrub_pass_done,
+    output logic                         o_irq
 );
 
   // register offsets
@@ -76,6 +93,12 @@ module gsi_regs
   localparam logic [APB_ADDR_W-1:0] KEY1_W1_OFFSET = 12'h094;
   localparam logic [APB_ADDR_W-1:0] KEY1_W2_OFFSET = 12'h098;
   localparam logic [APB_ADDR_W-1:0] KEY1_W3_OFFSET = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] ECC_CTRL_OFFSET = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] ECC_STATUS_OFFSET = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] ECC_CE_COUNT_OFFSET = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] ECC_UE_ADDR_OFFSET = 12'h0BC;
+  localparam logic [APB_ADDR_W-1:0] ECC_INJECT_OFFSET = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE_OFFSET = 12'h0C4;
 
   // region block 0x020..0x05F and dictionary window 0x400..0x7FC
   localparam logic [1:0] REGION_FIRST_ROW = 2'd2;
@@ -99,6 +122,32 @@ module gsi_regs
 
   localparam ctrl_t CTRL_RESET = '{lbuf_en: 1'b1, prefetch_en: 1'b1, static_all: 1'b0};
 
+  // ECC_CTRL without INIT, which is a strobe and reads zero
+  typedef struct packed {
+    logic [3:0] interval;
+    logic       scrub;
+    logic       check;
+  } ecc_ctrl_t;
+
+  localparam ecc_ctrl_t ECC_CTRL_RESET = '{interval: 4'd9, scrub: 1'b1, check: 1'b1};
+  localparam int unsigned ECC_INIT_BIT = 2;
+  localparam int unsigned ECC_INTERVAL_LSB = 8;
+
+  // sticky ECC_STATUS bits, also the IRQ_ENABLE bits
+  localparam int unsigned ECC_FLAGS = 5;
+  localparam int unsigned FLAG_TCM_CE = 0;
+  localparam int unsigned FLAG_TCM_UE = 1;
+  localparam int unsigned FLAG_CACHE_CE = 2;
+  localparam int unsigned FLAG_CACHE_UE = 3;
+  localparam int unsigned FLAG_SCRUB_PASS = 4;
+  localparam int unsigned ECC_INIT_BUSY_BIT = 8;
+  localparam int unsigned ECC_PASSES_W = 16;
+
+  // event sources in the order in which they load ECC_UE_ADDR
+  localparam int unsigned ECC_SOURCES = 5;
+  localparam int unsigned ECC_COUNT_W = 32;
+  localparam int unsigned ECC_WORDS_W = 4;
+
   typedef enum logic [1:0] {
     REGION_BASE  = 2'd0,
     REGION_LIMIT = 2'd1,
@@ -118,7 +167,12 @@ module gsi_regs
     SEL_CACHE_INV,
     SEL_KEY_ZEROIZE,
     SEL_KEY_SIZE,
-    SEL_KEY_WORD
+    SEL_KEY_WORD,
+    SEL_ECC_CTRL,
+    SEL_ECC_STATUS,
+    SEL_ECC_COUNT,
+    SEL_ECC_INJECT,
+    SEL_IRQ_ENABLE
   } select_e;
 
   // decode
@@ -169,6 +223,32 @@ module gsi_regs
   fault_e                           fault_code_nxt;
   logic          [   KEY_SLOTS-1:0] key_size_r;
   logic          [   KEY_SLOTS-1:0] key_size_nxt;
+
+  // ECC state
+  ecc_ctrl_t                        ecc_ctrl_r;
+  ecc_ctrl_t                        ecc_ctrl_nxt;
+  logic          [   ECC_FLAGS-1:0] ecc_flags_r;
+  logic          [   ECC_FLAGS-1:0] ecc_flags_nxt;
+  logic          [   ECC_FLAGS-1:0] ecc_flags_set;
+  logic          [   ECC_FLAGS-1:0] ecc_flags_kept;
+  logic          [ECC_PASSES_W-1:0] passes_r;
+  logic          [ECC_PASSES_W-1:0] passes_nxt;
+  logic          [ ECC_COUNT_W-1:0] ce_count_r;
+  logic          [ ECC_COUNT_W-1:0] ce_count_nxt;
+  logic          [ ECC_COUNT_W-1:0] ce_count_base;
+  logic          [   ECC_COUNT_W:0] ce_count_sum;
+  logic          [ ECC_WORDS_W-1:0] ce_words;
+  logic                             ue_addr_cache_r;
+  logic                             ue_addr_scrub_r;
+  logic          [            28:0] ue_addr_word_r;
+  logic                             ue_addr_load;
+  ecc_event_t                       ue_first;
+  ecc_row_check_t                   inject_r;
+  ecc_row_check_t                   inject_nxt;
+  logic          [   ECC_FLAGS-1:0] irq_enable_r;
+  logic          [   ECC_FLAGS-1:0] irq_enable_nxt;
+  logic                             irq_r;
+  ecc_event_t    [ ECC_SOURCES-1:0] ecc_event;
 
   // PREADY follows the reset input directly, so that no transfer completes during reset and the
   // first cycle after reset already has no wait state.
@@ -263,6 +343,35 @@ module gsi_regs
         KEY0_W0_OFFSET, KEY0_W1_OFFSET, KEY0_W2_OFFSET, KEY0_W3_OFFSET, KEY1_W0_OFFSET,
             KEY1_W1_OFFSET, KEY1_W2_OFFSET, KEY1_W3_OFFSET:
         select = SEL_KEY_WORD;
+
+        // ECC and interrupt
+        ECC_CTRL_OFFSET: begin
+          select = SEL_ECC_CTRL;
+          read_data[ECC_INTERVAL_LSB+:4] = ecc_ctrl_r.interval;
+          read_data[1:0] = {ecc_ctrl_r.scrub, ecc_ctrl_r.check};
+        end
+        ECC_STATUS_OFFSET: begin
+          select = SEL_ECC_STATUS;
+          read_data[ECC_FLAGS-1:0] = ecc_flags_r;
+          read_data[ECC_INIT_BUSY_BIT] = i_init_busy;
+          read_data[31-:ECC_PASSES_W] = passes_r;
+        end
+        ECC_CE_COUNT_OFFSET: begin
+          select    = SEL_ECC_COUNT;
+          read_data = ce_count_r;
+        end
+        ECC_UE_ADDR_OFFSET: begin
+          select    = SEL_READ_ONLY;
+          read_data = {ue_addr_word_r, 1'b0, ue_addr_scrub_r, ue_addr_cache_r};
+        end
+        ECC_INJECT_OFFSET: begin
+          select    = SEL_ECC_INJECT;
+          read_data = 32'(inject_r);
+        end
+        IRQ_ENABLE_OFFSET: begin
+          select    = SEL_IRQ_ENABLE;
+          read_data = 32'(irq_enable_r);
+        end
 
         default: select = SEL_NONE;
       endcase
@@ -443,6 +552,127 @@ module gsi_regs
     end
   end
 
+  // ECC control
+  // INIT is a strobe of the accepted write and is not stored. The TCM ignores it while an
+  // initialization is pending or running.
+  always_comb begin
+    ecc_ctrl_nxt   = ecc_ctrl_r;
+    irq_enable_nxt = irq_enable_r;
+    if (write_en && (select_r == SEL_ECC_CTRL)) begin
+      ecc_ctrl_nxt.check    = i_pwdata[0];
+      ecc_ctrl_nxt.scrub    = i_pwdata[1];
+      ecc_ctrl_nxt.interval = i_pwdata[ECC_INTERVAL_LSB+:4];
+    end
+    if (write_en && (select_r == SEL_IRQ_ENABLE)) begin
+      irq_enable_nxt = i_pwdata[ECC_FLAGS-1:0];
+    end
+  end
+
+  assign o_init_start = write_en && (select_r == SEL_ECC_CTRL) && i_pwdata[ECC_INIT_BIT];
+
+  // error events
+  // A delivered bundle with the ECC fault is the fetch side's record of an uncorrectable TCM
+  // word. It comes first in the capture order, then the fetch, loader write, loader read and
+  // scrub events.
+  assign ecc_event[0] = '{
+          ce: 2'd0,
+          ue: i_fault_valid && (i_fault_code == FAULT_ECC),
+          cache: 1'b0,
+          scrub: 1'b0,
+          word: i_fault_pc[PC_W-1:2]
+      };
+  assign ecc_event[1] = i_fetch_event;
+  assign ecc_event[2] = i_tcm_write_event;
+  assign ecc_event[3] = i_tcm_read_event;
+  assign ecc_event[4] = i_scrub_event;
+
+  always_comb begin
+    ecc_flags_set = '0;
+    ecc_flags_set[FLAG_SCRUB_PASS] = i_scrub_pass_done;
+    ce_words = '0;
+    ue_first = '0;
+    for (int source = ECC_SOURCES - 1; source >= 0; source--) begin
+      ce_words = ce_words + ECC_WORDS_W'(ecc_event[source].ce[0])
+          + ECC_WORDS_W'(ecc_event[source].ce[1]);
+      if (ecc_event[source].ce != 2'd0) begin
+        if (ecc_event[source].cache) ecc_flags_set[FLAG_CACHE_CE] = 1'b1;
+        else ecc_flags_set[FLAG_TCM_CE] = 1'b1;
+      end
+      if (ecc_event[source].ue) begin
+        if (ecc_event[source].cache) ecc_flags_set[FLAG_CACHE_UE] = 1'b1;
+        else ecc_flags_set[FLAG_TCM_UE] = 1'b1;
+        ue_first = ecc_event[source];
+      end
+    end
+  end
+
+  // ECC_STATUS, write 1 to clear
+  // An event sets its bit even in the cycle of a clearing write. The address of an uncorrectable
+  // error is taken when both UE bits are clear after this cycle's write, so an error in the cycle
+  // that clears them is recorded as the first one.
+  always_comb begin
+    ecc_flags_kept = ecc_flags_r;
+    if (write_en && (select_r == SEL_ECC_STATUS)) begin
+      ecc_flags_kept = ecc_flags_r & ~i_pwdata[ECC_FLAGS-1:0];
+    end
+    ecc_flags_nxt = ecc_flags_kept | ecc_flags_set;
+    passes_nxt = passes_r + ECC_PASSES_W'(i_scrub_pass_done);
+  end
+
+  assign ue_addr_load = ue_first.ue && !ecc_flags_kept[FLAG_TCM_UE]
+      && !ecc_flags_kept[FLAG_CACHE_UE];
+
+  // corrected words, saturating
+  // A clearing write starts the count again from this cycle's words.
+  assign ce_count_base = (write_en && (select_r == SEL_ECC_COUNT)) ? '0 : ce_count_r;
+  assign ce_count_sum  = {1'b0, ce_count_base} + (ECC_COUNT_W + 1)'(ce_words);
+  assign ce_count_nxt  = ce_count_sum[ECC_COUNT_W] ? '1 : ce_count_sum[ECC_COUNT_W-1:0];
+
+  // injection mask
+  // A write in the cycle the TCM takes the old mask keeps the new one pending.
+  always_comb begin
+    inject_nxt = inject_r;
+    if (i_inject_taken) inject_nxt = '0;
+    if (write_en && (select_r == SEL_ECC_INJECT)) begin
+      inject_nxt = i_pwdata[ECC_ROW_CHECK_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_ctrl_r      <= ECC_CTRL_RESET;
+      ecc_flags_r     <= '0;
+      passes_r        <= '0;
+      ce_count_r      <= '0;
+      ue_addr_cache_r <= 1'b0;
+      ue_addr_scrub_r <= 1'b0;
+      ue_addr_word_r  <= '0;
+      inject_r        <= '0;
+      irq_enable_r    <= '0;
+      irq_r           <= 1'b0;
+    end else begin
+      ecc_ctrl_r   <= ecc_ctrl_nxt;
+      ecc_flags_r  <= ecc_flags_nxt;
+      passes_r     <= passes_nxt;
+      ce_count_r   <= ce_count_nxt;
+      inject_r     <= inject_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_r        <= |(ecc_flags_nxt & irq_enable_nxt);
+      if (ue_addr_load) begin
+        ue_addr_cache_r <= ue_first.cache;
+        ue_addr_scrub_r <= ue_first.scrub;
+        ue_addr_word_r  <= ue_first.word;
+      end
+    end
+  end
+
+  assign o_ecc_check      = ecc_ctrl_r.check;
+  assign o_scrub_en       = ecc_ctrl_r.scrub;
+  assign o_scrub_interval = ecc_ctrl_r.interval;
+  assign o_inject_valid   = (inject_r != '0);
+  assign o_inject_mask    = inject_r;
+  assign o_irq            = irq_r;
+
   // configuration outputs
   assign o_region_cfg  = region_r;
   assign o_static_all  = ctrl_r.static_all;
@@ -451,16 +681,16 @@ module gsi_regs
   assign o_cache_lock  = cache_lock_r;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, TCM_BASE};
+  assign unused_inputs = ^{i_pprot, TCM_BASE, ue_first.ce};
 
   // assertions
 `ifndef SYNTHESIS
   logic [APB_ADDR_W+39:0] request;
   logic [1:0] response;
-  logic [3:0] strobes;
+  logic [4:0] strobes;
   assign request  = {i_paddr, i_pwrite, i_pwdata, i_pstrb, i_pprot};
   assign response = {o_pready, o_pslverr};
-  assign strobes  = {o_dict_we, o_cache_inv_valid, o_key_write_valid, |o_zeroize};
+  assign strobes  = {o_dict_we, o_cache_inv_valid, o_key_write_valid, |o_zeroize, o_init_start};
 
   // verilog_format: off
   a_no_ready_in_reset : assert property (@(posedge i_clk)
@@ -503,6 +733,24 @@ module gsi_regs
   a_key_word_of_size : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_key_write_valid && (o_key_write.word == KEY_LONG_LAST_WORD))
     |-> o_key_size[o_key_write.slot]);
+
+  a_irq_follows_flags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_irq == |(ecc_flags_r & irq_enable_r));
+
+  a_event_sets_flag : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && (ecc_flags_set != '0)) |=> ((ecc_flags_r & $past(ecc_flags_set)) == $past(ecc_flags_set)));
+
+  a_count_saturates : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && (ce_count_r == '1) && !(write_en && (select_r == SEL_ECC_COUNT))) |=> (ce_count_r == '1));
+
+  a_count_never_falls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && !(write_en && (select_r == SEL_ECC_COUNT))) |=> (ce_count_r >= $past(ce_count_r)));
+
+  a_ue_addr_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && !ue_addr_load) |=> $stable({ue_addr_word_r, ue_addr_scrub_r, ue_addr_cache_r}));
+
+  a_ue_addr_with_flag : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ue_addr_load |=> (ecc_flags_r[FLAG_TCM_UE] || ecc_flags_r[FLAG_CACHE_UE]));
 
   for (genvar slot = 0; slot < KEY_SLOTS; slot++) begin : g_key_size_assert
     a_started_size_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)

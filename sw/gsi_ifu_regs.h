@@ -46,6 +46,7 @@
 #define GSI_IFU_FAULT_REGION              3u
 #define GSI_IFU_FAULT_LOOP                4u
 #define GSI_IFU_FAULT_ILLEGAL             5u
+#define GSI_IFU_FAULT_ECC                 6u
 
 /* code regions, n = 0..3, all reset to 0; written only while STATUS shows QSTOPPED and HELD */
 #define GSI_IFU_REGIONS                   4u
@@ -102,6 +103,50 @@
 #define GSI_IFU_KEY1_W2_OFFSET            0x098u
 #define GSI_IFU_KEY1_W3_OFFSET            0x09Cu
 #define GSI_IFU_KEY_W2_MASK               0x0000FFFFu /* k79..k64 of an 80-bit key */
+
+/* ECC of the TCM and the cache data array */
+#define GSI_IFU_ECC_CTRL_OFFSET           0x0B0u
+#define GSI_IFU_ECC_CTRL_RESET            0x00000903u
+#define GSI_IFU_ECC_CTRL_CHECK            (1u << 0)
+#define GSI_IFU_ECC_CTRL_SCRUB            (1u << 1)
+#define GSI_IFU_ECC_CTRL_INIT             (1u << 2) /* write 1 to start, reads 0 */
+#define GSI_IFU_ECC_CTRL_INTERVAL_SHIFT   8u
+#define GSI_IFU_ECC_CTRL_INTERVAL_MASK    0x00000F00u /* a row every 2^(n+1) cycles */
+
+#define GSI_IFU_ECC_STATUS_OFFSET         0x0B4u
+#define GSI_IFU_ECC_STATUS_RESET          0x00000100u /* while the TCM is initialized */
+#define GSI_IFU_ECC_STATUS_TCM_CE         (1u << 0) /* bits 4:0 write 1 to clear */
+#define GSI_IFU_ECC_STATUS_TCM_UE         (1u << 1)
+#define GSI_IFU_ECC_STATUS_CACHE_CE       (1u << 2)
+#define GSI_IFU_ECC_STATUS_CACHE_UE       (1u << 3)
+#define GSI_IFU_ECC_STATUS_SCRUB_PASS     (1u << 4)
+#define GSI_IFU_ECC_STATUS_EVENTS_MASK    0x0000001Fu
+#define GSI_IFU_ECC_STATUS_INIT_BUSY      (1u << 8)
+#define GSI_IFU_ECC_STATUS_PASSES_SHIFT   16u
+#define GSI_IFU_ECC_STATUS_PASSES_MASK    0xFFFF0000u
+
+#define GSI_IFU_ECC_CE_COUNT_OFFSET       0x0B8u /* any write clears */
+#define GSI_IFU_ECC_CE_COUNT_RESET        0x00000000u
+
+#define GSI_IFU_ECC_UE_ADDR_OFFSET        0x0BCu
+#define GSI_IFU_ECC_UE_ADDR_RESET         0x00000000u
+#define GSI_IFU_ECC_UE_ADDR_CACHE         (1u << 0)
+#define GSI_IFU_ECC_UE_ADDR_SCRUB         (1u << 1)
+#define GSI_IFU_ECC_UE_ADDR_WORD_MASK     0xFFFFFFF8u
+
+#define GSI_IFU_ECC_INJECT_OFFSET         0x0C0u /* one-shot, reads 0 once used */
+#define GSI_IFU_ECC_INJECT_RESET          0x00000000u
+#define GSI_IFU_ECC_INJECT_LOW_MASK       0x000000FFu /* check bits of bytes 7:0 of the row */
+#define GSI_IFU_ECC_INJECT_HIGH_MASK      0x0000FF00u /* check bits of bytes 15:8 */
+
+/* interrupt enables, one for each of ECC_STATUS bits 4:0 */
+#define GSI_IFU_IRQ_ENABLE_OFFSET         0x0C4u
+#define GSI_IFU_IRQ_ENABLE_RESET          0x00000000u
+#define GSI_IFU_IRQ_ENABLE_TCM_CE         (1u << 0)
+#define GSI_IFU_IRQ_ENABLE_TCM_UE         (1u << 1)
+#define GSI_IFU_IRQ_ENABLE_CACHE_CE       (1u << 2)
+#define GSI_IFU_IRQ_ENABLE_CACHE_UE       (1u << 3)
+#define GSI_IFU_IRQ_ENABLE_SCRUB_PASS     (1u << 4)
 
 /* dictionary, i = 0..255; not reset, written only while STATUS shows QSTOPPED and HELD */
 #define GSI_IFU_DICT_ENTRIES              256u
