@@ -2,6 +2,7 @@
 
 module tb_regs_decomp;
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 
   // The four shipped builds side by side. The TCM-only one takes the small TCM banks.
   localparam int BUILDS = 4;
@@ -39,6 +40,14 @@ module tb_regs_decomp;
   localparam logic [APB_ADDR_W-1:0] KEY_SIZE = 12'h078;
   localparam logic [APB_ADDR_W-1:0] KEY0_W0 = 12'h080;
   localparam logic [APB_ADDR_W-1:0] KEY1_W0 = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] ECC_CTRL = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] ECC_STATUS = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] ECC_CE_COUNT = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] ECC_UE_ADDR = 12'h0BC;
+  localparam logic [APB_ADDR_W-1:0] ECC_INJECT = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE = 12'h0C4;
+  localparam logic [31:0] ECC_CTRL_RESET = 32'h0000_0903;
+  localparam logic [31:0] ECC_CTRL_FIELDS = 32'h0000_0F03;
 
   // what happens in the access phase of a transfer besides the transfer itself
   localparam int EVENT_NONE = 0;
@@ -46,6 +55,7 @@ module tb_regs_decomp;
   localparam int EVENT_LOCK = 2;
   localparam int EVENT_CFG_OFF = 3;
   localparam int EVENT_KEY_START = 4;
+  localparam int EVENT_ECC = 5;
 
   // clock, reset and watchdog
   logic clk;
@@ -87,6 +97,15 @@ module tb_regs_decomp;
   pc_t                          fault_pc;
   fault_e                       fault_code;
 
+  // ECC inputs, one event a source and cycle
+  logic                         init_busy;
+  logic                         inject_taken;
+  ecc_event_t                   fetch_event;
+  ecc_event_t                   tcm_write_event;
+  ecc_event_t                   tcm_read_event;
+  ecc_event_t                   scrub_event;
+  logic                         pass_done;
+
   // per build outputs
   logic        [          31:0] prdata         [BUILDS];
   logic                         pready         [BUILDS];
@@ -107,6 +126,13 @@ module tb_regs_decomp;
   key_write_t                   key_write      [BUILDS];
   logic        [ KEY_SLOTS-1:0] zeroize        [BUILDS];
   logic        [ KEY_SLOTS-1:0] key_size       [BUILDS];
+  logic                         ecc_check      [BUILDS];
+  logic                         scrub_en       [BUILDS];
+  logic        [           3:0] scrub_interval [BUILDS];
+  logic                         init_start     [BUILDS];
+  logic                         inject_valid   [BUILDS];
+  ecc_row_check_t               inject_mask    [BUILDS];
+  logic                         irq            [BUILDS];
 
   // bundle stream
   logic                         flush;
@@ -165,7 +191,21 @@ module tb_regs_decomp;
         .i_qstopped       (qstopped),
         .i_fault_valid    (fault_valid),
         .i_fault_pc       (fault_pc),
-        .i_fault_code     (fault_code)
+        .i_fault_code     (fault_code),
+        .o_ecc_check      (ecc_check[b]),
+        .o_scrub_en       (scrub_en[b]),
+        .o_scrub_interval (scrub_interval[b]),
+        .o_init_start     (init_start[b]),
+        .i_init_busy      (init_busy),
+        .o_inject_valid   (inject_valid[b]),
+        .o_inject_mask    (inject_mask[b]),
+        .i_inject_taken   (inject_taken),
+        .i_fetch_event    (fetch_event),
+        .i_tcm_write_event(tcm_write_event),
+        .i_tcm_read_event (tcm_read_event),
+        .i_scrub_event    (scrub_event),
+        .i_scrub_pass_done(pass_done),
+        .o_irq            (irq[b])
     );
 
     gsi_decomp #(
@@ -212,7 +252,18 @@ module tb_regs_decomp;
     bit                   key_write_valid;
     key_write_t           key_write;
     logic [KEY_SLOTS-1:0] zeroize;
+    bit                   init_start;
   } strobes_t;
+
+  // ECC inputs of one cycle
+  typedef struct {
+    ecc_event_t source[4];  // fetch, loader write, loader read, scrub
+    bit         pass_done;
+    bit         inject_taken;
+    bit         fault;
+    fault_e     fault_code;
+    pc_t        fault_pc;
+  } ecc_stim_t;
 
   logic        [        2:0] m_ctrl;
   logic        [KEY_SLOTS-1:0] m_key_size;
@@ -223,6 +274,15 @@ module tb_regs_decomp;
   fault_e                    m_fault_code;
   logic        [       31:0] m_dict        [DICT_ENTRIES];
   bit                        m_dict_known  [DICT_ENTRIES];
+  logic        [       31:0] m_ecc_ctrl;
+  logic        [        4:0] m_ecc_flags;
+  logic        [       15:0] m_passes;
+  longint unsigned           m_ce_count;
+  logic        [       31:0] m_ue_addr;
+  logic        [       15:0] m_inject;
+  logic        [        4:0] m_irq_enable;
+  ecc_stim_t                 ecc_planned;
+  int                        ue_loads;
 
   // side effects seen, for the end-of-test check
   int                        strobe_count  [string];
@@ -237,6 +297,13 @@ module tb_regs_decomp;
     for (int b = 0; b < BUILDS; b++) m_cache_lock[b] = '0;
     // The dictionary keeps no defined value across a reset.
     for (int i = 0; i < DICT_ENTRIES; i++) m_dict_known[i] = 1'b0;
+    m_ecc_ctrl   = ECC_CTRL_RESET;
+    m_ecc_flags  = '0;
+    m_passes     = '0;
+    m_ce_count   = 0;
+    m_ue_addr    = '0;
+    m_inject     = '0;
+    m_irq_enable = '0;
   endfunction
 
   function automatic bit is_region(logic [APB_ADDR_W-1:0] addr);
@@ -252,8 +319,8 @@ module tb_regs_decomp;
     if (is_dict(addr)) return KIND_DICT;
     if (is_region(addr)) return KIND_REGION;
     case (addr)
-      12'h000, 12'h004, 12'h00C, 12'h010, 12'h068, 12'h070: return KIND_READ_ONLY;
-      12'h008, 12'h014, 12'h060: return KIND_READ_WRITE;
+      12'h000, 12'h004, 12'h00C, 12'h010, 12'h068, 12'h070, 12'h0BC: return KIND_READ_ONLY;
+      12'h008, 12'h014, 12'h060, 12'h0B0, 12'h0B4, 12'h0B8, 12'h0C0, 12'h0C4: return KIND_READ_WRITE;
       12'h064, 12'h074: return KIND_WRITE_ONLY;
       12'h078: return KIND_KEY_SIZE;
       12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h094, 12'h098, 12'h09C: return KIND_KEY_WORD;
@@ -314,6 +381,12 @@ module tb_regs_decomp;
         12'h068: data = {31'h0, inv_busy};
         12'h070: data = {26'h0, key_zeroized, 2'b00, key_loaded};
         12'h078: data = {30'h0, m_key_size};
+        12'h0B0: data = m_ecc_ctrl;
+        12'h0B4: data = {m_passes, 7'h0, init_busy, 3'h0, m_ecc_flags};
+        12'h0B8: data = 32'(m_ce_count);
+        12'h0BC: data = m_ue_addr;
+        12'h0C0: data = {16'h0, m_inject};
+        12'h0C4: data = {27'h0, m_irq_enable};
         default: error = 1'b1;
       endcase
     end
@@ -370,6 +443,7 @@ module tb_regs_decomp;
           s.cache_inv = '{inv_line: data[0], inv_all: data[1], line: data[31:5]};
         end
         if (addr == KEY_ZEROIZE) s.zeroize = data[1:0] & ~key_zeroized;
+        if (addr == ECC_CTRL) s.init_start = data[2];
       end
     endcase
     return s;
@@ -407,8 +481,55 @@ module tb_regs_decomp;
         m_cache_lock[b] = data[1:0];
       end else if (addr == KEY_SIZE) begin
         m_key_size = data[KEY_SLOTS-1:0];
+      end else if (addr == ECC_CTRL) begin
+        m_ecc_ctrl = data & ECC_CTRL_FIELDS;
+      end else if (addr == ECC_STATUS) begin
+        m_ecc_flags &= ~data[4:0];
+      end else if (addr == ECC_CE_COUNT) begin
+        m_ce_count = 0;
+      end else if (addr == ECC_INJECT) begin
+        m_inject = data[15:0];
+      end else if (addr == IRQ_ENABLE) begin
+        m_irq_enable = data[4:0];
       end
     end
+  endfunction
+
+  // The TCM takes the mask before a write in the same cycle replaces it.
+  function automatic void model_inject_taken(ecc_stim_t stim);
+    if (stim.inject_taken) m_inject = '0;
+  endfunction
+
+  // ECC events of one cycle, after that cycle's write. The address of an uncorrectable error is
+  // taken in the order: delivered ECC fault, fetch, loader write, loader read, scrub, and only
+  // while both UE bits are clear after the write.
+  function automatic void model_ecc_events(ecc_stim_t stim);
+    ecc_event_t ordered[5];
+    bit         record;
+    logic [4:0] set;
+    record = !m_ecc_flags[1] && !m_ecc_flags[3];
+    set = '0;
+    ordered[0] = '{ce: 2'd0, ue: stim.fault && (stim.fault_code == FAULT_ECC), cache: 1'b0,
+                   scrub: 1'b0, word: stim.fault_pc[30:2]};
+    for (int i = 0; i < 4; i++) ordered[i+1] = stim.source[i];
+    foreach (ordered[i]) begin
+      m_ce_count += ordered[i].ce[0] + ordered[i].ce[1];
+      if (ordered[i].ce != 2'd0) set[ordered[i].cache ? 2 : 0] = 1'b1;
+      if (ordered[i].ue) begin
+        set[ordered[i].cache ? 3 : 1] = 1'b1;
+        if (record) begin
+          m_ue_addr = {ordered[i].word, 1'b0, ordered[i].scrub, ordered[i].cache};
+          record = 1'b0;
+          ue_loads++;
+        end
+      end
+    end
+    if (m_ce_count > 64'hFFFF_FFFF) m_ce_count = 64'hFFFF_FFFF;
+    if (stim.pass_done) begin
+      set[4] = 1'b1;
+      m_passes++;
+    end
+    m_ecc_flags |= set;
   endfunction
 
   function automatic void model_capture();
@@ -438,6 +559,22 @@ module tb_regs_decomp;
                m_cache_lock[b]);
         errors++;
       end
+      if ({ecc_check[b], scrub_en[b], scrub_interval[b]} !==
+          {m_ecc_ctrl[0], m_ecc_ctrl[1], m_ecc_ctrl[11:8]}) begin
+        $error("%s: build %0d ECC control outputs %b %b %h, expected ECC_CTRL %h", where, b,
+               ecc_check[b], scrub_en[b], scrub_interval[b], m_ecc_ctrl);
+        errors++;
+      end
+      if (inject_valid[b] !== (m_inject != '0) || inject_mask[b] !== m_inject) begin
+        $error("%s: build %0d inject outputs %b %h, expected mask %h", where, b, inject_valid[b],
+               inject_mask[b], m_inject);
+        errors++;
+      end
+      if (irq[b] !== |(m_ecc_flags & m_irq_enable)) begin
+        $error("%s: build %0d o_irq %b with ECC_STATUS %b and IRQ_ENABLE %b", where, b, irq[b],
+               m_ecc_flags, m_irq_enable);
+        errors++;
+      end
     end
   endtask
 
@@ -450,6 +587,7 @@ module tb_regs_decomp;
     seen.key_write_valid = key_write_valid[build];
     seen.key_write       = key_write_valid[build] ? key_write[build] : '0;
     seen.zeroize         = zeroize[build];
+    seen.init_start      = init_start[build];
 
     // Bits 31:16 of W2 are ignored for an 80-bit slot, so either block may drop them.
     if (seen.key_write_valid && expected.key_write_valid && expected.key_write.word == 2'd2
@@ -471,6 +609,7 @@ module tb_regs_decomp;
     if (seen.cache_inv_valid) strobe_count["cache_inv"]++;
     if (seen.key_write_valid) strobe_count["key_write"]++;
     if (seen.zeroize != '0) strobe_count["zeroize"]++;
+    if (seen.init_start) strobe_count["init_start"]++;
   endtask
 
   // Outside an access phase, and in every reset cycle, no build gives a strobe. The configuration
@@ -525,11 +664,12 @@ module tb_regs_decomp;
       EVENT_FAULT: begin
         fault_valid = 1'b1;
         fault_pc    = pc_t'({$urandom, $urandom});
-        fault_code  = fault_e'($urandom_range(1, 5));
+        fault_code  = fault_e'($urandom_range(1, 6));
       end
       EVENT_LOCK: key_loaded = '1;
       EVENT_CFG_OFF: cfg_write_ok = 1'b0;
       EVENT_KEY_START: key_started = '1;
+      EVENT_ECC: drive_ecc(ecc_planned);
       default: ;
     endcase
     #1;
@@ -564,11 +704,15 @@ module tb_regs_decomp;
                     b, write, addr, data, strb));
     end
 
+    if (access_event == EVENT_ECC) model_inject_taken(ecc_planned);
     if (write) model_apply(addr, data, strb);
+    if (access_event == EVENT_ECC) model_ecc_events(ecc_planned);
+    else if (fault_valid) model_ecc_events(fault_stim());
     if (fault_valid) model_capture();
 
     @(negedge clk);
     fault_valid = 1'b0;
+    ecc_idle();
     apb_idle();
     check_config_outputs("after an APB transfer");
   endtask
@@ -598,10 +742,155 @@ module tb_regs_decomp;
   task automatic fault_pulse();
     fault_valid = 1'b1;
     fault_pc    = pc_t'({$urandom, $urandom});
-    fault_code  = fault_e'($urandom_range(1, 5));
+    fault_code  = fault_e'($urandom_range(1, 6));
     @(negedge clk);
+    model_ecc_events(fault_stim());
     model_capture();
     fault_valid = 1'b0;
+  endtask
+
+  // ECC stimulus
+
+  function automatic ecc_stim_t no_ecc();
+    ecc_stim_t stim;
+    foreach (stim.source[i]) stim.source[i] = '0;
+    stim.pass_done    = 1'b0;
+    stim.inject_taken = 1'b0;
+    stim.fault        = 1'b0;
+    stim.fault_code   = FAULT_NONE;
+    stim.fault_pc     = '0;
+    return stim;
+  endfunction
+
+  // the fault input of the current cycle as an ECC stimulus
+  function automatic ecc_stim_t fault_stim();
+    ecc_stim_t stim;
+    stim            = no_ecc();
+    stim.fault      = fault_valid;
+    stim.fault_code = fault_code;
+    stim.fault_pc   = fault_pc;
+    return stim;
+  endfunction
+
+  // One source's event. The loader sources never see the cache, and only the scrubber marks its
+  // own events.
+  function automatic ecc_event_t random_event(int source, int percent);
+    ecc_event_t e;
+    e = '0;
+    if ($urandom_range(0, 99) >= percent) return e;
+    e.ce    = 2'($urandom);
+    e.ue    = ($urandom_range(0, 3) == 0);
+    e.cache = (source == 0 || source == 3) ? 1'($urandom) : 1'b0;
+    e.scrub = (source == 3);
+    e.word  = 29'({$urandom, $urandom});
+    return e;
+  endfunction
+
+  function automatic ecc_stim_t random_ecc(int percent);
+    ecc_stim_t stim;
+    stim = no_ecc();
+    for (int i = 0; i < 4; i++) stim.source[i] = random_event(i, percent);
+    stim.pass_done = ($urandom_range(0, 99) < percent / 2);
+    stim.inject_taken = (m_inject != '0) && ($urandom_range(0, 2) == 0);
+    if ($urandom_range(0, 99) < percent / 2) begin
+      stim.fault      = 1'b1;
+      stim.fault_code = ($urandom_range(0, 1) == 0) ? FAULT_ECC : fault_e'($urandom_range(1, 5));
+      stim.fault_pc   = pc_t'({$urandom, $urandom});
+    end
+    return stim;
+  endfunction
+
+  function automatic ecc_event_t ce_event(int words, bit cache);
+    ecc_event_t e;
+    e = '0;
+    e.ce = 2'(words == 1 ? 2'b01 : words == 2 ? 2'b11 : 2'b00);
+    e.cache = cache;
+    return e;
+  endfunction
+
+  function automatic ecc_event_t ue_event(bit cache, bit scrub, logic [31:0] addr);
+    ecc_event_t e;
+    e = '0;
+    e.ue = 1'b1;
+    e.cache = cache;
+    e.scrub = scrub;
+    e.word = addr[31:3];
+    return e;
+  endfunction
+
+  task automatic drive_ecc(ecc_stim_t stim);
+    fetch_event     = stim.source[0];
+    tcm_write_event = stim.source[1];
+    tcm_read_event  = stim.source[2];
+    scrub_event     = stim.source[3];
+    pass_done       = stim.pass_done;
+    inject_taken    = stim.inject_taken;
+    if (stim.fault) begin
+      fault_valid = 1'b1;
+      fault_code  = stim.fault_code;
+      fault_pc    = stim.fault_pc;
+    end
+  endtask
+
+  task automatic ecc_idle();
+    fetch_event     = '0;
+    tcm_write_event = '0;
+    tcm_read_event  = '0;
+    scrub_event     = '0;
+    pass_done       = 1'b0;
+    inject_taken    = 1'b0;
+  endtask
+
+  // ECC inputs for one cycle with no transfer
+  task automatic ecc_pulse(ecc_stim_t stim);
+    drive_ecc(stim);
+    @(negedge clk);
+    model_inject_taken(stim);
+    model_ecc_events(stim);
+    if (stim.fault) model_capture();
+    fault_valid = 1'b0;
+    ecc_idle();
+    check_config_outputs("after ECC events");
+  endtask
+
+  // a write with ECC inputs in its access phase
+  task automatic write_with_ecc(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                                input ecc_stim_t stim);
+    logic [31:0] rdata[BUILDS];
+    ecc_planned = stim;
+    apb_access(1'b1, addr, data, 4'hF, EVENT_ECC, rdata);
+  endtask
+
+  // The count register is loaded directly to reach saturation in a short test.
+  logic [31:0] deposit_count;
+  logic [15:0] deposit_passes;
+
+  task automatic load_ce_count(logic [31:0] value);
+    deposit_count = value;
+    force g_build[0].u_regs.ce_count_r = deposit_count;
+    force g_build[1].u_regs.ce_count_r = deposit_count;
+    force g_build[2].u_regs.ce_count_r = deposit_count;
+    force g_build[3].u_regs.ce_count_r = deposit_count;
+    #1;
+    release g_build[0].u_regs.ce_count_r;
+    release g_build[1].u_regs.ce_count_r;
+    release g_build[2].u_regs.ce_count_r;
+    release g_build[3].u_regs.ce_count_r;
+    m_ce_count = value;
+  endtask
+
+  task automatic load_passes(logic [15:0] value);
+    deposit_passes = value;
+    force g_build[0].u_regs.passes_r = deposit_passes;
+    force g_build[1].u_regs.passes_r = deposit_passes;
+    force g_build[2].u_regs.passes_r = deposit_passes;
+    force g_build[3].u_regs.passes_r = deposit_passes;
+    #1;
+    release g_build[0].u_regs.passes_r;
+    release g_build[1].u_regs.passes_r;
+    release g_build[2].u_regs.passes_r;
+    release g_build[3].u_regs.passes_r;
+    m_passes = value;
   endtask
 
   task automatic reset_for(int cycles);
@@ -630,6 +919,8 @@ module tb_regs_decomp;
     key_started  = '0;
     key_loaded   = '0;
     key_zeroized = '0;
+    init_busy    = 1'b0;
+    ecc_idle();
   endtask
 
   // Register tests
@@ -657,7 +948,13 @@ module tb_regs_decomp;
         12'h090,
         12'h094,
         12'h098,
-        12'h09C
+        12'h09C,
+        12'h0B0,
+        12'h0B4,
+        12'h0B8,
+        12'h0BC,
+        12'h0C0,
+        12'h0C4
     };
     foreach (fixed[i]) mapped_offsets.push_back(fixed[i]);
     for (int a = 'h20; a < 'h60; a += 4) mapped_offsets.push_back(APB_ADDR_W'(a));
@@ -683,8 +980,16 @@ module tb_regs_decomp;
     expect_read(CTRL, value);
     value = '{default: 32'h0000_0003};
     expect_read(STATUS, value);
+    value = '{default: ECC_CTRL_RESET};
+    expect_read(ECC_CTRL, value);
+    init_busy = 1'b1;
+    value = '{default: 32'h0000_0100};
+    expect_read(ECC_STATUS, value);
+    init_busy = 1'b0;
     foreach (mapped_offsets[i]) begin
-      if (mapped_offsets[i] > STATUS) expect_read(mapped_offsets[i], zero);
+      if (mapped_offsets[i] > STATUS && mapped_offsets[i] != ECC_CTRL) begin
+        expect_read(mapped_offsets[i], zero);
+      end
     end
   endtask
 
@@ -720,6 +1025,9 @@ module tb_regs_decomp;
     apb_access(1'b1, 12'h07C, 32'h1, 4'hF, EVENT_NONE, rdata);
     apb_access(1'b0, 12'h07C, '0, 4'h0, EVENT_NONE, rdata);
     apb_access(1'b0, 12'h0A0, '0, 4'h0, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h0AC, 32'h1, 4'hF, EVENT_NONE, rdata);
+    apb_access(1'b0, 12'h0C8, '0, 4'h0, EVENT_NONE, rdata);
+    apb_access(1'b1, 12'h0C8, 32'h1, 4'hF, EVENT_NONE, rdata);
     apb_access(1'b1, 12'h3FC, 32'h1, 4'hF, EVENT_NONE, rdata);
     apb_access(1'b1, 12'h800, 32'h1, 4'hF, EVENT_NONE, rdata);
     apb_access(1'b0, 12'hFFC, '0, 4'h0, EVENT_NONE, rdata);
@@ -731,6 +1039,7 @@ module tb_regs_decomp;
     apb_write(FAULT_ADDR, 32'hFFFF_FFFF);
     apb_write(CACHE_STATUS, 32'h1);
     apb_write(KEY_STATUS, 32'h33);
+    apb_write(ECC_UE_ADDR, 32'hFFFF_FFFF);
     apb_read(ID);
 
     // partial strobes, also on a removed unit's registers
@@ -746,6 +1055,15 @@ module tb_regs_decomp;
     apb_access(1'b1, KEY1_W0 + 12'h8, 32'hFFFF, 4'h3, EVENT_NONE, rdata);
     apb_access(1'b1, KEY_SIZE, 32'h3, 4'h7, EVENT_NONE, rdata);
     apb_access(1'b1, KEY1_W0 + 12'hC, 32'h3, 4'h0, EVENT_NONE, rdata);
+    apb_access(1'b1, ECC_CTRL, 32'h0000_0004, 4'h1, EVENT_NONE, rdata);
+    apb_access(1'b1, ECC_CTRL, 32'h0000_0000, 4'hE, EVENT_NONE, rdata);
+    apb_access(1'b1, ECC_STATUS, 32'h0000_001F, 4'h1, EVENT_NONE, rdata);
+    apb_access(1'b1, ECC_CE_COUNT, 32'h0, 4'h7, EVENT_NONE, rdata);
+    apb_access(1'b1, ECC_INJECT, 32'h0000_00FF, 4'h1, EVENT_NONE, rdata);
+    apb_access(1'b1, IRQ_ENABLE, 32'h0000_001F, 4'h1, EVENT_NONE, rdata);
+    apb_read(ECC_CTRL);
+    apb_read(ECC_INJECT);
+    apb_read(IRQ_ENABLE);
     apb_read(KEY_SIZE);
     apb_read(CTRL);
     apb_read(12'h020);
@@ -952,6 +1270,219 @@ module tb_regs_decomp;
     inputs_after_reset();
   endtask
 
+  // ECC registers, directed
+  task automatic test_ecc_registers();
+    ecc_stim_t   stim;
+    logic [31:0] rdata[BUILDS];
+    int          loads_before;
+    inputs_after_reset();
+
+    // ECC_CTRL fields, reserved bits dropped, INIT a strobe that reads zero
+    apb_write(ECC_CTRL, 32'hFFFF_F0F8);
+    apb_read(ECC_CTRL);
+    apb_write(ECC_CTRL, 32'h0000_0F02);
+    apb_read(ECC_CTRL);
+    apb_write(ECC_CTRL, 32'h0000_0004);
+    apb_read(ECC_CTRL);
+    init_busy = 1'b1;
+    apb_read(ECC_STATUS);
+    apb_write(ECC_CTRL, 32'h0000_0907);
+    apb_write(ECC_STATUS, 32'h0000_0100);
+    apb_read(ECC_STATUS);
+    init_busy = 1'b0;
+    apb_write(ECC_CTRL, ECC_CTRL_RESET);
+    apb_read(ECC_CTRL);
+
+    // every sticky bit from its own source, then cleared one by one
+    apb_write(ECC_CE_COUNT, 32'h0);
+    stim = no_ecc();
+    stim.source[0] = ce_event(1, 1'b1);
+    ecc_pulse(stim);
+    stim = no_ecc();
+    stim.source[2] = ce_event(2, 1'b0);
+    ecc_pulse(stim);
+    stim = no_ecc();
+    stim.pass_done = 1'b1;
+    ecc_pulse(stim);
+    apb_read(ECC_STATUS);
+    apb_read(ECC_CE_COUNT);
+    for (int flag = 0; flag < 5; flag++) begin
+      apb_write(ECC_STATUS, 32'(1 << flag));
+      apb_read(ECC_STATUS);
+    end
+
+    // an event wins over the clear of its own bit, and another bit still clears
+    stim = no_ecc();
+    stim.source[0] = ce_event(1, 1'b0);
+    stim.source[3] = ce_event(1, 1'b1);
+    ecc_pulse(stim);
+    stim = no_ecc();
+    stim.source[1] = ce_event(1, 1'b0);
+    write_with_ecc(ECC_STATUS, 32'h0000_0005, stim);
+    apb_read(ECC_STATUS);
+    stim = no_ecc();
+    stim.pass_done = 1'b1;
+    write_with_ecc(ECC_STATUS, 32'hFFFF_FFFF, stim);
+    apb_read(ECC_STATUS);
+    apb_write(ECC_STATUS, 32'h0000_001F);
+    apb_read(ECC_STATUS);
+
+    // count: up to eight words a cycle, a clear followed by its own cycle's words
+    apb_write(ECC_CE_COUNT, 32'h0);
+    stim = no_ecc();
+    for (int i = 0; i < 4; i++) stim.source[i] = ce_event(2, i[0]);
+    ecc_pulse(stim);
+    ecc_pulse(stim);
+    apb_read(ECC_CE_COUNT);
+    stim = no_ecc();
+    stim.source[0] = ce_event(2, 1'b0);
+    stim.source[3] = ce_event(1, 1'b1);
+    write_with_ecc(ECC_CE_COUNT, 32'h1234_5678, stim);
+    apb_read(ECC_CE_COUNT);
+
+    // Saturation at all ones, kept by further words, cleared by a write. The count is loaded only
+    // upward, because an assertion checks that it never falls without a clear.
+    apb_write(ECC_CE_COUNT, 32'h0);
+    load_ce_count(32'hFFFF_FFF9);
+    apb_read(ECC_CE_COUNT);
+    stim = no_ecc();
+    for (int i = 0; i < 4; i++) stim.source[i] = ce_event(2, 1'b0);
+    ecc_pulse(stim);
+    apb_read(ECC_CE_COUNT);
+    ecc_pulse(stim);
+    apb_read(ECC_CE_COUNT);
+    apb_write(ECC_CE_COUNT, 32'hFFFF_FFFF);
+    apb_read(ECC_CE_COUNT);
+    load_ce_count(32'hFFFF_FFFE);
+    stim = no_ecc();
+    stim.source[2] = ce_event(1, 1'b0);
+    ecc_pulse(stim);
+    apb_read(ECC_CE_COUNT);
+    apb_write(ECC_CE_COUNT, 32'h0);
+    apb_read(ECC_CE_COUNT);
+
+    // UE address: every source at once gives the delivered fault's word
+    apb_write(ECC_STATUS, 32'h0000_001F);
+    loads_before = ue_loads;
+    stim = no_ecc();
+    stim.fault      = 1'b1;
+    stim.fault_code = FAULT_ECC;
+    stim.fault_pc   = pc_t'(32'h0001_2346 >> 1);
+    stim.source[0]  = ue_event(1'b1, 1'b0, 32'h8000_0100);
+    stim.source[1]  = ue_event(1'b0, 1'b0, 32'h0000_0200);
+    stim.source[2]  = ue_event(1'b0, 1'b0, 32'h0000_0300);
+    stim.source[3]  = ue_event(1'b1, 1'b1, 32'h8000_0400);
+    ecc_pulse(stim);
+    apb_read(ECC_UE_ADDR);
+    apb_read(FAULT_INFO);
+
+    // then fetch, loader write, loader read and scrub in turn, with each higher source removed
+    for (int first = 0; first < 4; first++) begin
+      apb_write(ECC_STATUS, 32'h0000_000A);
+      stim.fault = 1'b0;
+      if (first > 0) stim.source[first-1] = '0;
+      ecc_pulse(stim);
+      apb_read(ECC_UE_ADDR);
+      apb_read(ECC_STATUS);
+    end
+
+    // a fault of another code records nothing
+    apb_write(ECC_STATUS, 32'h0000_001F);
+    stim = no_ecc();
+    stim.fault      = 1'b1;
+    stim.fault_code = FAULT_BUS;
+    stim.fault_pc   = pc_t'(32'h0000_4444 >> 1);
+    ecc_pulse(stim);
+    apb_read(ECC_STATUS);
+    apb_read(ECC_UE_ADDR);
+
+    // the address stays until both UE bits are clear
+    stim = no_ecc();
+    stim.source[3] = ue_event(1'b0, 1'b1, 32'h0000_5000);
+    ecc_pulse(stim);
+    stim.source[3] = ue_event(1'b1, 1'b1, 32'h8000_6000);
+    ecc_pulse(stim);
+    apb_read(ECC_UE_ADDR);
+    apb_write(ECC_STATUS, 32'h0000_0002);
+    stim.source[3] = ue_event(1'b0, 1'b0, 32'h0000_7000);
+    ecc_pulse(stim);
+    apb_read(ECC_UE_ADDR);
+
+    // an error in the cycle that clears the last UE bit is the first one after it
+    stim = no_ecc();
+    stim.source[0] = ue_event(1'b1, 1'b0, 32'h8000_8008);
+    write_with_ecc(ECC_STATUS, 32'h0000_000A, stim);
+    apb_read(ECC_UE_ADDR);
+    apb_read(ECC_STATUS);
+    // a clear of only one of two set UE bits loads nothing
+    stim.source[0] = ue_event(1'b0, 1'b0, 32'h0000_9000);
+    ecc_pulse(stim);
+    stim.source[0] = ue_event(1'b0, 1'b0, 32'h0000_A000);
+    write_with_ecc(ECC_STATUS, 32'h0000_0008, stim);
+    apb_read(ECC_UE_ADDR);
+    if (ue_loads - loads_before != 7) begin
+      $error("ECC_UE_ADDR loaded %0d times, the directed cases give 7", ue_loads - loads_before);
+      errors++;
+    end
+    apb_write(ECC_STATUS, 32'h0000_001F);
+
+    // inject: one-shot mask, a write beats the use of the old mask, a zero write cancels
+    apb_write(ECC_INJECT, 32'hFFFF_8001);
+    apb_read(ECC_INJECT);
+    stim = no_ecc();
+    stim.inject_taken = 1'b1;
+    ecc_pulse(stim);
+    apb_read(ECC_INJECT);
+    apb_write(ECC_INJECT, 32'h0000_0100);
+    write_with_ecc(ECC_INJECT, 32'h0000_0042, stim);
+    apb_read(ECC_INJECT);
+    apb_write(ECC_INJECT, 32'h0);
+    apb_read(ECC_INJECT);
+    apb_write(ECC_INJECT, 32'h0000_0080);
+    stim.inject_taken = 1'b1;
+    ecc_planned = stim;
+    apb_access(1'b0, ECC_INJECT, '0, 4'h0, EVENT_ECC, rdata);
+    apb_read(ECC_INJECT);
+
+    // interrupt: each enable alone against each flag
+    for (int enable = 0; enable < 5; enable++) begin
+      apb_write(IRQ_ENABLE, 32'(1 << enable));
+      for (int flag = 0; flag < 5; flag++) begin
+        stim = no_ecc();
+        case (flag)
+          0: stim.source[2] = ce_event(1, 1'b0);
+          1: stim.source[1] = ue_event(1'b0, 1'b0, 32'h0000_0010);
+          2: stim.source[0] = ce_event(1, 1'b1);
+          3: stim.source[3] = ue_event(1'b1, 1'b1, 32'h8000_0020);
+          default: stim.pass_done = 1'b1;
+        endcase
+        ecc_pulse(stim);
+        apb_write(ECC_STATUS, 32'(1 << flag));
+      end
+    end
+    // an enable written while its flag is set, and the flag kept by an event in the clear
+    stim = no_ecc();
+    stim.pass_done = 1'b1;
+    ecc_pulse(stim);
+    apb_write(IRQ_ENABLE, 32'hFFFF_FFF0);
+    apb_read(IRQ_ENABLE);
+    write_with_ecc(ECC_STATUS, 32'h0000_0010, stim);
+    apb_write(ECC_STATUS, 32'h0000_0010);
+    apb_write(IRQ_ENABLE, 32'h0);
+
+    // PASSES counts completed passes and wraps
+    load_passes(16'hFFFE);
+    apb_read(ECC_STATUS);
+    stim = no_ecc();
+    stim.pass_done = 1'b1;
+    ecc_pulse(stim);
+    ecc_pulse(stim);
+    apb_read(ECC_STATUS);
+    apb_write(ECC_STATUS, 32'hFFFF_FFFF);
+    apb_read(ECC_STATUS);
+    inputs_after_reset();
+  endtask
+
   // A reset in the access phase of a write: PREADY stays low, nothing is written, no strobe is
   // given, no error is answered, and the master gives up the transfer.
   task automatic reset_during_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
@@ -998,6 +1529,18 @@ module tb_regs_decomp;
     reset_during_transfer(1'b1, FAULT_INFO, 32'h8000_0000);
     reset_during_transfer(1'b0, ID, 32'h0);
     apb_read(ID);
+
+    // ECC state is reset, and a reset cuts off an INIT write without its strobe
+    inputs_after_reset();
+    apb_write(ECC_CTRL, 32'h0000_0500);
+    apb_write(ECC_INJECT, 32'h0000_0300);
+    apb_write(IRQ_ENABLE, 32'h0000_0003);
+    ecc_pulse(random_ecc(100));
+    reset_during_transfer(1'b1, ECC_CTRL, 32'h0000_0004);
+    inputs_after_reset();
+    foreach (mapped_offsets[i]) begin
+      if (mapped_offsets[i] >= ECC_CTRL) apb_read(mapped_offsets[i]);
+    end
   endtask
 
   // A master that keeps a transfer through the reset breaks the reset rule of APB. The block
@@ -1055,6 +1598,19 @@ module tb_regs_decomp;
     first_cycle_write(1, KEY_ZEROIZE, 32'h0000_0002);
     first_cycle_write(1, CACHE_LOCK, 32'h0000_0001);
     apb_read(CACHE_LOCK);
+    first_cycle_write(1, ECC_CTRL, 32'h0000_0F04);
+    apb_read(ECC_CTRL);
+
+    // events in the first cycle after reset are recorded
+    reset_for(2);
+    inputs_after_reset();
+    ecc_planned = no_ecc();
+    ecc_planned.source[1] = ue_event(1'b0, 1'b0, 32'h0000_1238);
+    ecc_planned.source[2] = ce_event(2, 1'b0);
+    ecc_pulse(ecc_planned);
+    apb_read(ECC_STATUS);
+    apb_read(ECC_UE_ADDR);
+    apb_read(ECC_CE_COUNT);
     reset_for(3);
     apb_read(BUILD);
   endtask
@@ -1086,15 +1642,23 @@ module tb_regs_decomp;
       // a loaded slot has had its words written
       key_started = 2'($urandom) | key_loaded;
 
+      init_busy = ($urandom_range(0, 3) == 0);
+
       if ($urandom_range(0, 19) == 0) fault_pulse();
-      apb_access(1'($urandom), addr, data, strb, ($urandom_range(0, 15
-                 ) == 0) ? EVENT_FAULT : EVENT_NONE, rdata);
+      if ($urandom_range(0, 9) == 0) ecc_pulse(random_ecc(50));
+      if ($urandom_range(0, 2) == 0) begin
+        ecc_planned = random_ecc(40);
+        apb_access(1'($urandom), addr, data, strb, EVENT_ECC, rdata);
+      end else begin
+        apb_access(1'($urandom), addr, data, strb, ($urandom_range(0, 15
+                   ) == 0) ? EVENT_FAULT : EVENT_NONE, rdata);
+      end
     end
     inputs_after_reset();
   endtask
 
   task automatic check_register_coverage();
-    string names[] = '{"cfg_write", "dict_we", "cache_inv", "key_write", "zeroize"};
+    string names[] = '{"cfg_write", "dict_we", "cache_inv", "key_write", "zeroize", "init_start"};
     foreach (names[i]) begin
       if (!strobe_count.exists(names[i])) begin
         $error("no %s strobe was seen", names[i]);
@@ -1391,6 +1955,7 @@ module tb_regs_decomp;
     test_key_size_registers();
     test_fault_capture();
     test_status();
+    test_ecc_registers();
     test_reset_in_transfer();
     test_first_cycle_after_reset();
     test_random_registers(RANDOM_ACCESSES);
