@@ -5,6 +5,7 @@
 // redirect.
 module gsi_ifu
   import gsi_pkg::*;
+  import gsi_ecc_pkg::*;
 #(
   parameter bit          KEYSTREAM_EN   = 1'b1,
   parameter bit          DECOMP_EN      = 1'b1,
@@ -98,6 +99,7 @@ module gsi_ifu
   output logic [31:0]             o_prdata,
   output logic                    o_pready,
   output logic                    o_pslverr,
+  output logic                    o_irq,
 
   // Q-Channel for the AXI master
   input  logic                    i_qreq_n,
@@ -194,6 +196,71 @@ module gsi_ifu
   logic                      qstopped;
   // xip end
 
+  // ECC control and events
+  logic                      ecc_check;
+  logic                      scrub_en;
+  logic [3:0]                scrub_interval;
+  logic                      init_start;
+  logic                      init_busy;
+  logic                      inject_valid;
+  ecc_row_check_t            inject_mask;
+  logic                      inject_taken;
+  ecc_event_t                fetch_event;
+  ecc_event_t                tcm_write_event;
+  ecc_event_t                tcm_read_event;
+  ecc_event_t                scrub_event;
+  logic                      scrub_pass_done;
+
+  // ECC check bits beside the fetched data
+  ecc_row_check_t [1:0]      tcm_check;
+  ecc_row_check_t [1:0]      xip_check;
+  logic [1:0]                xip_macro;
+  logic [1:0]                xip_way;
+
+  // row write broadcasts
+  logic                      tcm_write_valid;
+  ecc_loc_t                  tcm_write_loc;
+  logic [1:0][1:0]           cache_write_en;
+  logic [1:0][1:0][6:0]      cache_write_set;
+  logic [2:0]                cache_clear_valid;
+  logic [2:0]                cache_clear_way;
+  logic [2:0][6:0]           cache_clear_set;
+  logic                      cache_clear_all;
+
+  // correction write-back, routed by the array of its row
+  logic                      cbuf_wb_valid;
+  ecc_loc_t                  cbuf_wb_loc;
+  ecc_row_t                  cbuf_wb_row;
+  logic                      tcm_cbuf_wb_valid;
+  logic                      cache_cbuf_wb_valid;
+  logic                      tcm_cbuf_wb_grant;
+  logic                      cache_cbuf_wb_grant;
+
+  // fetch-side cache invalidate and the scrubber's probe
+  logic                      fetch_inv_valid;
+  logic                      fetch_inv_way;
+  logic [6:0]                fetch_inv_set;
+  ecc_loc_t                  probe_loc;
+  logic                      probe_hit;
+
+  // scrubber
+  logic                      scrub_tcm_valid;
+  logic                      scrub_tcm_write;
+  logic                      scrub_cache_valid;
+  logic                      scrub_cache_write;
+  ecc_loc_t                  scrub_loc;
+  ecc_row_t                  scrub_row;
+  logic                      scrub_tcm_grant;
+  logic                      scrub_cache_grant;
+  ecc_row_t                  scrub_tcm_rdata;
+  ecc_row_t                  scrub_cache_rdata;
+  logic [6:0]                scrub_query_set;
+  logic [1:0]                scrub_line_valid;
+  logic [1:0][26:0]          scrub_line_addr;
+  logic                      scrub_inv_valid;
+  logic                      scrub_inv_way;
+  logic [6:0]                scrub_inv_set;
+
   assign flush = i_exe_redirect || loop_restart_valid;
 
   // registers
@@ -266,7 +333,21 @@ module gsi_ifu
     .i_qstopped       (qstopped),
     .i_fault_valid    (deliver && (out_bundle.fault != FAULT_NONE)),
     .i_fault_pc       (out_bundle.pc),
-    .i_fault_code     (out_bundle.fault)
+    .i_fault_code     (out_bundle.fault),
+    .o_ecc_check      (ecc_check),
+    .o_scrub_en       (scrub_en),
+    .o_scrub_interval (scrub_interval),
+    .o_init_start     (init_start),
+    .i_init_busy      (init_busy),
+    .o_inject_valid   (inject_valid),
+    .o_inject_mask    (inject_mask),
+    .i_inject_taken   (inject_taken),
+    .i_fetch_event    (fetch_event),
+    .i_tcm_write_event(tcm_write_event),
+    .i_tcm_read_event (tcm_read_event),
+    .i_scrub_event    (scrub_event),
+    .i_scrub_pass_done(scrub_pass_done),
+    .o_irq            (o_irq)
   );
 
   // fetch target generator
@@ -343,26 +424,6 @@ module gsi_ifu
   );
 
   // fetch queue, fetch buffer and aligner
-  // ECC ports of the fetch side not yet wired
-  struct packed {
-    logic                   wb_valid;
-    gsi_ecc_pkg::ecc_loc_t   wb_loc;
-    gsi_ecc_pkg::ecc_row_t   wb_row;
-    logic                   inv_valid;
-    logic                   inv_way;
-    logic [6:0]             inv_set;
-    logic                   probe_hit;
-    gsi_ecc_pkg::ecc_event_t event_out;
-  } fetch_ecc_unused;
-  logic unused_fetch_ecc;
-  assign unused_fetch_ecc = ^fetch_ecc_unused;
-  gsi_ecc_pkg::ecc_row_check_t [1:0] fetch_tcm_check;
-  gsi_ecc_pkg::ecc_row_check_t [1:0] fetch_l_check;
-  logic                              fetch_tcm_init_busy;
-  logic                              fetch_tcm_write_valid;
-  gsi_ecc_pkg::ecc_loc_t             fetch_tcm_write_loc;
-
-
   gsi_fetch #(
     .DECOMP_EN     (DECOMP_EN),
     .XIP_EN        (XIP_EN),
@@ -419,57 +480,37 @@ module gsi_ifu
     .o_x_held         (x_held),
     .o_x_corrected    (x_corrected),
     .o_x_wait_parked  (x_wait_parked),
-    .i_ecc_check        (1'b1),
-    .i_tcm_check        (fetch_tcm_check),
-    .i_tcm_init_busy    (fetch_tcm_init_busy),
-    .i_l_check          (fetch_l_check),
-    .i_l_macro          (2'b00),
-    .i_l_way            (2'b00),
-    .i_tcm_write_valid  (fetch_tcm_write_valid),
-    .i_tcm_write_loc    (fetch_tcm_write_loc),
-    .i_cache_write_en   ('0),
-    .i_cache_write_set  ('0),
-    .i_cache_clear_valid('0),
-    .i_cache_clear_way  ('0),
-    .i_cache_clear_set  ('0),
-    .i_cache_clear_all  (1'b0),
-    .o_cbuf_wb_valid    (fetch_ecc_unused.wb_valid),
-    .o_cbuf_wb_loc      (fetch_ecc_unused.wb_loc),
-    .o_cbuf_wb_row      (fetch_ecc_unused.wb_row),
-    .i_cbuf_wb_grant    (1'b0),
-    .o_fetch_inv_valid  (fetch_ecc_unused.inv_valid),
-    .o_fetch_inv_way    (fetch_ecc_unused.inv_way),
-    .o_fetch_inv_set    (fetch_ecc_unused.inv_set),
-    .i_probe_loc        ('0),
-    .o_probe_hit        (fetch_ecc_unused.probe_hit),
-    .o_event            (fetch_ecc_unused.event_out)
+    .i_ecc_check      (ecc_check),
+    .i_tcm_check      (tcm_check),
+    .i_tcm_init_busy  (init_busy),
+    .i_l_check        (xip_check),
+    .i_l_macro        (xip_macro),
+    .i_l_way          (xip_way),
+    .i_tcm_write_valid(tcm_write_valid),
+    .i_tcm_write_loc  (tcm_write_loc),
+    .i_cache_write_en (cache_write_en),
+    .i_cache_write_set(cache_write_set),
+    .i_cache_clear_valid(cache_clear_valid),
+    .i_cache_clear_way(cache_clear_way),
+    .i_cache_clear_set(cache_clear_set),
+    .i_cache_clear_all(cache_clear_all),
+    .o_cbuf_wb_valid  (cbuf_wb_valid),
+    .o_cbuf_wb_loc    (cbuf_wb_loc),
+    .o_cbuf_wb_row    (cbuf_wb_row),
+    .i_cbuf_wb_grant  (tcm_cbuf_wb_grant || cache_cbuf_wb_grant),
+    .o_fetch_inv_valid(fetch_inv_valid),
+    .o_fetch_inv_way  (fetch_inv_way),
+    .o_fetch_inv_set  (fetch_inv_set),
+    .i_probe_loc      (probe_loc),
+    .o_probe_hit      (probe_hit),
+    .o_event          (fetch_event)
   );
 
-  // clean cache check bits until the cache supplies its own
-  always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      fetch_l_check[lane] = gsi_ecc_pkg::ecc_encode_row(xip_data[lane]);
-    end
-  end
+  // correction write-back to the array that holds its row
+  assign tcm_cbuf_wb_valid   = cbuf_wb_valid && !cbuf_wb_loc.cache;
+  assign cache_cbuf_wb_valid = cbuf_wb_valid && cbuf_wb_loc.cache;
 
   // tightly coupled memory and loader port
-  // TCM ECC ports, tied until the registers, correction buffer and scrubber drive them
-  gsi_ecc_pkg::ecc_row_check_t [1:0] tcm_check;
-  gsi_ecc_pkg::ecc_event_t           tcm_event_write;
-  gsi_ecc_pkg::ecc_event_t           tcm_event_read;
-  gsi_ecc_pkg::ecc_row_t             tcm_scrub_rdata;
-  gsi_ecc_pkg::ecc_loc_t             tcm_write_loc;
-  logic                              tcm_init_busy;
-  logic                              tcm_inject_taken;
-  logic                              tcm_cbuf_grant;
-  logic                              tcm_scrub_grant;
-  logic                              tcm_write_valid;
-  logic                              unused_tcm_ecc;
-
-  assign unused_tcm_ecc = ^{tcm_check, tcm_event_write, tcm_event_read, tcm_scrub_rdata,
-      tcm_write_loc, tcm_init_busy, tcm_inject_taken, tcm_cbuf_grant, tcm_scrub_grant,
-      tcm_write_valid};
-
   gsi_tcm #(
     .TCM_BANK_BYTES(TCM_BANK_BYTES),
     .TCM_BASE      (TCM_BASE)
@@ -509,33 +550,70 @@ module gsi_ifu
     .o_rlast     (o_s_rlast),
     .o_rvalid    (o_s_rvalid),
     .i_rready    (i_s_rready),
-    .o_fetch_check(tcm_check),
-    .i_ecc_check (1'b1),
-    .i_init_start(1'b0),
-    .o_init_busy (tcm_init_busy),
-    .i_inject_valid(1'b0),
-    .i_inject_mask('0),
-    .o_inject_taken(tcm_inject_taken),
-    .o_event_write(tcm_event_write),
-    .o_event_read(tcm_event_read),
-    .i_cbuf_wb_valid(1'b0),
-    .i_cbuf_wb_loc('0),
-    .i_cbuf_wb_row('0),
-    .o_cbuf_wb_grant(tcm_cbuf_grant),
-    .i_scrub_valid(1'b0),
-    .i_scrub_write(1'b0),
-    .i_scrub_loc('0),
-    .i_scrub_row('0),
-    .o_scrub_grant(tcm_scrub_grant),
-    .o_scrub_rdata(tcm_scrub_rdata),
-    .o_write_valid(tcm_write_valid),
-    .o_write_loc (tcm_write_loc)
+    .o_fetch_check  (tcm_check),
+    .i_ecc_check    (ecc_check),
+    .i_init_start   (init_start),
+    .o_init_busy    (init_busy),
+    .i_inject_valid (inject_valid),
+    .i_inject_mask  (inject_mask),
+    .o_inject_taken (inject_taken),
+    .o_event_write  (tcm_write_event),
+    .o_event_read   (tcm_read_event),
+    .i_cbuf_wb_valid(tcm_cbuf_wb_valid),
+    .i_cbuf_wb_loc  (cbuf_wb_loc),
+    .i_cbuf_wb_row  (cbuf_wb_row),
+    .o_cbuf_wb_grant(tcm_cbuf_wb_grant),
+    .i_scrub_valid  (scrub_tcm_valid),
+    .i_scrub_write  (scrub_tcm_write),
+    .i_scrub_loc    (scrub_loc),
+    .i_scrub_row    (scrub_row),
+    .o_scrub_grant  (scrub_tcm_grant),
+    .o_scrub_rdata  (scrub_tcm_rdata),
+    .o_write_valid  (tcm_write_valid),
+    .o_write_loc    (tcm_write_loc)
   );
 
-  assign fetch_tcm_check       = tcm_check;
-  assign fetch_tcm_init_busy   = tcm_init_busy;
-  assign fetch_tcm_write_valid = tcm_write_valid;
-  assign fetch_tcm_write_loc   = tcm_write_loc;
+  // scrubber
+  gsi_scrub #(
+    .TCM_BANK_BYTES(TCM_BANK_BYTES),
+    .XIP_EN        (XIP_EN)
+  ) u_scrub (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_enable           (scrub_en),
+    .i_check            (ecc_check),
+    .i_interval         (scrub_interval),
+    .i_replay_hold      (replay_hold),
+    .i_init_busy        (init_busy),
+    .o_tcm_valid        (scrub_tcm_valid),
+    .o_tcm_write        (scrub_tcm_write),
+    .o_loc              (scrub_loc),
+    .o_row              (scrub_row),
+    .i_tcm_grant        (scrub_tcm_grant),
+    .i_tcm_rdata        (scrub_tcm_rdata),
+    .o_cache_valid      (scrub_cache_valid),
+    .o_cache_write      (scrub_cache_write),
+    .i_cache_grant      (scrub_cache_grant),
+    .i_cache_rdata      (scrub_cache_rdata),
+    .o_query_set        (scrub_query_set),
+    .i_line_valid       (scrub_line_valid),
+    .i_line_addr        (scrub_line_addr),
+    .o_cache_inv_valid  (scrub_inv_valid),
+    .o_cache_inv_way    (scrub_inv_way),
+    .o_cache_inv_set    (scrub_inv_set),
+    .i_tcm_write_valid  (tcm_write_valid),
+    .i_tcm_write_loc    (tcm_write_loc),
+    .i_cache_write_en   (cache_write_en),
+    .i_cache_write_set  (cache_write_set),
+    .i_cache_clear_valid(cache_clear_valid),
+    .i_cache_clear_way  (cache_clear_way),
+    .i_cache_clear_set  (cache_clear_set),
+    .i_cache_clear_all  (cache_clear_all),
+    .o_probe_loc        (probe_loc),
+    .i_probe_hit        (probe_hit),
+    .o_event            (scrub_event),
+    .o_pass_done        (scrub_pass_done)
+  );
 
   // loop: loop stack, loop buffer and replay
   logic                      d_valid;
@@ -596,10 +674,16 @@ module gsi_ifu
     .o_replay_parked   (replay_parked)
   );
 
-  // The fetch side, the FTG and the decompressor stay idle while the loop buffer delivers.
+  // The fetch side, the FTG and the decompressor stay idle while the loop buffer delivers, and
+  // so does every TCM and cache macro except for the loader and the line writer.
 `ifndef SYNTHESIS
   a_replay_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     replay_hold |-> !(tcm_en || (xip_lookup != '0) || t_valid));
+
+  a_replay_no_maintenance : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    replay_hold |-> !(cbuf_wb_valid || scrub_tcm_valid || scrub_cache_valid
+                      || tcm_cbuf_wb_grant || cache_cbuf_wb_grant
+                      || scrub_tcm_grant || scrub_cache_grant));
 `endif
   // loop end
 
@@ -665,26 +749,6 @@ module gsi_ifu
 
   // xip: external path and Q-Channel
   if (XIP_EN) begin : g_xip
-    // The cache's ECC ports stay idle until the correction buffer and the scrubber are wired.
-    struct packed {
-      gsi_ecc_pkg::ecc_row_check_t [1:0]   l_check;
-      logic [1:0]                          l_macro;
-      logic [1:0]                          l_way;
-      logic                                cbuf_wb_grant;
-      logic                                scrub_grant;
-      gsi_ecc_pkg::ecc_row_t               scrub_rdata;
-      logic [IC_WAYS-1:0]                  scrub_line_valid;
-      line_addr_t [IC_WAYS-1:0]            scrub_line_addr;
-      logic [IC_WAYS-1:0][1:0]             write_en;
-      logic [IC_WAYS-1:0][1:0][IC_SET_W-1:0] write_set;
-      logic [2:0]                          clear_valid;
-      logic [2:0]                          clear_way;
-      logic [2:0][IC_SET_W-1:0]            clear_set;
-      logic                                clear_all;
-    } xip_ecc;
-    logic unused_xip_ecc;
-    assign unused_xip_ecc = ^xip_ecc;
-
     gsi_xip #(
       .KEYSTREAM_EN  (KEYSTREAM_EN),
       .TCM_BANK_BYTES(TCM_BANK_BYTES),
@@ -745,34 +809,34 @@ module gsi_ifu
       .i_m_rlast        (i_m_rlast),
       .i_m_rvalid       (i_m_rvalid),
       .o_m_rready       (o_m_rready),
-      .o_l_check        (xip_ecc.l_check),
-      .o_l_macro        (xip_ecc.l_macro),
-      .o_l_way          (xip_ecc.l_way),
-      .i_fetch_inv_valid(1'b0),
-      .i_fetch_inv_way  (1'b0),
-      .i_fetch_inv_set  ('0),
-      .i_scrub_inv_valid(1'b0),
-      .i_scrub_inv_way  (1'b0),
-      .i_scrub_inv_set  ('0),
-      .i_cbuf_wb_valid  (1'b0),
-      .i_cbuf_wb_loc    ('0),
-      .i_cbuf_wb_row    ('0),
-      .o_cbuf_wb_grant  (xip_ecc.cbuf_wb_grant),
-      .i_scrub_valid    (1'b0),
-      .i_scrub_write    (1'b0),
-      .i_scrub_loc      ('0),
-      .i_scrub_row      ('0),
-      .o_scrub_grant    (xip_ecc.scrub_grant),
-      .o_scrub_rdata    (xip_ecc.scrub_rdata),
-      .i_scrub_set      ('0),
-      .o_scrub_line_valid(xip_ecc.scrub_line_valid),
-      .o_scrub_line_addr(xip_ecc.scrub_line_addr),
-      .o_write_en       (xip_ecc.write_en),
-      .o_write_set      (xip_ecc.write_set),
-      .o_clear_valid    (xip_ecc.clear_valid),
-      .o_clear_way      (xip_ecc.clear_way),
-      .o_clear_set      (xip_ecc.clear_set),
-      .o_clear_all      (xip_ecc.clear_all)
+      .o_l_check        (xip_check),
+      .o_l_macro        (xip_macro),
+      .o_l_way          (xip_way),
+      .i_fetch_inv_valid(fetch_inv_valid),
+      .i_fetch_inv_way  (fetch_inv_way),
+      .i_fetch_inv_set  (fetch_inv_set),
+      .i_scrub_inv_valid(scrub_inv_valid),
+      .i_scrub_inv_way  (scrub_inv_way),
+      .i_scrub_inv_set  (scrub_inv_set),
+      .i_cbuf_wb_valid  (cache_cbuf_wb_valid),
+      .i_cbuf_wb_loc    (cbuf_wb_loc),
+      .i_cbuf_wb_row    (cbuf_wb_row),
+      .o_cbuf_wb_grant  (cache_cbuf_wb_grant),
+      .i_scrub_valid    (scrub_cache_valid),
+      .i_scrub_write    (scrub_cache_write),
+      .i_scrub_loc      (scrub_loc),
+      .i_scrub_row      (scrub_row),
+      .o_scrub_grant    (scrub_cache_grant),
+      .o_scrub_rdata    (scrub_cache_rdata),
+      .i_scrub_set      (scrub_query_set),
+      .o_scrub_line_valid(scrub_line_valid),
+      .o_scrub_line_addr(scrub_line_addr),
+      .o_write_en       (cache_write_en),
+      .o_write_set      (cache_write_set),
+      .o_clear_valid    (cache_clear_valid),
+      .o_clear_way      (cache_clear_way),
+      .o_clear_set      (cache_clear_set),
+      .o_clear_all      (cache_clear_all)
     );
   end else begin : g_no_xip
     assign inv_busy        = 1'b0;
@@ -802,13 +866,31 @@ module gsi_ifu
     assign o_m_arvalid     = 1'b0;
     assign o_m_rready      = i_rst_n;
 
+    // no cache data array
+    assign xip_check           = '0;
+    assign xip_macro           = '0;
+    assign xip_way             = '0;
+    assign cache_cbuf_wb_grant = 1'b0;
+    assign scrub_cache_grant   = 1'b0;
+    assign scrub_cache_rdata   = '0;
+    assign scrub_line_valid    = '0;
+    assign scrub_line_addr     = '0;
+    assign cache_write_en      = '0;
+    assign cache_write_set     = '0;
+    assign cache_clear_valid   = '0;
+    assign cache_clear_way     = '0;
+    assign cache_clear_set     = '0;
+    assign cache_clear_all     = 1'b0;
+
     logic unused_xip;
     assign unused_xip = ^{prefetch_en, cache_lock, cache_inv_valid, cache_inv, key_write_valid,
                           key_write, zeroize, key_size, xip_run, xip_lookup, xip_pkt, xip_next, xip_attr,
                           xip_entry,
                           xip_drop, xip_restart, prefetch_parked,
                           i_m_arready, i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast, i_m_rvalid,
-                          KEYSTREAM_EN};
+                          fetch_inv_valid, fetch_inv_way, fetch_inv_set, cache_cbuf_wb_valid,
+                          scrub_cache_valid, scrub_cache_write, scrub_query_set, scrub_inv_valid,
+                          scrub_inv_way, scrub_inv_set, KEYSTREAM_EN};
   end
 
   gsi_qchannel u_qchannel (

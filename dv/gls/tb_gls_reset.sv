@@ -61,6 +61,7 @@ module tb_gls_reset;
   logic        [            31:0]       prdata;
   logic                                 pready;
   logic                                 pslverr;
+  logic                                 irq;
   logic                                 qaccept_n;
   logic                                 qdeny;
   logic                                 qactive;
@@ -165,6 +166,7 @@ module tb_gls_reset;
       .o_prdata           (prdata),
       .o_pready           (pready),
       .o_pslverr          (pslverr),
+      .o_irq              (irq),
       .i_qreq_n           (1'b0),
       .o_qaccept_n        (qaccept_n),
       .o_qdeny            (qdeny),

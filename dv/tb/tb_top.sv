@@ -141,6 +141,7 @@ module tb_top
   logic [31:0]             prdata;
   logic                    pready;
   logic                    pslverr;
+  logic                    irq;
   logic                    qreq_n;
   logic                    qaccept_n;
   logic                    qdeny;
@@ -233,6 +234,7 @@ module tb_top
     .o_prdata           (prdata),
     .o_pready           (pready),
     .o_pslverr          (pslverr),
+    .o_irq              (irq),
     .i_qreq_n           (qreq_n),
     .o_qaccept_n        (qaccept_n),
     .o_qdeny            (qdeny),
