@@ -561,12 +561,24 @@ APB4 register slave
      - 1
      - Error response.
      - 0
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, high while a bit of ``ECC_STATUS`` 4:0 is set whose bit in
+       ``IRQ_ENABLE`` is set.
+     - 0
 
 Every transfer completes in its access phase. A write takes effect at the end of the
 access phase, so a read in the next transfer returns the new value. A read returns the
 value that the register held in the setup phase, so a status bit or a fault that
 changes in the cycle of the access phase shows in the next read. The write rules under
 `Access rules`_ are checked against the state in the access phase.
+
+``o_irq`` is driven by a flop and is high in exactly the cycles in which ``ECC_STATUS``
+and ``IRQ_ENABLE`` have a common bit set. For example, an event in cycle c with its
+enable set raises ``o_irq`` in cycle c+1, and a write in cycle w that clears the last
+such bit, or its enable, lowers it in cycle w+1. It is a level, cleared by software
+through ``ECC_STATUS``.
 
 Q-Channel
 ---------
@@ -740,6 +752,36 @@ and bits 1:0 of ``i_paddr`` must be zero.
      - WO
      - -
      - Key of slot 1.
+   * - 0x0B0
+     - ``ECC_CTRL``
+     - RW
+     - 0x0000_0903
+     - ECC check and scrub enables, scrub interval, initialization start.
+   * - 0x0B4
+     - ``ECC_STATUS``
+     - RW1C
+     - 0x0000_0100
+     - ECC events, initialization busy, scrub pass count.
+   * - 0x0B8
+     - ``ECC_CE_COUNT``
+     - RW
+     - 0
+     - Corrected words.
+   * - 0x0BC
+     - ``ECC_UE_ADDR``
+     - RO
+     - 0
+     - Array and address of the first uncorrectable error.
+   * - 0x0C0
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - Check-bit mask for the next loader row write.
+   * - 0x0C4
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Interrupt enables of the ECC events.
    * - 0x400 + 4 i
      - ``DICT[i]``
      - RW*
@@ -763,6 +805,10 @@ Reads never fail on a mapped offset. Write-only registers read zero. The transfe
 * a write to ``KEY_SIZE`` that changes the bit of a slot that has had a key word
   written since reset or is zeroized (the whole write is refused, also the other
   slot's bit).
+
+Write-one-to-clear bits change only where the written bit is 1, and the read-only
+fields of a register with such bits ignore the write. The ECC registers are present in
+every build, the cache bits included, which stay clear without ``XIP_EN``.
 
 The registers of a unit that the build removes keep their offsets and access types,
 so the first three cases above still get an error. They read zero, and a write that
@@ -1154,6 +1200,238 @@ DICT
 
 The dictionary is not reset, and its words keep their values across a reset.
 
+ECC_CTRL
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``CHECK``
+     - RW
+     - 1
+     - Error checking of the TCM and the cache. While clear, every word reads as
+       clean, and nothing is corrected, retried, refused or recorded.
+   * - 1
+     - ``SCRUB``
+     - RW
+     - 1
+     - Scrubber enable.
+   * - 2
+     - ``INIT``
+     - WO
+     - 0
+     - Writing 1 starts a TCM initialization. Reads 0.
+   * - 7:3
+     - reserved
+     - RO
+     - 0
+     -
+   * - 11:8
+     - ``INTERVAL``
+     - RW
+     - 9
+     - The scrubber reads one row every 2^(n+1) cycles (2 to 65,536).
+   * - 31:12
+     - reserved
+     - RO
+     - 0
+     -
+
+A write with ``INIT`` set also writes the other fields. ``INIT`` is passed to the TCM
+in the access phase of the write, and ``ECC_STATUS.INIT_BUSY`` reads 1 from a read whose
+setup phase is the cycle after it. The specification's section Initialization gives
+when the rows are written. A write of 1 while an initialization is pending or running
+is accepted and starts nothing more.
+
+ECC_STATUS
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``TCM_CE``
+     - RW1C
+     - 0
+     - A corrected TCM word was counted.
+   * - 1
+     - ``TCM_UE``
+     - RW1C
+     - 0
+     - An uncorrectable TCM word was recorded.
+   * - 2
+     - ``CACHE_CE``
+     - RW1C
+     - 0
+     - A corrected cache word was counted.
+   * - 3
+     - ``CACHE_UE``
+     - RW1C
+     - 0
+     - An uncorrectable cache word was recorded.
+   * - 4
+     - ``SCRUB_PASS``
+     - RW1C
+     - 0
+     - The scrubber completed a pass.
+   * - 7:5
+     - reserved
+     - RO
+     - 0
+     -
+   * - 8
+     - ``INIT_BUSY``
+     - RO
+     - 1
+     - The TCM is being initialized, or an initialization is pending.
+   * - 15:9
+     - reserved
+     - RO
+     - 0
+     -
+   * - 31:16
+     - ``PASSES``
+     - RO
+     - 0
+     - Completed scrub passes since reset, wrapping from 65,535 to 0.
+
+Bits 4:0 are set by the events that the specification's section Registers and
+interrupt lists, at the end of the cycle in which the event reaches the registers. An
+event sets its bit also in the cycle of a write that clears it. The reset value shows
+``INIT_BUSY``, which is set while the TCM is initialized after reset and reads 0 once it
+is done, 2,048 cycles after reset (256 with 8 KiB banks).
+
+ECC_CE_COUNT
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 31:0
+     - ``COUNT``
+     - RW
+     - 0
+     - Corrected words, saturating at 0xFFFF_FFFF. A write of any value clears it.
+
+Up to eight words can be counted in one cycle. A write clears the count at the end of
+its access phase, and the words counted in that cycle are added after the clear, so the
+next read returns them.
+
+ECC_UE_ADDR
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``CACHE``
+     - RO
+     - 0
+     - The word is in the cache. Clear for the TCM.
+   * - 1
+     - ``SCRUB``
+     - RO
+     - 0
+     - The scrubber found the error.
+   * - 2
+     - reserved
+     - RO
+     - 0
+     -
+   * - 31:3
+     - ``WORD``
+     - RO
+     - 0
+     - Byte address bits 31:3 of the uncorrectable word.
+
+The register is loaded by an uncorrectable error recorded in a cycle at whose end
+``TCM_UE`` and ``CACHE_UE`` are both clear, counting a clearing write of that cycle
+and not the error itself. It therefore holds the first uncorrectable error after both
+bits were cleared, and an error in the cycle of the write that clears the last of them
+is that first error. An error recorded while either bit stays set leaves the register
+as it is. For a bundle delivered with fault 6, ``WORD`` is the bundle's address rounded
+down to eight bytes, which is the word of its first parcel. For every other source it
+is the address of the first uncorrectable word that the source reports, for the cache
+the external address of that word of the line.
+
+ECC_INJECT
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``MASK``
+     - RW
+     - 0
+     - XORed into the 16 check bits of the next row that the loader writes. Bits 7:0
+       belong to the lower word of the row.
+   * - 31:16
+     - reserved
+     - RO
+     - 0
+     -
+
+A nonzero mask is pending until the TCM writes a loader row with it, and the register
+reads 0 from the cycle after that write. Writing 0 withdraws a pending mask. A write
+in the cycle in which the TCM takes the old mask keeps the new one pending for the next
+row. The specification's section Loader writes and reads says which writes take the
+mask.
+
+IRQ_ENABLE
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 16 46
+
+   * - Bits
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 4:0
+     - ``EVENTS``
+     - RW
+     - 0
+     - Bit n set lets ``ECC_STATUS`` bit n raise ``o_irq``.
+   * - 31:5
+     - reserved
+     - RO
+     - 0
+     -
+
 
 Requests that meet
 ==================
@@ -1212,6 +1490,18 @@ resource. Where it says the order is free, a test must accept either order.
      - The capture is dropped (see Sleep and wake in the specification).
    * - Fault delivered in the cycle of a ``FAULT_INFO`` clear
      - The fault wins.
+   * - ECC event in the cycle of an ``ECC_STATUS`` write that clears its bit
+     - The event wins, and the bit stays set. Other bits are cleared.
+   * - Corrected words in the cycle of an ``ECC_CE_COUNT`` write
+     - The count is cleared first and the words are added, so it holds the
+       words of that cycle.
+   * - Uncorrectable errors from several sources in one cycle
+     - ``ECC_UE_ADDR`` takes the first in this order: a bundle delivered with
+       fault 6, the fetch side, a loader write, a loader read, the scrubber.
+       Every source sets its own status bit.
+   * - ``ECC_INJECT`` write in the cycle in which the TCM takes the old mask
+     - The old mask goes into that row write, and the written value is the next
+       pending mask.
    * - Q-Channel request with fills outstanding
      - No new read is presented. The outstanding reads complete and are
        installed as usual, and ``o_qaccept_n`` falls after the last one.
