@@ -1755,14 +1755,54 @@ errors in the TCM and the cache and for a completed scrub pass, cleared by writi
 and the read-only initialization busy bit and pass count. ``ECC_CE_COUNT`` counts
 corrected words and saturates. ``ECC_UE_ADDR`` holds the array and word address of the
 first uncorrectable error after both uncorrectable status bits were clear.
-``IRQ_ENABLE`` selects status bits, and ``o_irq`` is high while a selected bit is set.
-The interface document gives the fields.
+``ECC_INJECT`` holds the one-shot check-bit mask, and ``IRQ_ENABLE`` selects status
+bits for ``o_irq``. The interface document gives the fields.
 
 A corrected word is counted once where it is corrected: by a fetch retry when its row
 is entered into the correction buffer, by a loader merge or read, and by the scrubber.
 An uncorrectable TCM word found by fetch is recorded when its bundle is delivered with
 fault 6, with the bundle's address rounded down to eight bytes. An uncorrectable cache
 word found by fetch is recorded when its line is invalidated.
+
+The registers take five sources of events: the bundle port (a delivered bundle with
+fault 6), the fetch side, loader writes, loader reads and the scrubber. Each source
+reports at most one event a cycle, with up to two corrected words, whether it found an
+uncorrectable word, its array and that word's address. An event that reaches the
+registers in cycle c acts at the end of c:
+
+* ``TCM_CE`` or ``CACHE_CE`` is set for corrected words, ``TCM_UE`` or ``CACHE_UE``
+  for an uncorrectable word, and ``SCRUB_PASS`` for a completed pass, which also
+  increments ``PASSES``.
+* ``ECC_CE_COUNT`` adds the corrected words of every source, up to eight a cycle, and
+  stops at 0xFFFF_FFFF.
+* ``ECC_UE_ADDR`` is loaded by the first uncorrectable word in the order of the
+  sources above, if ``TCM_UE`` and ``CACHE_UE`` are both clear at the end of c apart
+  from this cycle's events.
+
+A read whose setup phase is in cycle c+1 or later sees the event, and ``o_irq`` is high
+from cycle c+1 when the bit is enabled. A bundle delivered with fault 6 in cycle d sets
+``TCM_UE`` and loads ``FAULT_ADDR``, ``FAULT_INFO`` and, under the rule above,
+``ECC_UE_ADDR`` at the end of d. The other sources give the cycle of their events in
+their own sections.
+
+Writes and events meet in the registers by these rules, which hold in every build:
+
+* An event sets its status bit even in the cycle of a write that clears it, and the
+  other bits of the write are cleared.
+* A write to ``ECC_CE_COUNT`` clears the count, and the words counted in the same cycle
+  are added after the clear.
+* A write that clears the last set UE bit in the cycle of an uncorrectable error loads
+  ``ECC_UE_ADDR`` with that error, because it is the first one after the clear. A write
+  that leaves one UE bit set loads nothing.
+* A write to ``ECC_INJECT`` in the cycle in which the TCM takes the pending mask keeps
+  the written mask pending, and the old one goes into that row write.
+* A write of 1 to ``ECC_CTRL.INIT`` is passed on in the cycle of its access phase. The
+  TCM ignores it while an initialization is pending or running.
+
+Reset clears every ECC register to its reset value, including ``PASSES`` and a pending
+``ECC_INJECT`` mask, and lowers ``o_irq``. ``ECC_STATUS`` reads 0x0000_0100 while the
+TCM is initialized after the reset. While ``ECC_CTRL.CHECK`` is clear no source reports
+an error, and the registers keep what they hold.
 
 
 Sleep and wake
