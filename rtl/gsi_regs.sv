@@ -17,59 +17,59 @@ module gsi_regs
     parameter int unsigned        TCM_BANK_BYTES = 65536,
     parameter logic        [31:0] TCM_BASE       = 32'h0000_0000
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_psel,
-    input  logic                         i_penable,
-    input  logic                         i_pwrite,
-    input  logic        [APB_ADDR_W-1:0] i_paddr,
-    input  logic        [          31:0] i_pwdata,
-    input  logic        [           3:0] i_pstrb,
-    input  logic        [           2:0] i_pprot,
-    output logic        [          31:0] o_prdata,
-    output logic                         o_pready,
-    output logic                         o_pslverr,
-    output region_cfg_t [   REGIONS-1:0] o_region_cfg,
-    output logic                         o_static_all,
-    output logic                         o_prefetch_en,
-    output logic                         o_lbuf_en,
-    output logic                         o_cfg_write,
-    output logic                         o_dict_we,
-    output logic        [DICT_IDX_W-1:0] o_dict_addr,
-    output logic        [          31:0] o_dict_wdata,
-    input  logic        [          31:0] i_dict_rdata,
-    output logic        [   IC_WAYS-1:0] o_cache_lock,
-    output logic                         o_cache_inv_valid,
-    output cache_inv_t                   o_cache_inv,
-    input  logic                         i_inv_busy,
-    output logic                         o_key_write_valid,
-    output key_write_t                   o_key_write,
-    output logic        [ KEY_SLOTS-1:0] o_zeroize,
-    output logic        [ KEY_SLOTS-1:0] o_key_size,
-    input  logic        [ KEY_SLOTS-1:0] i_key_started,
-    input  logic        [ KEY_SLOTS-1:0] i_key_loaded,
-    input  logic        [ KEY_SLOTS-1:0] i_key_zeroized,
-    input  logic                         i_cfg_write_ok,
-    input  logic                         i_held,
-    input  logic                         i_parked,
-    input  logic                         i_qstopped,
-    input  logic                         i_fault_valid,
-    input  pc_t                          i_fault_pc,
-    input  fault_e                       i_fault_code,
-    output logic                         o_ecc_check,
-    output logic                         o_scrub_en,
-    output logic        [           3:0] o_scrub_interval,
-    output logic                         o_init_start,
-    input  logic                         i_init_busy,
-    output logic                         o_inject_valid,
-    output ecc_row_check_t               o_inject_mask,
-    input  logic                         i_inject_taken,
-    input  ecc_event_t                   i_fetch_event,
-    input  ecc_event_t                   i_tcm_write_event,
-    input  ecc_event_t                   i_tcm_read_event,
-    input  ecc_event_t                   i_scrub_event,
-    input  logic                         i_scrub_pass_done,
-    output logic                         o_irq
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_psel,
+    input  logic                            i_penable,
+    input  logic                            i_pwrite,
+    input  logic           [APB_ADDR_W-1:0] i_paddr,
+    input  logic           [          31:0] i_pwdata,
+    input  logic           [           3:0] i_pstrb,
+    input  logic           [           2:0] i_pprot,
+    output logic           [          31:0] o_prdata,
+    output logic                            o_pready,
+    output logic                            o_pslverr,
+    output region_cfg_t    [   REGIONS-1:0] o_region_cfg,
+    output logic                            o_static_all,
+    output logic                            o_prefetch_en,
+    output logic                            o_lbuf_en,
+    output logic                            o_cfg_write,
+    output logic                            o_dict_we,
+    output logic           [DICT_IDX_W-1:0] o_dict_addr,
+    output logic           [          31:0] o_dict_wdata,
+    input  logic           [          31:0] i_dict_rdata,
+    output logic           [   IC_WAYS-1:0] o_cache_lock,
+    output logic                            o_cache_inv_valid,
+    output cache_inv_t                      o_cache_inv,
+    input  logic                            i_inv_busy,
+    output logic                            o_key_write_valid,
+    output key_write_t                      o_key_write,
+    output logic           [ KEY_SLOTS-1:0] o_zeroize,
+    output logic           [ KEY_SLOTS-1:0] o_key_size,
+    input  logic           [ KEY_SLOTS-1:0] i_key_started,
+    input  logic           [ KEY_SLOTS-1:0] i_key_loaded,
+    input  logic           [ KEY_SLOTS-1:0] i_key_zeroized,
+    input  logic                            i_cfg_write_ok,
+    input  logic                            i_held,
+    input  logic                            i_parked,
+    input  logic                            i_qstopped,
+    input  logic                            i_fault_valid,
+    input  pc_t                             i_fault_pc,
+    input  fault_e                          i_fault_code,
+    output logic                            o_ecc_check,
+    output logic                            o_scrub_en,
+    output logic           [           3:0] o_scrub_interval,
+    output logic                            o_init_start,
+    input  logic                            i_init_busy,
+    output logic                            o_inject_valid,
+    output ecc_row_check_t                  o_inject_mask,
+    input  logic                            i_inject_taken,
+    input  ecc_event_t                      i_fetch_event,
+    input  ecc_event_t                      i_tcm_write_event,
+    input  ecc_event_t                      i_tcm_read_event,
+    input  ecc_event_t                      i_scrub_event,
+    input  logic                            i_scrub_pass_done,
+    output logic                            o_irq
 );
 
   // register offsets
@@ -176,79 +176,79 @@ module gsi_regs
   } select_e;
 
   // decode
-  logic                             access;
-  logic                             setup;
-  logic                             aligned;
-  logic                             region_sel;
-  logic                             dict_sel;
-  logic          [REGION_IDX_W-1:0] region_index;
-  region_field_e                    region_field;
-  logic                             key_slot;
-  logic          [             1:0] key_word;
-  logic          [   KEY_SLOTS-1:0] key_locked;
-  select_e                          select;
-  logic                             removed;
-  logic          [            31:0] read_data;
-  select_e                          select_r;
-  logic                             removed_r;
-  logic                             key_slot_r;
-  logic                             key_long_word_r;
-  logic          [   KEY_SLOTS-1:0] key_size_change_r;
-  logic                             write_r;
-  logic                             full_strobe_r;
-  logic                             config_write_r;
-  logic                             access_due_r;
-  logic                             dict_write_r;
-  logic                             inv_request_r;
-  logic          [            31:0] read_data_r;
+  logic                              access;
+  logic                              setup;
+  logic                              aligned;
+  logic                              region_sel;
+  logic                              dict_sel;
+  logic           [REGION_IDX_W-1:0] region_index;
+  region_field_e                     region_field;
+  logic                              key_slot;
+  logic           [             1:0] key_word;
+  logic           [   KEY_SLOTS-1:0] key_locked;
+  select_e                           select;
+  logic                              removed;
+  logic           [            31:0] read_data;
+  select_e                           select_r;
+  logic                              removed_r;
+  logic                              key_slot_r;
+  logic                              key_long_word_r;
+  logic           [   KEY_SLOTS-1:0] key_size_change_r;
+  logic                              write_r;
+  logic                              full_strobe_r;
+  logic                              config_write_r;
+  logic                              access_due_r;
+  logic                              dict_write_r;
+  logic                              inv_request_r;
+  logic           [            31:0] read_data_r;
 
   // response
-  logic                             write_error;
-  logic                             error;
-  logic                             write_en;
-  logic                             key_size_refused;
+  logic                              write_error;
+  logic                              error;
+  logic                              write_en;
+  logic                              key_size_refused;
 
   // state
-  ctrl_t                            ctrl_r;
-  ctrl_t                            ctrl_nxt;
-  region_cfg_t   [     REGIONS-1:0] region_r;
-  region_cfg_t   [     REGIONS-1:0] region_nxt;
-  logic          [     IC_WAYS-1:0] cache_lock_r;
-  logic          [     IC_WAYS-1:0] cache_lock_nxt;
-  logic                             fault_valid_r;
-  logic                             fault_valid_nxt;
-  pc_t                              fault_pc_r;
-  pc_t                              fault_pc_nxt;
-  fault_e                           fault_code_r;
-  fault_e                           fault_code_nxt;
-  logic          [   KEY_SLOTS-1:0] key_size_r;
-  logic          [   KEY_SLOTS-1:0] key_size_nxt;
+  ctrl_t                             ctrl_r;
+  ctrl_t                             ctrl_nxt;
+  region_cfg_t    [     REGIONS-1:0] region_r;
+  region_cfg_t    [     REGIONS-1:0] region_nxt;
+  logic           [     IC_WAYS-1:0] cache_lock_r;
+  logic           [     IC_WAYS-1:0] cache_lock_nxt;
+  logic                              fault_valid_r;
+  logic                              fault_valid_nxt;
+  pc_t                               fault_pc_r;
+  pc_t                               fault_pc_nxt;
+  fault_e                            fault_code_r;
+  fault_e                            fault_code_nxt;
+  logic           [   KEY_SLOTS-1:0] key_size_r;
+  logic           [   KEY_SLOTS-1:0] key_size_nxt;
 
   // ECC state
-  ecc_ctrl_t                        ecc_ctrl_r;
-  ecc_ctrl_t                        ecc_ctrl_nxt;
-  logic          [   ECC_FLAGS-1:0] ecc_flags_r;
-  logic          [   ECC_FLAGS-1:0] ecc_flags_nxt;
-  logic          [   ECC_FLAGS-1:0] ecc_flags_set;
-  logic          [   ECC_FLAGS-1:0] ecc_flags_kept;
-  logic          [ECC_PASSES_W-1:0] passes_r;
-  logic          [ECC_PASSES_W-1:0] passes_nxt;
-  logic          [ ECC_COUNT_W-1:0] ce_count_r;
-  logic          [ ECC_COUNT_W-1:0] ce_count_nxt;
-  logic          [ ECC_COUNT_W-1:0] ce_count_base;
-  logic          [   ECC_COUNT_W:0] ce_count_sum;
-  logic          [ ECC_WORDS_W-1:0] ce_words;
-  logic                             ue_addr_cache_r;
-  logic                             ue_addr_scrub_r;
-  logic          [            28:0] ue_addr_word_r;
-  logic                             ue_addr_load;
-  ecc_event_t                       ue_first;
-  ecc_row_check_t                   inject_r;
-  ecc_row_check_t                   inject_nxt;
-  logic          [   ECC_FLAGS-1:0] irq_enable_r;
-  logic          [   ECC_FLAGS-1:0] irq_enable_nxt;
-  logic                             irq_r;
-  ecc_event_t    [ ECC_SOURCES-1:0] ecc_event;
+  ecc_ctrl_t                         ecc_ctrl_r;
+  ecc_ctrl_t                         ecc_ctrl_nxt;
+  logic           [   ECC_FLAGS-1:0] ecc_flags_r;
+  logic           [   ECC_FLAGS-1:0] ecc_flags_nxt;
+  logic           [   ECC_FLAGS-1:0] ecc_flags_set;
+  logic           [   ECC_FLAGS-1:0] ecc_flags_kept;
+  logic           [ECC_PASSES_W-1:0] passes_r;
+  logic           [ECC_PASSES_W-1:0] passes_nxt;
+  logic           [ ECC_COUNT_W-1:0] ce_count_r;
+  logic           [ ECC_COUNT_W-1:0] ce_count_nxt;
+  logic           [ ECC_COUNT_W-1:0] ce_count_base;
+  logic           [   ECC_COUNT_W:0] ce_count_sum;
+  logic           [ ECC_WORDS_W-1:0] ce_words;
+  logic                              ue_addr_cache_r;
+  logic                              ue_addr_scrub_r;
+  logic           [            28:0] ue_addr_word_r;
+  logic                              ue_addr_load;
+  ecc_event_t                        ue_first;
+  ecc_row_check_t                    inject_r;
+  ecc_row_check_t                    inject_nxt;
+  logic           [   ECC_FLAGS-1:0] irq_enable_r;
+  logic           [   ECC_FLAGS-1:0] irq_enable_nxt;
+  logic                              irq_r;
+  ecc_event_t     [ ECC_SOURCES-1:0] ecc_event;
 
   // PREADY follows the reset input directly, so that no transfer completes during reset and the
   // first cycle after reset already has no wait state.
@@ -625,8 +625,8 @@ module gsi_regs
   // corrected words, saturating
   // A clearing write starts the count again from this cycle's words.
   assign ce_count_base = (write_en && (select_r == SEL_ECC_COUNT)) ? '0 : ce_count_r;
-  assign ce_count_sum  = {1'b0, ce_count_base} + (ECC_COUNT_W + 1)'(ce_words);
-  assign ce_count_nxt  = ce_count_sum[ECC_COUNT_W] ? '1 : ce_count_sum[ECC_COUNT_W-1:0];
+  assign ce_count_sum = {1'b0, ce_count_base} + (ECC_COUNT_W + 1)'(ce_words);
+  assign ce_count_nxt = ce_count_sum[ECC_COUNT_W] ? '1 : ce_count_sum[ECC_COUNT_W-1:0];
 
   // injection mask
   // A write in the cycle the TCM takes the old mask keeps the new one pending.
@@ -674,11 +674,11 @@ module gsi_regs
   assign o_irq            = irq_r;
 
   // configuration outputs
-  assign o_region_cfg  = region_r;
-  assign o_static_all  = ctrl_r.static_all;
-  assign o_prefetch_en = ctrl_r.prefetch_en;
-  assign o_lbuf_en     = ctrl_r.lbuf_en;
-  assign o_cache_lock  = cache_lock_r;
+  assign o_region_cfg     = region_r;
+  assign o_static_all     = ctrl_r.static_all;
+  assign o_prefetch_en    = ctrl_r.prefetch_en;
+  assign o_lbuf_en        = ctrl_r.lbuf_en;
+  assign o_cache_lock     = cache_lock_r;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_pprot, TCM_BASE, ue_first.ce};
