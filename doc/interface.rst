@@ -1375,7 +1375,8 @@ and not the error itself. It therefore holds the first uncorrectable error after
 bits were cleared, and an error in the cycle of the write that clears the last of them
 is that first error. An error recorded while either bit stays set leaves the register
 as it is. For a bundle delivered with fault 6, ``WORD`` is the bundle's address rounded
-down to eight bytes, which is the word of its first parcel. For every other source it
+down to eight bytes, which is the word of its first parcel, and ``CACHE`` is set when
+that address is outside the TCM. For every other source it
 is the address of the first uncorrectable word that the source reports, for the cache
 the external address of that word of the line.
 

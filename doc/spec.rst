@@ -1762,7 +1762,9 @@ A corrected word is counted once where it is corrected: by a fetch retry when it
 is entered into the correction buffer, by a loader merge or read, and by the scrubber.
 An uncorrectable TCM word found by fetch is recorded when its bundle is delivered with
 fault 6, with the bundle's address rounded down to eight bytes. An uncorrectable cache
-word found by fetch is recorded when its line is invalidated.
+word found by fetch is recorded when its line is invalidated, and again, as for the TCM,
+if its bundle is then delivered with fault 6. The registers tell the two arrays apart by
+the bundle's address, so a bundle outside the TCM records a cache error.
 
 The registers take five sources of events: the bundle port (a delivered bundle with
 fault 6), the fetch side, loader writes, loader reads and the scrubber. Each source
@@ -1781,7 +1783,7 @@ registers in cycle c acts at the end of c:
 
 A read whose setup phase is in cycle c+1 or later sees the event, and ``o_irq`` is high
 from cycle c+1 when the bit is enabled. A bundle delivered with fault 6 in cycle d sets
-``TCM_UE`` and loads ``FAULT_ADDR``, ``FAULT_INFO`` and, under the rule above,
+``TCM_UE`` (``CACHE_UE`` outside the TCM) and loads ``FAULT_ADDR``, ``FAULT_INFO`` and, under the rule above,
 ``ECC_UE_ADDR`` at the end of d. The other sources give the cycle of their events in
 their own sections.
 

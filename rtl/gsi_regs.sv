@@ -147,6 +147,7 @@ module gsi_regs
   localparam int unsigned ECC_SOURCES = 5;
   localparam int unsigned ECC_COUNT_W = 32;
   localparam int unsigned ECC_WORDS_W = 4;
+  localparam int unsigned TCM_LSB = $clog2(2 * TCM_BANK_BYTES);
 
   typedef enum logic [1:0] {
     REGION_BASE  = 2'd0,
@@ -249,6 +250,7 @@ module gsi_regs
   logic           [   ECC_FLAGS-1:0] irq_enable_nxt;
   logic                              irq_r;
   ecc_event_t     [ ECC_SOURCES-1:0] ecc_event;
+  logic                              fault_in_tcm;
 
   // PREADY follows the reset input directly, so that no transfer completes during reset and the
   // first cycle after reset already has no wait state.
@@ -572,12 +574,14 @@ module gsi_regs
 
   // error events
   // A delivered bundle with the ECC fault is the fetch side's record of an uncorrectable TCM
-  // word. It comes first in the capture order, then the fetch, loader write, loader read and
-  // scrub events.
+  // word. A cache line that is uncorrectable again on the retry also delivers it, so the array
+  // is taken from the bundle's address. It comes first in the capture order, then the fetch,
+  // loader write, loader read and scrub events.
+  assign fault_in_tcm = (i_fault_pc[PC_W-1:TCM_LSB-1] == TCM_BASE[31:TCM_LSB]);
   assign ecc_event[0] = '{
           ce: 2'd0,
           ue: i_fault_valid && (i_fault_code == FAULT_ECC),
-          cache: 1'b0,
+          cache: !fault_in_tcm,
           scrub: 1'b0,
           word: i_fault_pc[PC_W-1:2]
       };
@@ -681,7 +685,7 @@ module gsi_regs
   assign o_cache_lock     = cache_lock_r;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, TCM_BASE, ue_first.ce};
+  assign unused_inputs = ^{i_pprot, TCM_BASE[TCM_LSB-1:0], ue_first.ce};
 
   // assertions
 `ifndef SYNTHESIS

@@ -495,6 +495,21 @@ module tb_regs_decomp;
     end
   endfunction
 
+  // The array of a bundle delivered with fault 6 follows from its address.
+  function automatic bit in_tcm(int build, pc_t pc);
+    return ({pc, 1'b0} < 2 * BANK_BYTES[build]);
+  endfunction
+
+  // A fault address in the TCM of every build, or outside it in every build, so that one model
+  // of the ECC registers serves all four.
+  function automatic pc_t random_fault_pc();
+    logic [31:0] addr;
+    addr = $urandom;
+    if ($urandom_range(0, 1) == 0) addr[31:14] = '0;
+    else addr[31] = 1'b1;
+    return pc_t'(addr >> 1);
+  endfunction
+
   // The TCM takes the mask before a write in the same cycle replaces it.
   function automatic void model_inject_taken(ecc_stim_t stim);
     if (stim.inject_taken) m_inject = '0;
@@ -509,8 +524,13 @@ module tb_regs_decomp;
     logic [4:0] set;
     record = !m_ecc_flags[1] && !m_ecc_flags[3];
     set = '0;
-    ordered[0] = '{ce: 2'd0, ue: stim.fault && (stim.fault_code == FAULT_ECC), cache: 1'b0,
-                   scrub: 1'b0, word: stim.fault_pc[30:2]};
+    for (int b = 1; b < BUILDS; b++) begin
+      if (stim.fault && in_tcm(b, stim.fault_pc) != in_tcm(0, stim.fault_pc)) begin
+        $fatal(1, "fault address %h is in the TCM of only some builds", {stim.fault_pc, 1'b0});
+      end
+    end
+    ordered[0] = '{ce: 2'd0, ue: stim.fault && (stim.fault_code == FAULT_ECC),
+                   cache: !in_tcm(0, stim.fault_pc), scrub: 1'b0, word: stim.fault_pc[30:2]};
     for (int i = 0; i < 4; i++) ordered[i+1] = stim.source[i];
     foreach (ordered[i]) begin
       m_ce_count += ordered[i].ce[0] + ordered[i].ce[1];
@@ -663,7 +683,7 @@ module tb_regs_decomp;
     case (access_event)
       EVENT_FAULT: begin
         fault_valid = 1'b1;
-        fault_pc    = pc_t'({$urandom, $urandom});
+        fault_pc    = random_fault_pc();
         fault_code  = fault_e'($urandom_range(1, 6));
       end
       EVENT_LOCK: key_loaded = '1;
@@ -741,7 +761,7 @@ module tb_regs_decomp;
   // a fault delivered with no transfer in the same cycle
   task automatic fault_pulse();
     fault_valid = 1'b1;
-    fault_pc    = pc_t'({$urandom, $urandom});
+    fault_pc    = random_fault_pc();
     fault_code  = fault_e'($urandom_range(1, 6));
     @(negedge clk);
     model_ecc_events(fault_stim());
@@ -795,7 +815,7 @@ module tb_regs_decomp;
     if ($urandom_range(0, 99) < percent / 2) begin
       stim.fault      = 1'b1;
       stim.fault_code = ($urandom_range(0, 1) == 0) ? FAULT_ECC : fault_e'($urandom_range(1, 5));
-      stim.fault_pc   = pc_t'({$urandom, $urandom});
+      stim.fault_pc   = random_fault_pc();
     end
     return stim;
   endfunction
@@ -1367,7 +1387,7 @@ module tb_regs_decomp;
     stim = no_ecc();
     stim.fault      = 1'b1;
     stim.fault_code = FAULT_ECC;
-    stim.fault_pc   = pc_t'(32'h0001_2346 >> 1);
+    stim.fault_pc   = pc_t'(32'h0000_2346 >> 1);
     stim.source[0]  = ue_event(1'b1, 1'b0, 32'h8000_0100);
     stim.source[1]  = ue_event(1'b0, 1'b0, 32'h0000_0200);
     stim.source[2]  = ue_event(1'b0, 1'b0, 32'h0000_0300);
@@ -1386,12 +1406,22 @@ module tb_regs_decomp;
       apb_read(ECC_STATUS);
     end
 
+    // a bundle from the cache delivered with fault 6 records a cache error
+    apb_write(ECC_STATUS, 32'h0000_001F);
+    stim = no_ecc();
+    stim.fault      = 1'b1;
+    stim.fault_code = FAULT_ECC;
+    stim.fault_pc   = pc_t'(32'h8000_4566 >> 1);
+    ecc_pulse(stim);
+    apb_read(ECC_STATUS);
+    apb_read(ECC_UE_ADDR);
+
     // a fault of another code records nothing
     apb_write(ECC_STATUS, 32'h0000_001F);
     stim = no_ecc();
     stim.fault      = 1'b1;
     stim.fault_code = FAULT_BUS;
-    stim.fault_pc   = pc_t'(32'h0000_4444 >> 1);
+    stim.fault_pc   = pc_t'(32'h0000_0444 >> 1);
     ecc_pulse(stim);
     apb_read(ECC_STATUS);
     apb_read(ECC_UE_ADDR);
@@ -1420,8 +1450,8 @@ module tb_regs_decomp;
     stim.source[0] = ue_event(1'b0, 1'b0, 32'h0000_A000);
     write_with_ecc(ECC_STATUS, 32'h0000_0008, stim);
     apb_read(ECC_UE_ADDR);
-    if (ue_loads - loads_before != 7) begin
-      $error("ECC_UE_ADDR loaded %0d times, the directed cases give 7", ue_loads - loads_before);
+    if (ue_loads - loads_before != 8) begin
+      $error("ECC_UE_ADDR loaded %0d times, the directed cases give 8", ue_loads - loads_before);
       errors++;
     end
     apb_write(ECC_STATUS, 32'h0000_001F);
