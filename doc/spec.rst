@@ -1783,9 +1783,9 @@ registers in cycle c acts at the end of c:
 
 A read whose setup phase is in cycle c+1 or later sees the event, and ``o_irq`` is high
 from cycle c+1 when the bit is enabled. A bundle delivered with fault 6 in cycle d sets
-``TCM_UE`` (``CACHE_UE`` outside the TCM) and loads ``FAULT_ADDR``, ``FAULT_INFO`` and, under the rule above,
-``ECC_UE_ADDR`` at the end of d. The other sources give the cycle of their events in
-their own sections.
+``TCM_UE`` (``CACHE_UE`` outside the TCM) and loads ``FAULT_ADDR``, ``FAULT_INFO`` and,
+under the rule above, ``ECC_UE_ADDR`` at the end of d. The other sources give the cycle
+of their events in their own sections.
 
 Writes and events meet in the registers by these rules, which hold in every build:
 
