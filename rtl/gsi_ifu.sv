@@ -915,6 +915,12 @@ module gsi_ifu
     deliver |-> out_valid);
   a_bundle_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_bundle_valid && !i_bundle_ready && !i_exe_redirect) |=> (o_bundle_valid || inflight_full));
+
+  // write-back and scrub grants answer a request of their own array
+  a_cbuf_grant_routed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!tcm_cbuf_wb_grant || tcm_cbuf_wb_valid) && (!cache_cbuf_wb_grant || cache_cbuf_wb_valid));
+  a_scrub_grant_routed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!scrub_tcm_grant || scrub_tcm_valid) && (!scrub_cache_grant || scrub_cache_valid));
 `endif
 
 endmodule
