@@ -678,10 +678,8 @@ module gsi_ifu
   // so does every TCM and cache macro except for the loader and the line writer.
 `ifndef SYNTHESIS
   a_replay_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    replay_hold |-> !(tcm_en || (xip_lookup != '0) || t_valid));
-
-  a_replay_no_maintenance : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    replay_hold |-> !(cbuf_wb_valid || scrub_tcm_valid || scrub_cache_valid
+    replay_hold |-> !(tcm_en || (xip_lookup != '0) || t_valid
+                      || cbuf_wb_valid || scrub_tcm_valid || scrub_cache_valid
                       || tcm_cbuf_wb_grant || cache_cbuf_wb_grant
                       || scrub_tcm_grant || scrub_cache_grant));
 `endif
