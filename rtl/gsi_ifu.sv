@@ -576,6 +576,7 @@ module gsi_ifu
   // scrubber
   gsi_scrub #(
     .TCM_BANK_BYTES(TCM_BANK_BYTES),
+    .TCM_BASE      (TCM_BASE),
     .XIP_EN        (XIP_EN)
   ) u_scrub (
     .i_clk              (i_clk),
