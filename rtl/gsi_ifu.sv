@@ -220,11 +220,11 @@ module gsi_ifu
   // row write broadcasts
   logic                      tcm_write_valid;
   ecc_loc_t                  tcm_write_loc;
-  logic [1:0][1:0]           cache_write_en;
-  logic [1:0][1:0][6:0]      cache_write_set;
+  logic [IC_WAYS-1:0][1:0]   cache_write_en;
+  logic [IC_WAYS-1:0][1:0][IC_SET_W-1:0] cache_write_set;
   logic [2:0]                cache_clear_valid;
   logic [2:0]                cache_clear_way;
-  logic [2:0][6:0]           cache_clear_set;
+  logic [2:0][IC_SET_W-1:0]  cache_clear_set;
   logic                      cache_clear_all;
 
   // correction write-back, routed by the array of its row
@@ -239,7 +239,7 @@ module gsi_ifu
   // fetch-side cache invalidate and the scrubber's probe
   logic                      fetch_inv_valid;
   logic                      fetch_inv_way;
-  logic [6:0]                fetch_inv_set;
+  logic [IC_SET_W-1:0]       fetch_inv_set;
   ecc_loc_t                  probe_loc;
   logic                      probe_hit;
 
@@ -254,12 +254,12 @@ module gsi_ifu
   logic                      scrub_cache_grant;
   ecc_row_t                  scrub_tcm_rdata;
   ecc_row_t                  scrub_cache_rdata;
-  logic [6:0]                scrub_query_set;
-  logic [1:0]                scrub_line_valid;
-  logic [1:0][26:0]          scrub_line_addr;
+  logic [IC_SET_W-1:0]       scrub_query_set;
+  logic [IC_WAYS-1:0]        scrub_line_valid;
+  line_addr_t [IC_WAYS-1:0]  scrub_line_addr;
   logic                      scrub_inv_valid;
   logic                      scrub_inv_way;
-  logic [6:0]                scrub_inv_set;
+  logic [IC_SET_W-1:0]       scrub_inv_set;
 
   assign flush = i_exe_redirect || loop_restart_valid;
 
