@@ -91,7 +91,7 @@ model:
 # layout of each unit of the 8 KiB-bank build, outside CI
 # The external path is laid out as its four units, because it is about 61,000 cells as one. The
 # BTB is laid out alone too, larger than it is inside the FTG's layout.
-PNR_UNITS ?= regs ftg btb fetch tcm loop decomp inflight icache prefetch xfetch keystream qchannel
+PNR_UNITS ?= regs ftg btb fetch tcm loop decomp inflight icache prefetch xfetch keystream qchannel scrub
 
 # Port budgets of the units, from the timing at their pins in the synthesized full design of the
 # layout build. The budget files are committed, and a layout never remakes them, so a change of

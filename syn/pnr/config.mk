@@ -20,6 +20,7 @@ PARAMS_ftg    := $(TCM_PARAMS) BTB_BANK_SETS 16
 PARAMS_fetch  := $(TCM_PARAMS)
 PARAMS_tcm    := $(TCM_PARAMS)
 PARAMS_prefetch := $(TCM_PARAMS)
+PARAMS_scrub  := $(TCM_PARAMS)
 # Units past 40,000 cells at full size are laid out smaller. The FTG is about 77,000 cells with
 # its BTB of 64 sets a bank, of which the BTB alone is about 55,000, so the FTG is laid out with 16
 # sets a bank and the BTB alone with 32. The decompressor's 256-word dictionary is about 49,000
@@ -54,6 +55,7 @@ UTILIZATION_loop   := 20
 UTILIZATION_xfetch := 35
 UTILIZATION_tcm    := 30
 UTILIZATION_icache := 40
+UTILIZATION_scrub  := 30
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = $(or $(DENSITY_$(UNIT)),0.60)
