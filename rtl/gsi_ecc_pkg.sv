@@ -48,7 +48,7 @@ package gsi_ecc_pkg;
 
   // errors seen by one source in one cycle, towards the registers
   typedef struct packed {
-    logic [1:0]  ce;     // words corrected
+    logic [1:0]  ce;     // number of words corrected
     logic        ue;
     logic        cache;
     logic        scrub;

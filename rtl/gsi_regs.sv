@@ -596,8 +596,7 @@ module gsi_regs
     ce_words = '0;
     ue_first = '0;
     for (int source = ECC_SOURCES - 1; source >= 0; source--) begin
-      ce_words = ce_words + ECC_WORDS_W'(ecc_event[source].ce[0])
-          + ECC_WORDS_W'(ecc_event[source].ce[1]);
+      ce_words = ce_words + ECC_WORDS_W'(ecc_event[source].ce);
       if (ecc_event[source].ce != 2'd0) begin
         if (ecc_event[source].cache) ecc_flags_set[FLAG_CACHE_CE] = 1'b1;
         else ecc_flags_set[FLAG_TCM_CE] = 1'b1;

@@ -307,14 +307,17 @@ module tb_regs_decomp;
   endfunction
 
   function automatic bit is_region(logic [APB_ADDR_W-1:0] addr);
+    /* verilator no_inline_task */
     return (addr >= 12'h020) && (addr <= 12'h05F);
   endfunction
 
   function automatic bit is_dict(logic [APB_ADDR_W-1:0] addr);
+    /* verilator no_inline_task */
     return (addr >= 12'h400) && (addr <= 12'h7FF);
   endfunction
 
   function automatic kind_e offset_kind(logic [APB_ADDR_W-1:0] addr);
+    /* verilator no_inline_task */
     if (addr[1:0] != 2'b00) return KIND_NONE;
     if (is_dict(addr)) return KIND_DICT;
     if (is_region(addr)) return KIND_REGION;
@@ -330,6 +333,7 @@ module tb_regs_decomp;
 
   // a mapped register of a unit that the build removes
   function automatic bit is_removed(int build, logic [APB_ADDR_W-1:0] addr);
+    /* verilator no_inline_task */
     if (offset_kind(addr) == KIND_NONE) return 1'b0;
     if (is_dict(addr)) return !DECOMP[build];
     if (addr >= 12'h060 && addr <= 12'h068) return !XIP[build];
@@ -341,6 +345,7 @@ module tb_regs_decomp;
   function automatic void model_read(input int build, input logic [APB_ADDR_W-1:0] addr,
                                      output logic [31:0] data, output bit error,
                                      output bit defined);
+    /* verilator no_inline_task */
     int n;
     kind_e kind;
     data    = '0;
@@ -396,6 +401,7 @@ module tb_regs_decomp;
   // because a removed unit has no state that could refuse a write.
   function automatic bit model_write_error(input int build, input logic [APB_ADDR_W-1:0] addr,
                                            input logic [31:0] data, input logic [3:0] strb);
+    /* verilator no_inline_task */
     bit removed;
     bit size_locked;
     removed = is_removed(build, addr);
@@ -420,6 +426,7 @@ module tb_regs_decomp;
   function automatic strobes_t model_strobes(input int build, input bit write,
                                              input logic [APB_ADDR_W-1:0] addr,
                                              input logic [31:0] data, input logic [3:0] strb);
+    /* verilator no_inline_task */
     strobes_t s;
     kind_e kind;
     s = '{default: '0};
@@ -452,6 +459,7 @@ module tb_regs_decomp;
   // applies an accepted write to the model, build by build
   function automatic void model_apply(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
                                       input logic [3:0] strb);
+    /* verilator no_inline_task */
     int n;
     for (int b = 0; b < BUILDS; b++) begin
       kind_e kind;
@@ -512,6 +520,7 @@ module tb_regs_decomp;
 
   // The TCM takes the mask before a write in the same cycle replaces it.
   function automatic void model_inject_taken(ecc_stim_t stim);
+    /* verilator no_inline_task */
     if (stim.inject_taken) m_inject = '0;
   endfunction
 
@@ -519,6 +528,7 @@ module tb_regs_decomp;
   // taken in the order: delivered ECC fault, fetch, loader write, loader read, scrub, and only
   // while both UE bits are clear after the write.
   function automatic void model_ecc_events(ecc_stim_t stim);
+    /* verilator no_inline_task */
     ecc_event_t ordered[5];
     bit         record;
     logic [4:0] set;
@@ -533,7 +543,7 @@ module tb_regs_decomp;
                    cache: !in_tcm(0, stim.fault_pc), scrub: 1'b0, word: stim.fault_pc[30:2]};
     for (int i = 0; i < 4; i++) ordered[i+1] = stim.source[i];
     foreach (ordered[i]) begin
-      m_ce_count += ordered[i].ce[0] + ordered[i].ce[1];
+      m_ce_count += ordered[i].ce;
       if (ordered[i].ce != 2'd0) set[ordered[i].cache ? 2 : 0] = 1'b1;
       if (ordered[i].ue) begin
         set[ordered[i].cache ? 3 : 1] = 1'b1;
@@ -553,6 +563,7 @@ module tb_regs_decomp;
   endfunction
 
   function automatic void model_capture();
+    /* verilator no_inline_task */
     m_fault_valid = 1'b1;
     m_fault_pc    = fault_pc;
     m_fault_code  = fault_code;
@@ -823,7 +834,7 @@ module tb_regs_decomp;
   function automatic ecc_event_t ce_event(int words, bit cache);
     ecc_event_t e;
     e = '0;
-    e.ce = 2'(words == 1 ? 2'b01 : words == 2 ? 2'b11 : 2'b00);
+    e.ce = 2'(words);
     e.cache = cache;
     return e;
   endfunction
