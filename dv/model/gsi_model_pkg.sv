@@ -27,6 +27,7 @@ package gsi_model_pkg;
   localparam bit [2:0] FAULT_CODE_REGION = 3'd3;
   localparam bit [2:0] FAULT_CODE_LOOP = 3'd4;
   localparam bit [2:0] FAULT_CODE_ILLEGAL = 3'd5;
+  localparam bit [2:0] FAULT_CODE_ECC = 3'd6;
 
   // control kinds
   localparam bit [2:0] KIND_NONE = 3'd0;
@@ -125,6 +126,106 @@ package gsi_model_pkg;
   function automatic bit [63:0] ctr_keystream(bit [31:0] nonce, bit [31:0] byte_addr, bit [127:0] key,
                                               bit wide = 1'b0);
     return present_encrypt({nonce, byte_addr >> 3}, key, wide);
+  endfunction
+
+  // SECDED code
+
+  typedef enum int {
+    ECC_CLEAN,
+    ECC_CORRECTED,
+    ECC_UNCORRECTABLE
+  } ecc_status_e;
+
+  // A word as stored: check bits in 71:64, data in 63:0. A bit index names a bit of this vector.
+  typedef bit [71:0] ecc_codeword_t;
+
+  typedef struct {
+    ecc_status_e status;
+    bit [63:0]   data;     // corrected where correctable, as read otherwise
+    bit [7:0]    check;
+    int          flipped;  // bit index of a corrected error, -1 otherwise
+  } ecc_result_t;
+
+  // Data bits 0 to 55 take the bytes of weight three in increasing order, bits 56 to 63 take
+  // 0x1F rotated left by 0 to 7.
+  function automatic bit [7:0] ecc_column(int unsigned data_bit);
+    bit [7:0] rotated;
+    int unsigned found;
+    if (data_bit >= 56) begin
+      rotated = 8'h1F;
+      repeat (data_bit - 56) rotated = {rotated[6:0], rotated[7]};
+      return rotated;
+    end
+    found = 0;
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(value) == 3) begin
+        if (found == data_bit) return 8'(value);
+        found++;
+      end
+    end
+    return 8'h00;
+  endfunction
+
+  // columns and the data bits covered by each check bit, built once
+  bit [7:0]  ecc_columns[64];
+  bit [63:0] ecc_cover[8];
+  bit        ecc_tables_ready;
+
+  function automatic void ecc_build_tables();
+    bit [7:0] column;
+    for (int i = 0; i < 8; i++) ecc_cover[i] = '0;
+    for (int j = 0; j < 64; j++) begin
+      column = ecc_column(j);
+      ecc_columns[j] = column;
+      for (int i = 0; i < 8; i++) ecc_cover[i][j] = column[i];
+    end
+    ecc_tables_ready = 1;
+  endfunction
+
+  function automatic bit [7:0] ecc_encode(bit [63:0] data);
+    bit [7:0] check;
+    if (!ecc_tables_ready) ecc_build_tables();
+    for (int i = 0; i < 8; i++) check[i] = ^(data & ecc_cover[i]);
+    return check;
+  endfunction
+
+  function automatic ecc_codeword_t ecc_codeword(bit [63:0] data);
+    return {ecc_encode(data), data};
+  endfunction
+
+  function automatic bit [7:0] ecc_syndrome(bit [63:0] data, bit [7:0] check);
+    return ecc_encode(data) ^ check;
+  endfunction
+
+  function automatic ecc_result_t ecc_decode(ecc_codeword_t word);
+    ecc_result_t result;
+    bit [7:0] syndrome;
+    result.data = word[63:0];
+    result.check = word[71:64];
+    result.flipped = -1;
+    syndrome = ecc_syndrome(word[63:0], word[71:64]);
+    if (syndrome == 0) begin
+      result.status = ECC_CLEAN;
+      return result;
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (syndrome == (8'h01 << i)) begin
+        result.status = ECC_CORRECTED;
+        result.check[i] = !result.check[i];
+        result.flipped = 64 + i;
+        return result;
+      end
+    end
+    for (int j = 0; j < 64; j++) begin
+      if (syndrome == ecc_columns[j]) begin
+        result.status = ECC_CORRECTED;
+        result.data[j] = !result.data[j];
+        result.flipped = j;
+        return result;
+      end
+    end
+    result.status = ECC_UNCORRECTABLE;
+    return result;
   endfunction
 
   function automatic bit kind_is_direct(bit [2:0] kind);
@@ -273,6 +374,449 @@ package gsi_model_pkg;
 
     function void clear_memory();
       memory.delete();
+    endfunction
+
+    // TCM ECC
+
+    // The image in memory is what a correct read returns. A TCM word as stored is the image's
+    // codeword XOR its error pattern, and a read forces the stuck bits on top.
+    bit ecc_check_en = 1;  // ECC_CTRL.CHECK
+    protected ecc_codeword_t tcm_error[int unsigned];  // by word address (byte address >> 3)
+    protected ecc_codeword_t tcm_stuck_mask[int unsigned];
+    protected ecc_codeword_t tcm_stuck_value[int unsigned];
+
+    // A word whose content depends on whether a correction-buffer write-back was made before
+    // its entry left. Reading one sets ecc_unknown.
+    protected bit tcm_unknown[int unsigned];
+    bit ecc_unknown;
+
+    // Correction buffer, oldest first. A row is the byte address >> 4, and an entry holds both
+    // words as the fetch takes them.
+    protected bit [27:0] cbuf_row[$];
+    protected ecc_codeword_t cbuf_word[$][2];
+    protected bit cbuf_written[$];
+
+    // rows that may or may not have an entry, after a retry dropped in its decision cycle
+    protected bit cbuf_maybe[bit [27:0]];
+
+    protected bit [15:0] inject_mask;
+
+    // ECC registers
+    bit [4:0] ecc_status;  // TCM_CE, TCM_UE, CACHE_CE, CACHE_UE, SCRUB_PASS
+    bit [31:0] ecc_ce_count;
+    bit [31:0] ecc_ue_addr;
+
+    function int unsigned tcm_rows();
+      return bank_bytes / 32;
+    endfunction
+
+    function bit [63:0] image_word(bit [31:0] addr);
+      bit [63:0] word;
+      for (int b = 0; b < 8; b++) word[8*b+:8] = read_byte({addr[31:3], 3'b000} + b);
+      return word;
+    endfunction
+
+    function ecc_codeword_t tcm_stored(bit [31:0] addr);
+      ecc_codeword_t word;
+      word = ecc_codeword(image_word(addr));
+      if (tcm_error.exists(addr >> 3)) word = word ^ tcm_error[addr >> 3];
+      return word;
+    endfunction
+
+    // the word as the macro returns it
+    function ecc_codeword_t tcm_raw_read(bit [31:0] addr);
+      ecc_codeword_t word;
+      word = tcm_stored(addr);
+      if (tcm_stuck_mask.exists(addr >> 3)) begin
+        word = (word & ~tcm_stuck_mask[addr >> 3]) | (tcm_stuck_value[addr >> 3] & tcm_stuck_mask[addr >> 3]);
+      end
+      return word;
+    endfunction
+
+    // a read whose outcome the test relies on
+    protected function void tcm_observe(bit [31:0] addr);
+      if (tcm_unknown.exists(addr >> 3)) ecc_unknown = 1;
+      if (cbuf_maybe.exists(addr[31:4]) && (ecc_decode(tcm_raw_read(addr)).status != ECC_CLEAN)) ecc_unknown = 1;
+    endfunction
+
+    protected function int cbuf_find(bit [31:0] addr);
+      foreach (cbuf_row[i]) begin
+        if (cbuf_row[i] == addr[31:4]) return i;
+      end
+      return -1;
+    endfunction
+
+    function bit cbuf_holds(bit [31:0] addr);
+      return cbuf_find(addr) >= 0;
+    endfunction
+
+    // the word as a fetch takes it, from the correction buffer where the row has an entry
+    function ecc_codeword_t tcm_fetch_read(bit [31:0] addr);
+      int n;
+      n = cbuf_find(addr);
+      if (n >= 0) return cbuf_word[n][addr[3]];
+      tcm_observe(addr);
+      return tcm_raw_read(addr);
+    endfunction
+
+    function ecc_status_e tcm_fetch_status(bit [31:0] addr);
+      if (!ecc_check_en) return ECC_CLEAN;
+      if ((tcm_error.size() == 0) && (tcm_stuck_mask.size() == 0)) return ECC_CLEAN;
+      return ecc_decode(tcm_fetch_read(addr)).status;
+    endfunction
+
+    // backdoor errors, as the testbench puts them into the macros
+    function void tcm_flip(bit [31:0] addr, int unsigned bit_index);
+      ecc_codeword_t error;
+      error = tcm_error.exists(addr >> 3) ? tcm_error[addr >> 3] : '0;
+      error[bit_index] = !error[bit_index];
+      if (error == 0) tcm_error.delete(addr >> 3);
+      else tcm_error[addr >> 3] = error;
+    endfunction
+
+    function void tcm_stick(bit [31:0] addr, int unsigned bit_index, bit value);
+      if (!tcm_stuck_mask.exists(addr >> 3)) begin
+        tcm_stuck_mask[addr >> 3] = '0;
+        tcm_stuck_value[addr >> 3] = '0;
+      end
+      tcm_stuck_mask[addr >> 3][bit_index] = 1'b1;
+      tcm_stuck_value[addr >> 3][bit_index] = value;
+    endfunction
+
+    function void tcm_unstick_all();
+      tcm_stuck_mask.delete();
+      tcm_stuck_value.delete();
+    endfunction
+
+    // a word written with fresh check bits, as the backdoor fill writes it
+    function void tcm_write_clean(bit [31:0] addr, bit [63:0] data);
+      for (int b = 0; b < 8; b++) memory[{addr[31:3], 3'b000} + b] = data[8*b+:8];
+      tcm_error.delete(addr >> 3);
+      tcm_unknown.delete(addr >> 3);
+    endfunction
+
+    // a word stored as given, image and error pattern both
+    protected function void tcm_store(bit [31:0] addr, ecc_codeword_t stored, bit [63:0] image);
+      ecc_codeword_t error;
+      for (int b = 0; b < 8; b++) memory[{addr[31:3], 3'b000} + b] = image[8*b+:8];
+      error = stored ^ ecc_codeword(image);
+      if (error == 0) tcm_error.delete(addr >> 3);
+      else tcm_error[addr >> 3] = error;
+    endfunction
+
+    // The initialization after a reset or ECC_CTRL.INIT: every row zero with valid check bits.
+    function void init_tcm();
+      for (int unsigned addr = tcm_start; addr < tcm_start + 2 * bank_bytes; addr++) memory.delete(addr);
+      tcm_error.delete();
+      tcm_unknown.delete();
+      cbuf_maybe.delete();
+      cbuf_row.delete();
+      cbuf_word.delete();
+      cbuf_written.delete();
+    endfunction
+
+    // A reset clears the registers and the correction buffer and starts the initialization.
+    function void ecc_reset();
+      ecc_check_en = 1;
+      inject_mask = '0;
+      ecc_status = '0;
+      ecc_ce_count = '0;
+      ecc_ue_addr = '0;
+      init_tcm();
+    endfunction
+
+    function void count_ce(int unsigned words, bit cache);
+      if (words == 0) return;
+      ecc_status[cache ? 2 : 0] = 1'b1;
+      if (ecc_ce_count > 32'hFFFF_FFFF - words) ecc_ce_count = 32'hFFFF_FFFF;
+      else ecc_ce_count = ecc_ce_count + words;
+    endfunction
+
+    function void record_ue(bit [31:0] addr, bit cache, bit scrub);
+      if (!ecc_status[1] && !ecc_status[3]) ecc_ue_addr = {addr[31:3], 1'b0, scrub, cache};
+      ecc_status[cache ? 3 : 1] = 1'b1;
+    endfunction
+
+    function void set_inject(bit [15:0] mask);
+      inject_mask = mask;
+    endfunction
+
+    function bit [15:0] inject_read();
+      return inject_mask;
+    endfunction
+
+    // ECC_STATUS as read, the pass count and busy bit aside
+    function bit [31:0] ecc_status_read();
+      return {27'd0, ecc_status};
+    endfunction
+
+    function void ecc_status_clear(bit [31:0] mask);
+      ecc_status = ecc_status & ~mask[4:0];
+    endfunction
+
+    // Correction buffer
+
+    // An entry leaves. Words whose write-back may or may not have been made become unknown.
+    protected function void cbuf_remove(int n);
+      bit [31:0] addr;
+      if (!cbuf_written[n]) begin
+        for (int w = 0; w < 2; w++) begin
+          addr = {cbuf_row[n], 4'h0} + 8 * w;
+          if (tcm_stored(addr) != cbuf_word[n][w]) tcm_unknown[addr >> 3] = 1;
+        end
+      end
+      cbuf_row.delete(n);
+      cbuf_word.delete(n);
+      cbuf_written.delete(n);
+    endfunction
+
+    // Enters the row of a corrected word, both words corrected where correctable and as read
+    // otherwise, and returns the number of words corrected.
+    function int unsigned cbuf_enter(bit [31:0] addr);
+      ecc_codeword_t words[2];
+      ecc_result_t result;
+      int unsigned corrected;
+      if (cbuf_find(addr) >= 0) return 0;
+      corrected = 0;
+      for (int w = 0; w < 2; w++) begin
+        words[w] = tcm_raw_read({addr[31:4], 4'h0} + 8 * w);
+        result = ecc_decode(words[w]);
+        if (result.status == ECC_CORRECTED) begin
+          words[w] = ecc_codeword(result.data);
+          corrected++;
+        end
+      end
+      if (cbuf_row.size() == 4) cbuf_remove(0);
+      cbuf_row.push_back(addr[31:4]);
+      cbuf_word.push_back(words);
+      cbuf_written.push_back(0);
+      return corrected;
+    endfunction
+
+    // The entry of this row was written back into its macro.
+    function void cbuf_written_back(bit [31:0] addr);
+      int n;
+      n = cbuf_find(addr);
+      if ((n < 0) || cbuf_written[n]) return;
+      for (int w = 0; w < 2; w++) begin
+        tcm_store({addr[31:4], 4'h0} + 8 * w, cbuf_word[n][w], image_word({addr[31:4], 4'h0} + 8 * w));
+        tcm_unknown.delete(({addr[31:4], 4'h0} + 8 * w) >> 3);
+      end
+      cbuf_written[n] = 1;
+    endfunction
+
+    // rows of the entries, oldest first, and their corrected words as a macro row holds them
+    function void cbuf_entries(output bit [31:0] rows[$], output bit pending[$]);
+      rows.delete();
+      pending.delete();
+      foreach (cbuf_row[i]) begin
+        rows.push_back({cbuf_row[i], 4'h0});
+        pending.push_back(!cbuf_written[i]);
+      end
+    endfunction
+
+    function ecc_codeword_t cbuf_entry_word(bit [31:0] addr);
+      int n;
+      n = cbuf_find(addr);
+      return (n >= 0) ? cbuf_word[n][addr[3]] : tcm_raw_read(addr);
+    endfunction
+
+    function void cbuf_clear_row(bit [31:0] addr);
+      int n;
+      n = cbuf_find(addr);
+      if (n >= 0) cbuf_remove(n);
+      cbuf_maybe.delete(addr[31:4]);
+    endfunction
+
+    // A retry dropped in the cycle of its decision may or may not have made its entries.
+    function void cbuf_make_unknown(bit [31:0] rows[$]);
+      foreach (rows[i]) begin
+        if (cbuf_find(rows[i]) >= 0) cbuf_remove(cbuf_find(rows[i]));
+        cbuf_maybe[rows[i][31:4]] = 1;
+      end
+      ce_count_unknown = 1;
+    endfunction
+
+    bit ce_count_unknown;
+
+    function int unsigned bundle_parcels(bit [15:0] header);
+      int unsigned parcels;
+      parcels = 1;
+      for (int slot = 0; slot <= int'(header[1:0]); slot++) parcels += header[2+slot] ? 1 : 2;
+      return parcels;
+    endfunction
+
+    // The decision for a TCM bundle first in X: 1 when it is retried. The rows of its corrected
+    // words are returned, for the correction buffer. An uncorrectable header word delivers the
+    // fault instead, and a corrected word wins over an uncorrectable one elsewhere.
+    function bit tcm_retry(bit [31:0] addr, output bit [31:0] rows[$]);
+      int unsigned parcels;
+      bit retry;
+      bit [31:0] word_addr;
+      rows.delete();
+      if (!ecc_check_en || !in_tcm(addr)) return 0;
+      if ((tcm_error.size() == 0) && (tcm_stuck_mask.size() == 0)) return 0;
+      if (tcm_fetch_status(addr) == ECC_UNCORRECTABLE) return 0;
+      parcels = bundle_parcels(parcel_at(addr));
+      retry = 0;
+      for (bit [31:0] word = addr >> 3; word <= (addr + 2 * parcels - 1) >> 3; word++) begin
+        word_addr = word << 3;
+        if (!in_tcm(word_addr)) continue;
+        if (tcm_fetch_status(word_addr) == ECC_CORRECTED) begin
+          retry = 1;
+          if ((rows.size() == 0) || (rows[rows.size()-1] != {word_addr[31:4], 4'h0})) begin
+            rows.push_back({word_addr[31:4], 4'h0});
+          end
+        end
+      end
+      return retry;
+    endfunction
+
+    // entries for the rows of a retried bundle, counted
+    function void tcm_retry_enter(bit [31:0] rows[$]);
+      int unsigned corrected;
+      corrected = 0;
+      foreach (rows[i]) corrected += cbuf_enter(rows[i]);
+      count_ce(corrected, 0);
+    endfunction
+
+    // Loader
+
+    // One write burst of 8-byte beats. Two full-strobe beats that fill one row are written
+    // together, and every other beat is a row write of its own. Returns the response.
+    function bit [1:0] loader_write_burst(bit [31:0] addr, bit wrap, bit [63:0] data[$], bit [7:0] strb[$]);
+      bit [31:0] beat[$];
+      bit slverr;
+      int n;
+      slverr = 0;
+      for (int i = 0; i < data.size(); i++) begin
+        bit [31:0] span;
+        span = 8 * data.size();
+        if (wrap) beat.push_back((addr & ~(span - 1)) | ((addr + 8 * i) & (span - 1)));
+        else beat.push_back(addr + 8 * i);
+      end
+      n = 0;
+      while (n < data.size()) begin
+        if (!in_tcm(beat[n])) begin
+          slverr = 1;
+          n++;
+          continue;
+        end
+        if ((n + 1 < data.size()) && (strb[n] == 8'hFF) && (strb[n+1] == 8'hFF)
+            && (beat[n+1][31:4] == beat[n][31:4]) && (beat[n+1][3] != beat[n][3]) && in_tcm(beat[n+1])) begin
+          bit [63:0] words[2];
+          bit [7:0] strobes[2];
+          words[beat[n][3]] = data[n];
+          words[beat[n+1][3]] = data[n+1];
+          strobes = '{8'hFF, 8'hFF};
+          if (loader_row_write(beat[n], words, strobes)) slverr = 1;
+          n += 2;
+        end else begin
+          bit [63:0] words[2];
+          bit [7:0] strobes[2];
+          words = '{64'd0, 64'd0};
+          strobes = '{8'h00, 8'h00};
+          words[beat[n][3]] = data[n];
+          strobes[beat[n][3]] = strb[n];
+          if (loader_row_write(beat[n], words, strobes)) slverr = 1;
+          n++;
+        end
+      end
+      return slverr ? 2'b10 : 2'b00;
+    endfunction
+
+    // One row write by the loader. Returns 1 when a word was refused.
+    function bit loader_row_write(bit [31:0] addr, bit [63:0] data[2], bit [7:0] strb[2]);
+      bit refused;
+      bit [31:0] word_addr;
+      ecc_codeword_t stored[2];
+      bit [63:0] image[2];
+      bit unknown[2];
+      ecc_result_t result;
+      int n;
+      refused = 0;
+      n = cbuf_find(addr);
+      for (int w = 0; w < 2; w++) begin
+        word_addr = {addr[31:4], 4'h0} + 8 * w;
+        image[w] = image_word(word_addr);
+        unknown[w] = 0;
+        if (strb[w] == 8'hFF) begin
+          image[w] = data[w];
+          stored[w] = ecc_codeword(data[w]);
+          continue;
+        end
+
+        // The row is read. A word that an entry still has to write back may be read either way.
+        stored[w] = tcm_raw_read(word_addr);
+        unknown[w] = tcm_unknown.exists(word_addr >> 3)
+            || ((n >= 0) && !cbuf_written[n] && (tcm_stored(word_addr) != cbuf_word[n][w]));
+        if (strb[w] == 8'h00) continue;
+        if (unknown[w]) ecc_unknown = 1;
+
+        result = ecc_decode(stored[w]);
+        if (!ecc_check_en) begin
+          result.status = ECC_CLEAN;
+          result.data = stored[w][63:0];
+        end
+        if (result.status == ECC_UNCORRECTABLE) begin
+          refused = 1;
+          record_ue(word_addr, 0, 0);
+          continue;
+        end
+        if (result.status == ECC_CORRECTED) count_ce(1, 0);
+        image[w] = result.data;
+        for (int b = 0; b < 8; b++) begin
+          if (strb[w][b]) image[w][8*b+:8] = data[w][8*b+:8];
+        end
+        stored[w] = ecc_codeword(image[w]);
+        unknown[w] = 0;
+      end
+
+      cbuf_clear_row(addr);
+      if (inject_mask != 0) begin
+        stored[0][71:64] ^= inject_mask[7:0];
+        stored[1][71:64] ^= inject_mask[15:8];
+        inject_mask = '0;
+      end
+      for (int w = 0; w < 2; w++) begin
+        word_addr = {addr[31:4], 4'h0} + 8 * w;
+        tcm_store(word_addr, stored[w], image[w]);
+        if (unknown[w]) tcm_unknown[word_addr >> 3] = 1;
+        else tcm_unknown.delete(word_addr >> 3);
+      end
+      return refused;
+    endfunction
+
+    // One loader read beat: corrected data, or zero and SLVERR for an uncorrectable word.
+    function void loader_read_beat(bit [31:0] addr, output bit [63:0] data, output bit [1:0] resp);
+      ecc_result_t result;
+      if (!in_tcm(addr)) begin
+        data = '0;
+        resp = 2'b10;
+        return;
+      end
+      tcm_observe(addr);
+      result = ecc_decode(tcm_raw_read(addr));
+      if (!ecc_check_en) begin
+        data = tcm_raw_read(addr);
+        resp = 2'b00;
+        return;
+      end
+      case (result.status)
+        ECC_UNCORRECTABLE: begin
+          data = '0;
+          resp = 2'b10;
+        end
+        ECC_CORRECTED: begin
+          count_ce(1, 0);
+          data = result.data;
+          resp = 2'b00;
+        end
+        default: begin
+          data = result.data;
+          resp = 2'b00;
+        end
+      endcase
     endfunction
 
     // Stores the bus image of plaintext code: the byte is encrypted with the keystream of its
@@ -497,19 +1041,37 @@ package gsi_model_pkg;
     // fetch fault of the parcel at addr
     function bit [2:0] parcel_fault(bit [31:0] addr);
       int n;
-      if (in_tcm(addr)) return FAULT_CODE_NONE;
+      if (in_tcm(addr)) begin
+        return (tcm_fetch_status(addr) == ECC_UNCORRECTABLE) ? FAULT_CODE_ECC : FAULT_CODE_NONE;
+      end
       if (!xip_built || !has_xip) return FAULT_CODE_REGION;
       n = region_of(addr);
       if (n < 0) return FAULT_CODE_REGION;
       if (regions[n].encrypted && !key_usable(regions[n].key_slot)) return FAULT_CODE_KEY;
       if (bus_error_beat.exists(addr >> 3) && bus_error_beat[addr >> 3]) return FAULT_CODE_BUS;
+      if (cache_ue_word.exists(addr >> 3)) return FAULT_CODE_ECC;
       return FAULT_CODE_NONE;
+    endfunction
+
+    // A cache word that stays uncorrectable after its refetch (a stuck double error) delivers
+    // fault 6. The test names such words, because the model keeps no cache contents.
+    protected bit cache_ue_word[bit [31:0]];
+
+    function void set_cache_ue(bit [31:0] addr, bit value);
+      if (value) cache_ue_word[addr >> 3] = 1;
+      else cache_ue_word.delete(addr >> 3);
     endfunction
 
     // parcel as the aligner sees it, after decryption
     function bit [15:0] parcel_at(bit [31:0] addr);
       bit [7:0] low;
       bit [7:0] high;
+      ecc_codeword_t word;
+      // with checking off a TCM word is used as read
+      if (!ecc_check_en && in_tcm(addr) && ((tcm_error.size() != 0) || (tcm_stuck_mask.size() != 0))) begin
+        word = tcm_fetch_read(addr);
+        return word[16*addr[2:1]+:16];
+      end
       low = read_byte(addr) ^ keystream_byte(addr);
       high = read_byte(addr + 1) ^ keystream_byte(addr + 1);
       return {high, low};
@@ -717,6 +1279,7 @@ package gsi_model_pkg;
       bit transfer_taken;
       bundle = peek();
       if (bundle.fault != FAULT_CODE_NONE) begin
+        if ((bundle.fault == FAULT_CODE_ECC) && in_tcm(bundle.addr)) record_ue(bundle.addr, 0, 0);
         stream_ended = 1;
         return;
       end
@@ -887,6 +1450,15 @@ package gsi_model_pkg;
     int unsigned replay_loop_backs;
     int unsigned fetch_loop_backs;
 
+    // A bundle retried for a correctable error sits in X for one cycle and is dropped there.
+    protected bit x_retry;
+    protected bit [31:0] x_retry_rows[$];
+    int unsigned retries;
+
+    // No TCM read is made while the initialization runs, so nothing is cut before this cycle.
+    protected longint unsigned tcm_ready_cycle;
+    protected bit init_at_release;
+
     // a cut bundle that is outside the static TCM timing rules
     bit out_of_scope;
     bit trace;
@@ -932,6 +1504,23 @@ package gsi_model_pkg;
       captures_dropped = 0;
       replay_loop_backs = 0;
       fetch_loop_backs = 0;
+      x_retry = 0;
+      x_retry_rows.delete();
+      retries = 0;
+      tcm_ready_cycle = 0;
+    endfunction
+
+    // An initialization that starts in the given cycle, after ECC_CTRL.INIT.
+    function void start_init(longint unsigned first_cycle);
+      tcm_ready_cycle = first_cycle + model.tcm_rows() + 1;
+    endfunction
+
+    // X is emptied by a redirect, a loop restart or a correction. A retry dropped in its
+    // decision cycle may or may not have made its entries.
+    protected function void drop_x();
+      if (x_valid && x_retry) model.cbuf_make_unknown(x_retry_rows);
+      x_valid = 0;
+      x_retry = 0;
     endfunction
 
     // The front end is parked on a wait bundle that was delivered and has resolved, so a wake
@@ -1162,6 +1751,20 @@ package gsi_model_pkg;
       next_serial = next_serial + 1;
       if (!model.in_tcm(fetch_pc)) out_of_scope = 1;
 
+      // A retried bundle changes no state and is cut again two cycles after its X cycle.
+      if (model.tcm_retry(fetch_pc, x_retry_rows)) begin
+        if (trace) $display("timing %0d: 0x%08h retried for a corrected error", cycle, fetch_pc);
+        model.tcm_retry_enter(x_retry_rows);
+        x_retry = 1;
+        retries = retries + 1;
+        ft_next = fall_through;
+        earliest_cut = cycle + 3;
+        x_fall_through = 0;
+        if (model.ecc_unknown) out_of_scope = 1;
+        return;
+      end
+      if (model.ecc_unknown) out_of_scope = 1;
+
       next = bundle.seq_next;
       gap = 1;
       if (model.loops_enabled && (bundle.fault == FAULT_CODE_NONE) && bundle.static_mode) begin
@@ -1242,7 +1845,7 @@ package gsi_model_pkg;
       foreach (latch_parks[i]) begin
         if (x_valid && (latch_parks[i] == x_serial)) wake_latch = 1;
       end
-      x_valid = 0;
+      drop_x();
       x_restart = 0;
       d_restart = 0;
       ft_sample_pending = 0;
@@ -1276,8 +1879,13 @@ package gsi_model_pkg;
 
       if (!in.rst_n) begin
         reset();
+        init_at_release = 1;
         cycle = cycle + 1;
         return;
+      end
+      if (init_at_release) begin
+        start_init(cycle);
+        init_at_release = 0;
       end
 
       presented = expect_valid();
@@ -1301,7 +1909,7 @@ package gsi_model_pkg;
           if (dropped_by_redirect(latch_parks[i], in)) wake_latch = 1;
         end
         latch_parks.delete();
-        x_valid = 0;
+        drop_x();
         d_valid = 0;
         d_logged = 0;
         x_restart = 0;
@@ -1333,6 +1941,12 @@ package gsi_model_pkg;
 
       wake(in.wake);
 
+      // a retried bundle leaves X without moving on
+      if (x_valid && x_retry) begin
+        x_valid = 0;
+        x_retry = 0;
+      end
+
       // X to D
       if (x_valid && !d_valid) begin
         d_bundle = x_bundle;
@@ -1353,7 +1967,10 @@ package gsi_model_pkg;
       end
 
       // cut into X
-      if (!x_valid && fetch_on && !fetch_ended && !parked && (cycle >= earliest_cut)) cut();
+      if (!x_valid && fetch_on && !fetch_ended && !parked && (cycle >= earliest_cut)
+          && (cycle >= tcm_ready_cycle)) begin
+        cut();
+      end
 
       cycle = cycle + 1;
     endfunction

@@ -616,12 +616,12 @@ module tb_model;
     void'(put_bundle(model, 32'h41E, make_header(1, 0, KIND_NONE), 32'h0));
     timing = new(model);
 
-    // reset 3 cycles, redirect in cycle 5, wake in cycle 20, decode stalls in 24 and 25,
-    // every bundle resolved two cycles after it is taken
+    // redirect in cycle 5, wake in cycle 20, decode stalls in 24 and 25, every bundle resolved
+    // two cycles after it is taken (the reset and the TCM initialization are checked below)
     for (int cycle = 0; cycle < 32; cycle++) begin
       check(timing.now() == longint'(cycle), "cycle count");
       inputs = '{default: 0};
-      inputs.rst_n = cycle >= 3;
+      inputs.rst_n = 1;
       inputs.bundle_ready = !(cycle inside {24, 25});
       inputs.exe_redirect = cycle == 5;
       inputs.exe_target = 32'h102;
@@ -934,6 +934,255 @@ module tb_model;
     end
   endtask
 
+  // SECDED code
+
+  task automatic test_ecc_code();
+    bit [7:0] columns[72];
+    bit [7:0] known_check[5];
+    bit [63:0] known_data[5];
+    bit [63:0] data;
+    ecc_codeword_t word;
+    ecc_result_t result;
+    int covered;
+    int distinct;
+    int double_ue;
+    int single_ok;
+
+    // 72 distinct odd columns, each check bit over 26 data bits
+    for (int j = 0; j < 64; j++) columns[j] = ecc_column(j);
+    for (int i = 0; i < 8; i++) columns[64 + i] = 8'h01 << i;
+    distinct = 1;
+    for (int a = 0; a < 72; a++) begin
+      check($countones(columns[a]) % 2 == 1, $sformatf("ECC column %0d (0x%02h) has odd weight", a, columns[a]));
+      for (int b = a + 1; b < 72; b++) if (columns[a] == columns[b]) distinct = 0;
+    end
+    check(distinct == 1, "ECC columns are distinct");
+    check(columns[0] == 8'h07 && columns[1] == 8'h0B && columns[2] == 8'h0D && columns[3] == 8'h0E
+          && columns[4] == 8'h13 && columns[55] == 8'hE0, "ECC columns of weight three in increasing order");
+    check(columns[56] == 8'h1F && columns[57] == 8'h3E && columns[58] == 8'h7C && columns[59] == 8'hF8
+          && columns[60] == 8'hF1 && columns[61] == 8'hE3 && columns[62] == 8'hC7 && columns[63] == 8'h8F,
+          "ECC columns of weight five");
+    for (int i = 0; i < 8; i++) begin
+      covered = 0;
+      for (int j = 0; j < 64; j++) covered += columns[j][i];
+      check(covered == 26, $sformatf("ECC check bit %0d covers %0d data bits", i, covered));
+    end
+
+    // known answers of the specification
+    known_data = '{64'h0000_0000_0000_0001, 64'h8000_0000_0000_0000, 64'hFFFF_FFFF_FFFF_FFFF,
+                   64'h0123_4567_89AB_CDEF, 64'hDEAD_BEEF_CAFE_F00D};
+    known_check = '{8'h07, 8'h8F, 8'h00, 8'h42, 8'hD7};
+    foreach (known_data[i]) begin
+      check(ecc_encode(known_data[i]) == known_check[i],
+            $sformatf("ECC check bits of %016h: %02h, expected %02h", known_data[i], ecc_encode(known_data[i]),
+                      known_check[i]));
+    end
+    check(ecc_encode(64'd0) == 8'h00, "ECC check bits of zero");
+
+    // every single error corrected, every double error uncorrectable, on a few words
+    single_ok = 0;
+    double_ue = 0;
+    for (int n = 0; n < 4; n++) begin
+      data = (n == 0) ? 64'd0 : (n == 1) ? '1 : {$urandom(), $urandom()};
+      word = ecc_codeword(data);
+      result = ecc_decode(word);
+      check(result.status == ECC_CLEAN && result.data == data, "ECC clean word");
+      for (int a = 0; a < 72; a++) begin
+        ecc_codeword_t bad;
+        bad = word;
+        bad[a] = !bad[a];
+        result = ecc_decode(bad);
+        if (result.status == ECC_CORRECTED && result.data == data && result.check == word[71:64]
+            && result.flipped == a) begin
+          single_ok++;
+        end
+        for (int b = a + 1; b < 72; b++) begin
+          bad[b] = !bad[b];
+          if (ecc_decode(bad).status == ECC_UNCORRECTABLE) double_ue++;
+          bad[b] = !bad[b];
+        end
+      end
+    end
+    check(single_ok == 4 * 72, $sformatf("ECC single errors corrected: %0d of %0d", single_ok, 4 * 72));
+    check(double_ue == 4 * 2556, $sformatf("ECC double errors uncorrectable: %0d of %0d", double_ue, 4 * 2556));
+  endtask
+
+  // TCM store: loader write rules, reads, injection, stuck bits and the initialization
+
+  task automatic test_ecc_store();
+    gsi_model model;
+    bit [63:0] data[$];
+    bit [7:0] strb[$];
+    bit [63:0] read_data;
+    bit [1:0] resp;
+    exp_bundle_t bundle;
+
+    model = new();
+
+    // two full beats on one row, then an error in one word kept by a write of the other
+    data = '{64'h1111_2222_3333_4444, 64'h5555_6666_7777_8888};
+    strb = '{8'hFF, 8'hFF};
+    check(model.loader_write_burst(32'h100, 0, data, strb) == 2'b00, "ECC store: full row written");
+    check(model.tcm_fetch_status(32'h100) == ECC_CLEAN && model.tcm_fetch_status(32'h108) == ECC_CLEAN,
+          "ECC store: full row clean");
+    model.tcm_flip(32'h100, 5);
+    check(model.tcm_fetch_status(32'h100) == ECC_CORRECTED, "ECC store: flipped data bit corrects");
+    data = '{64'h9999_AAAA_BBBB_CCCC};
+    strb = '{8'hFF};
+    check(model.loader_write_burst(32'h108, 0, data, strb) == 2'b00, "ECC store: full word written");
+    check(model.tcm_fetch_status(32'h100) == ECC_CORRECTED, "ECC store: the other word keeps its error");
+    check(model.tcm_fetch_status(32'h108) == ECC_CLEAN, "ECC store: written word fresh");
+
+    // partial strobes correct, merge and count
+    data = '{64'h0000_0000_0000_00EE};
+    strb = '{8'h01};
+    check(model.loader_write_burst(32'h100, 0, data, strb) == 2'b00, "ECC store: partial write over a corrected word");
+    check(model.tcm_fetch_status(32'h100) == ECC_CLEAN, "ECC store: merged word fresh");
+    check(model.image_word(32'h100) == 64'h1111_2222_3333_44EE, $sformatf("ECC store: merged word %016h",
+                                                                         model.image_word(32'h100)));
+    check(model.ecc_ce_count == 1 && model.ecc_status == 5'b00001, "ECC store: merge counted");
+
+    // a partial write into an uncorrectable word is refused and recorded
+    data = '{64'h0123_4567_89AB_CDEF, 64'h0};
+    strb = '{8'hFF, 8'hFF};
+    void'(model.loader_write_burst(32'h110, 0, data, strb));
+    model.tcm_flip(32'h110, 0);
+    model.tcm_flip(32'h110, 70);
+    data = '{64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_0000_0000_0077};
+    strb = '{8'hF0, 8'h01};
+    check(model.loader_write_burst(32'h110, 0, data, strb) == 2'b10, "ECC store: refused write answers SLVERR");
+    check(model.image_word(32'h110) == 64'h0123_4567_89AB_CDEF, "ECC store: refused word unchanged");
+    check(model.image_word(32'h118) == 64'h77, "ECC store: the other beat of the burst written");
+    check(model.ecc_status == 5'b00011 && model.ecc_ue_addr == {32'h110 >> 3, 3'b000},
+          $sformatf("ECC store: refusal recorded, status %05b address %08h", model.ecc_status, model.ecc_ue_addr));
+    model.loader_read_beat(32'h110, read_data, resp);
+    check(resp == 2'b10 && read_data == 0, "ECC store: uncorrectable read answers SLVERR with zero data");
+    model.tcm_flip(32'h100, 64);
+    model.loader_read_beat(32'h100, read_data, resp);
+    check(resp == 2'b00 && read_data == 64'h1111_2222_3333_44EE && model.ecc_ce_count == 2,
+          "ECC store: corrected read counted");
+
+    // the one-shot mask goes into the next row, on both words of a combined write
+    model.set_inject(16'h0300);
+    data = '{64'hA, 64'hB};
+    strb = '{8'hFF, 8'hFF};
+    void'(model.loader_write_burst(32'h200, 0, data, strb));
+    check(model.inject_read() == 0, "ECC store: injection used once");
+    check(model.tcm_fetch_status(32'h200) == ECC_CLEAN && model.tcm_fetch_status(32'h208) == ECC_UNCORRECTABLE,
+          "ECC store: injected double error in the high word");
+    model.set_inject(16'h0001);
+    data = '{64'hC, 64'hD};
+    strb = '{8'hFF, 8'h0F};
+    void'(model.loader_write_burst(32'h300, 0, data, strb));
+    check(model.tcm_fetch_status(32'h300) == ECC_CORRECTED && model.tcm_fetch_status(32'h308) == ECC_CLEAN,
+          "ECC store: injection into the first of two row writes only");
+
+    // a stuck bit survives writes
+    model.tcm_stick(32'h400, 70, 1'b1);
+    data = '{64'h0};
+    strb = '{8'hFF};
+    void'(model.loader_write_burst(32'h400, 0, data, strb));
+    check(model.tcm_fetch_status(32'h400) == ECC_CORRECTED, "ECC store: stuck check bit after a write");
+    model.tcm_unstick_all();
+    check(model.tcm_fetch_status(32'h400) == ECC_CLEAN, "ECC store: stuck bit cleared");
+
+    // a word that no bundle uses raises nothing; a used uncorrectable word faults its bundle
+    void'(put_bundle(model, 32'h500, make_header(2, 4'b0000, KIND_NONE), 32'h0, 32'h0));
+    model.tcm_flip(32'h508, 1);
+    model.tcm_flip(32'h508, 2);
+    model.tcm_flip(32'h510, 1);
+    model.tcm_flip(32'h510, 2);
+    model.restart(32'h500);
+    bundle = model.peek();
+    check(bundle.fault == FAULT_CODE_ECC, $sformatf("ECC store: bundle over an uncorrectable word, fault %0d",
+                                                    bundle.fault));
+    model.ecc_status_clear(32'h1F);
+    model.retire(0, 0);
+    check(model.ecc_status == 5'b00010 && model.ecc_ue_addr == 32'h500,
+          $sformatf("ECC store: fault 6 recorded at the bundle, %08h", model.ecc_ue_addr));
+    model.ecc_check_en = 0;
+    model.restart(32'h500);
+    bundle = model.peek();
+    check(bundle.fault == FAULT_CODE_NONE && bundle.slot[1] == 32'h0006_0000,
+          $sformatf("ECC store: with checking off the word is used as read, slot 1 %08h", bundle.slot[1]));
+
+    // the initialization zeroes every row
+    model.init_tcm();
+    model.ecc_check_en = 1;
+    check(model.tcm_fetch_status(32'h508) == ECC_CLEAN && model.image_word(32'h100) == 0,
+          "ECC store: initialized rows clean and zero");
+  endtask
+
+  // Retry timing: a redirect in cycle 10 into a row with a flipped bit presents the bundle in
+  // cycle 17, and again into the same row, now in the correction buffer, four cycles after.
+  task automatic test_ecc_timing();
+    gsi_model model;
+    gsi_timing_model timing;
+    timing_inputs_t inputs;
+    bit [31:0] seen_addr[$];
+    longint unsigned seen_cycle[$];
+    bit [31:0] rows[$];
+    bit pending[$];
+
+    model = new(1, 1, 1, 8192);
+    model.set_static_all(1);
+    for (int i = 0; i < 32; i++) void'(put_bundle(model, 32'h600 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+    model.tcm_flip(32'h608, 12);
+    model.tcm_stick(32'h618, 66, 1'b1);
+    timing = new(model);
+    for (int cycle = 0; cycle < 60; cycle++) begin
+      inputs = '{default: 0};
+      inputs.rst_n = 1;
+      inputs.bundle_ready = 1;
+      inputs.exe_redirect = (cycle == 10) || (cycle == 40);
+      inputs.exe_target = 32'h606;
+      inputs.exe_valid = timing.expect_unresolved() > 2;
+      if (timing.expect_valid() && ((seen_addr.size() == 0) || (seen_cycle[$] != longint'(cycle)))) begin
+        seen_addr.push_back(timing.expect_bundle().addr);
+        seen_cycle.push_back(longint'(cycle));
+      end
+      timing.step(inputs);
+    end
+    // 0x606 uses the flipped word: 17. 0x60C follows in 18 and 0x612 in 19. 0x618 uses the
+    // stuck word, is first in X in 19, cut again in 21 and presented in 23 instead of 20.
+    check(seen_addr.size() > 8 && seen_addr[0] == 32'h606 && seen_cycle[0] == 17,
+          $sformatf("ECC timing: first bundle %08h in cycle %0d, expected 606 in 17", seen_addr[0], seen_cycle[0]));
+    check(seen_addr[1] == 32'h60C && seen_cycle[1] == 18, "ECC timing: sequential bundle after the retry");
+    check(seen_addr[2] == 32'h612 && seen_cycle[2] == 19, "ECC timing: bundle before the stuck word");
+    check(seen_addr[3] == 32'h618 && seen_cycle[3] == 23,
+          $sformatf("ECC timing: stuck check bit retried once, %08h in cycle %0d", seen_addr[3], seen_cycle[3]));
+    check(timing.retries == 2 && model.ecc_ce_count == 2, $sformatf("ECC timing: %0d retries, %0d counted",
+                                                                     timing.retries, model.ecc_ce_count));
+    foreach (seen_addr[i]) begin
+      if (seen_addr[i] == 32'h606 && seen_cycle[i] > 40) begin
+        check(seen_cycle[i] == 44, $sformatf("ECC timing: row with an entry, presented in %0d", seen_cycle[i]));
+      end
+    end
+    model.cbuf_entries(rows, pending);
+    check(rows.size() == 2 && rows[0] == 32'h600 && rows[1] == 32'h610, "ECC timing: two entries");
+    check(!timing.out_of_scope, "ECC timing: in scope");
+
+    // nothing is cut before the initialization ends: R is 256 rows, reset high from cycle 3
+    timing = new(model);
+    seen_addr.delete();
+    seen_cycle.delete();
+    for (int cycle = 0; cycle < 300; cycle++) begin
+      inputs = '{default: 0};
+      inputs.rst_n = cycle >= 3;
+      inputs.bundle_ready = 1;
+      inputs.exe_redirect = cycle == 5;
+      inputs.exe_target = 32'h60C;
+      if (timing.expect_valid()) begin
+        seen_addr.push_back(timing.expect_bundle().addr);
+        seen_cycle.push_back(longint'(cycle));
+      end
+      timing.step(inputs);
+    end
+    check(seen_cycle.size() > 0 && seen_cycle[0] == 3 + 256 + 3,
+          $sformatf("ECC timing: first bundle after the initialization in cycle %0d, expected %0d",
+                    seen_cycle.size() ? seen_cycle[0] : 0, 3 + 256 + 3));
+  endtask
+
   initial begin
     bit strict_walsh;
     strict_walsh = $test$plusargs("strict_walsh");
@@ -948,6 +1197,9 @@ module tb_model;
     test_examples();
     test_timing();
     test_loop_timing();
+    test_ecc_code();
+    test_ecc_store();
+    test_ecc_timing();
     if (failures != 0) begin
       $display("tb_model: %0d of %0d checks failed", failures, checks);
       $display("FAILED");
