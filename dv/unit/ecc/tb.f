@@ -1,0 +1,4 @@
+../../../rtl/gsi_pkg.sv
+../../../rtl/gsi_ecc_pkg.sv
+../../model/gsi_model_pkg.sv
+tb_ecc.sv
