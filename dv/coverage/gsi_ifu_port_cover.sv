@@ -222,6 +222,12 @@ module gsi_ifu_port_cover (
       bins key0_w3 = {12'h08C};
       bins key1_w0 = {12'h090}; bins key1_w1 = {12'h094}; bins key1_w2 = {12'h098};
       bins key1_w3 = {12'h09C};
+      bins ecc_ctrl = {12'h0B0};
+      bins ecc_status = {12'h0B4};
+      bins ecc_ce_count = {12'h0B8};
+      bins ecc_ue_addr = {12'h0BC};
+      bins ecc_inject = {12'h0C0};
+      bins irq_enable = {12'h0C4};
       bins dict = {[12'h400 : 12'h7FC]};
     }
   endgroup

@@ -4,6 +4,7 @@
 ../../rtl/gsi_lpred_pkg.sv
 -F ../model/model.f
 +incdir+../tests
++incdir+../tb
 ../tb/gen_pkg.sv
 ../bfm/apb_master.sv
 ../bfm/axi_loader.sv
@@ -15,4 +16,5 @@ gls_sram.sv
 fakeram_256x128.sv
 fakeram7_256x32.sv
 fakeram7_64x256.sv
+fakeram7_256x32.sv
 tb_gls_reset.sv

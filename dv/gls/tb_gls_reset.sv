@@ -7,7 +7,7 @@ module tb_gls_reset;
   localparam int unsigned RUN_CYCLES = 64;
 
   // control outputs and their idle values in reset
-  localparam int CONTROLS = 13;
+  localparam int CONTROLS = 14;
   localparam string CONTROL_NAMES[CONTROLS] = '{
       "o_bundle_valid",
       "o_s_awready",
@@ -21,7 +21,8 @@ module tb_gls_reset;
       "o_pslverr",
       "o_qaccept_n",
       "o_qdeny",
-      "o_qactive"
+      "o_qactive",
+      "o_irq"
   };
 
   logic                                 clk;
@@ -65,6 +66,7 @@ module tb_gls_reset;
   logic                                 qaccept_n;
   logic                                 qdeny;
   logic                                 qactive;
+  logic                                 irq;
 
   logic        [    CONTROLS-1:0]       controls;
   logic        [    CONTROLS-1:0]       control_idle;
@@ -83,7 +85,8 @@ module tb_gls_reset;
     pslverr,
     qaccept_n,
     qdeny,
-    qactive
+    qactive,
+    irq
   };
   assign control_idle = '0;
 
@@ -170,7 +173,8 @@ module tb_gls_reset;
       .i_qreq_n           (1'b0),
       .o_qaccept_n        (qaccept_n),
       .o_qdeny            (qdeny),
-      .o_qactive          (qactive)
+      .o_qactive          (qactive),
+      .o_irq              (irq)
   );
 
   // data outputs, for the report only

@@ -495,6 +495,10 @@ package gsi_model_pkg;
       tcm_unknown.delete(addr >> 3);
     endfunction
 
+    function bit tcm_is_unknown(bit [31:0] addr);
+      return tcm_unknown.exists(addr >> 3);
+    endfunction
+
     // a word stored as given, image and error pattern both
     protected function void tcm_store(bit [31:0] addr, ecc_codeword_t stored, bit [63:0] image);
       ecc_codeword_t error;

@@ -1,6 +1,7 @@
 -F ../../rtl/gsi_ifu.f
 -F ../model/model.f
 +incdir+../tests
++incdir+.
 gen_pkg.sv
 ../bfm/apb_master.sv
 ../bfm/axi_loader.sv

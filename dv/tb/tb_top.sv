@@ -32,7 +32,17 @@ module tb_top
   localparam logic [11:0] REG_KEY_SIZE = 12'h078;
   localparam logic [11:0] REG_KEY0 = 12'h080;
   localparam logic [11:0] REG_KEY1 = 12'h090;
+  localparam logic [11:0] REG_ECC_CTRL = 12'h0B0;
+  localparam logic [11:0] REG_ECC_STATUS = 12'h0B4;
+  localparam logic [11:0] REG_ECC_CE_COUNT = 12'h0B8;
+  localparam logic [11:0] REG_ECC_UE_ADDR = 12'h0BC;
+  localparam logic [11:0] REG_ECC_INJECT = 12'h0C0;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h0C4;
   localparam logic [11:0] REG_DICT = 12'h400;
+
+  // TCM initialization after reset, one row of every half a cycle
+  localparam int unsigned INIT_ROWS = TCM_BANK_BYTES / 32;
+  localparam int unsigned ECC_STATUS_INIT_BUSY = 8;
 
   // test environment
   gsi_model        model;
@@ -40,6 +50,7 @@ module tb_top
   code_image       prog;
   bit              reset_check_first;
   bit              fill_en = 1'b1;
+  bit              loader_fill;  // bring_up fills the TCM through the loader, not the backdoor
   bit              xip_traffic_expected;
   logic [7:0]      loader_shadow[int unsigned];
   int unsigned     seed;
@@ -146,6 +157,7 @@ module tb_top
   logic                    qaccept_n;
   logic                    qdeny;
   logic                    qactive;
+  logic                    irq;
 
   // The synthesized netlist has no parameters, and the build list it was synthesized from sets
   // this testbench's parameters to match.
@@ -238,7 +250,8 @@ module tb_top
     .i_qreq_n           (qreq_n),
     .o_qaccept_n        (qaccept_n),
     .o_qdeny            (qdeny),
-    .o_qactive          (qactive)
+    .o_qactive          (qactive),
+    .o_irq              (irq)
   );
 
   decode_bfm u_core (
@@ -367,6 +380,7 @@ module tb_top
       if (qaccept_n !== 1'b0 || qdeny !== 1'b0 || qactive !== 1'b0) begin
         tb_fail("Q-Channel outputs not idle in reset");
       end
+      if (irq !== 1'b0) tb_fail("o_irq not low in reset");
     end
   end
 
@@ -377,11 +391,52 @@ module tb_top
     end
   end
 
+  // Cycles since the reset ended. At a clock edge it still holds the number of the cycle that
+  // ends there, counted from 0 for the first cycle with the reset high.
+  longint unsigned release_cycles;
+
+  always @(posedge clk) release_cycles <= rst_n ? release_cycles + 1 : 0;
+
+  // the loader slave takes no address while the TCM is initialized after a reset
+  always @(posedge clk) begin
+    if (rst_n && release_cycles < INIT_ROWS
+        && ((s_awvalid === 1'b1 && s_awready === 1'b1) || (s_arvalid === 1'b1 && s_arready === 1'b1))) begin
+      tb_fail($sformatf("loader address accepted in cycle %0d of the TCM initialization", release_cycles));
+    end
+  end
+
+  // ECC_STATUS.INIT_BUSY must read 1 in cycles 0 to R-1 after the reset and 0 from cycle R. The
+  // poll reads it back to back across that boundary, in cycles R-1 and R+1 or in R-2 and R, by
+  // seed and reset count, so that runs cover both cycles next to the boundary. A read started
+  // just after a clock edge reads the register two cycles later.
+  int unsigned init_polls;
+
+  task automatic wait_init();
+    logic [31:0]     status;
+    bit              slverr;
+    longint unsigned sampled;
+    longint unsigned first;
+    first = INIT_ROWS - 1 - ((seed + init_polls) % 2);
+    init_polls++;
+    while (release_cycles + 2 < first) @(posedge clk);
+    do begin
+      u_apb.read(REG_ECC_STATUS, status, slverr);
+      sampled = release_cycles;
+      if (slverr) tb_fail("ECC_STATUS read after reset got an error response");
+      if (status[ECC_STATUS_INIT_BUSY] !== (sampled < INIT_ROWS)) begin
+        tb_fail($sformatf("ECC_STATUS.INIT_BUSY %b in cycle %0d after reset, the initialization takes %0d cycles",
+                          status[ECC_STATUS_INIT_BUSY], sampled, INIT_ROWS));
+      end
+    end while (status[ECC_STATUS_INIT_BUSY] === 1'b1);
+  endtask
+
   task automatic reset_dut(input int unsigned cycles);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    if (model != null) model.ecc_reset();
+    wait_init();
   endtask
 
   function automatic void new_model();
@@ -405,9 +460,12 @@ module tb_top
     int unsigned beats;
     logic [63:0] data[$];
     logic [7:0]  strb[$];
+    bit   [63:0] model_data[$];
+    bit   [7:0]  model_strb[$];
     logic [63:0] word;
     logic [7:0]  mask;
     logic [1:0]  resp;
+    bit   [1:0]  expected;
     addr = first & ~32'd7;
     while (addr <= last) begin
       beats = ((32'h1000 - (addr & 32'hFFF)) >> 3);
@@ -415,6 +473,8 @@ module tb_top
       if (addr + 8 * beats > last + 1) beats = ((last + 1 - addr) + 7) >> 3;
       data.delete();
       strb.delete();
+      model_data.delete();
+      model_strb.delete();
       for (int n = 0; n < int'(beats); n++) begin
         word = '0;
         mask = '0;
@@ -422,15 +482,19 @@ module tb_top
           if (bytes.exists(addr + 8 * n + b)) begin
             word[8*b +: 8] = bytes[addr + 8 * n + b];
             mask[b] = 1'b1;
-            if (to_model) model.write_byte(addr + 8 * n + b, bytes[addr + 8 * n + b]);
             loader_shadow[addr + 8 * n + b] = bytes[addr + 8 * n + b];
           end
         end
         data.push_back(word);
         strb.push_back(mask);
+        model_data.push_back(word);
+        model_strb.push_back(mask);
       end
+      expected = to_model ? model.loader_write_burst(addr, 1'b0, model_data, model_strb) : 2'b00;
       u_loader.write_burst(addr, 1'b0, data, strb, resp);
-      if (resp != 2'b00) tb_fail($sformatf("loader write at 0x%08h got response %0d", addr, resp));
+      if (resp != 2'b00 || expected != 2'b00) begin
+        tb_fail($sformatf("loader write at 0x%08h got response %0d, the model gives %0d", addr, resp, expected));
+      end
       addr += 8 * beats;
     end
   endtask
@@ -470,6 +534,17 @@ module tb_top
     end
   endtask
 
+  // The same random words as fill_tcm, put into the RAM models directly, which saves 16,384
+  // loader beats a bring-up. The gate-level run and tests that set loader_fill use the loader.
+  task automatic fill_tcm_random();
+`ifdef GSI_NETLIST
+    fill_tcm();
+`else
+    if (loader_fill) fill_tcm();
+    else bd_tcm_fill_random();
+`endif
+  endtask
+
   task automatic write_dictionary(input code_image p);
     for (int i = 0; i < int'(DICT_ENTRIES); i++) begin
       model.write_dict(i, p.dict[i]);
@@ -507,7 +582,7 @@ module tb_top
     new_model();
     u_core.prog = p;
     u_core.fault_target = p.entry;
-    if (fill_en) fill_tcm();
+    if (fill_en) fill_tcm_random();
     load_program(p);
     write_dictionary(p);
     set_static_all(static_all);
@@ -556,6 +631,7 @@ module tb_top
     return $sformatf("%0.4f", real'(bundles) / real'(cycles));
   endfunction
 
+  `include "ram_backdoor.svh"
   `include "xip_tests.svh"
   `include "loop_tests.svh"
   `include "reg_tests.svh"

@@ -67,6 +67,7 @@ task automatic reg_check_reset_values(input logic [31:0] ctrl);
     u_apb.read_expect(REG_KEY0 + 12'(4 * w), 32'd0, 1'b0);
     u_apb.read_expect(REG_KEY1 + 12'(4 * w), 32'd0, 1'b0);
   end
+  check_ecc_reset();
 endtask
 
 // cache and key registers as the build has them, for the regs test
@@ -211,6 +212,31 @@ task automatic test_regs_access();
     u_apb.read_expect(REG_CACHE_LOCK, XIP_EN ? 32'(value) : 32'd0, 1'b0);
   end
   u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
+
+  // ECC registers: INIT written as 0 here, because a 1 would zero the TCM
+  u_apb.write_expect(REG_ECC_CTRL, 32'hFFFF_FFFB, 1'b0);
+  u_apb.read_expect(REG_ECC_CTRL, 32'h0000_0F03, 1'b0);
+  u_apb.write_expect(REG_ECC_CTRL, 32'h0000_0903, 1'b0);
+  u_apb.write_expect(REG_ECC_STATUS, 32'hFFFF_FFFF, 1'b0);
+  u_apb.read_expect(REG_ECC_STATUS, 32'd0, 1'b0, 32'h0000_000F);
+  u_apb.write_expect(REG_ECC_CE_COUNT, 32'hFFFF_FFFF, 1'b0);
+  u_apb.read_expect(REG_ECC_CE_COUNT, 32'd0, 1'b0);
+  u_apb.write_expect(REG_ECC_UE_ADDR, 32'hFFFF_FFFF, 1'b1);
+  u_apb.read_expect(REG_ECC_UE_ADDR, 32'd0, 1'b0);
+  u_apb.write_expect(REG_ECC_INJECT, 32'hFFFF_FFFF, 1'b0);
+  u_apb.read_expect(REG_ECC_INJECT, 32'h0000_FFFF, 1'b0);
+  u_apb.write_expect(REG_ECC_INJECT, 32'd0, 1'b0);
+  u_apb.write_expect(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 1'b0);
+  u_apb.read_expect(REG_IRQ_ENABLE, 32'h0000_001F, 1'b0);
+  if (irq !== 1'b0) tb_fail("o_irq high with no ECC status bit set");
+  u_apb.write_expect(REG_IRQ_ENABLE, 32'd0, 1'b0);
+  foreach (strobes[i]) begin
+    u_apb.write_expect(REG_ECC_CTRL, 32'h0000_0000, 1'b1, strobes[i]);
+    u_apb.write_expect(REG_ECC_INJECT, 32'h0000_00FF, 1'b1, strobes[i]);
+    u_apb.write_expect(REG_IRQ_ENABLE, 32'h0000_001F, 1'b1, strobes[i]);
+  end
+  check_ecc_reset();
+  check_apb("ECC registers");
 
   // invalidates with nothing cached or in flight
   u_apb.write_expect(REG_CACHE_INV, 32'h8000_0001, 1'b0);
@@ -796,7 +822,10 @@ task automatic test_regs_reset();
   u_apb.read_expect(REG_KEY_STATUS, KEYSTREAM_EN ? 32'h1 : 32'h0, 1'b0);
   check_apb("keys after the reset");
 
-  // the TCM and the dictionary keep their contents, so the same program runs again
+  // The dictionary keeps its words, and the TCM is zero after its initialization, so the same
+  // program is loaded again and runs again.
+  model.ecc_reset();
+  load_program(prog);
   u_q.exit(done);
   if (!done) tb_fail("Q-Channel exit not acknowledged");
   u_core.calls.delete();

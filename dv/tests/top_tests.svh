@@ -130,6 +130,7 @@ task automatic test_smoke();
   prog = new();
   prog.build_straight(cfg, TCM_BASE + 32'h100 + 2 * rng_range(0, 7), 40);
   use_core_defaults();
+  loader_fill = 1'b1;
   bring_up(prog);
   run_until_checked(120);
   stop_core();
@@ -787,6 +788,8 @@ task automatic test_reset_mid_traffic();
   bit              done;
   longint unsigned released;
   logic [31:0]     scratch;
+  int              first_present;
+  longint unsigned present_cycles;
 
   // two programs: one with compressed slots before the reset, one without after it, because
   // the dictionary is not defined after reset
@@ -833,12 +836,15 @@ task automatic test_reset_mid_traffic();
   u_q.set_request(1'b0);
   repeat (rng_range(1, 5)) @(posedge clk);
 
-  // release, with an access on every port in the first cycle: the bus masters drive at the
-  // falling edge of that cycle, and the redirect is forced at the same edge
+  // Release, with an access on every port in the first cycle: the bus masters drive at the
+  // falling edge of that cycle, and the redirect is forced at the same edge. The TCM is zeroed
+  // in the first R cycles, so the loader takes its addresses in cycle R, its read returns zero,
+  // and the redirect's first bundle, a zero bundle, is presented in cycle R+3.
   u_core.prog = second_prog;
   prog = second_prog;
   u_core.fault_target = second_prog.entry;
   model.clear_stacks();
+  model.ecc_reset();
   rst_n <= 1'b1;
   scratch = BANK1 + TCM_BANK_BYTES / 2 + 8 * rng_range(0, 64);
   write_data.delete();
@@ -855,20 +861,14 @@ task automatic test_reset_mid_traffic();
       released = u_core.cycle + 1;
       $display("reset_mid_traffic: first cycle after reset %0d", released);
       u_core.force_redirect(second_prog.entry);
-      u_core.watchdog_en = 1'b1;
     end
   join
   check_apb("first cycle after reset");
   if (write_resp != 2'b00) tb_fail("loader write in the first cycle after reset failed");
   if (read_resp != 2'b00) tb_fail("loader read in the first cycle after reset failed");
-  for (int b = 0; b < 8; b++) begin
-    if (read_data[0][8*b +: 8] !== second_prog.image[(second_prog.entry & ~32'h7) + b]) begin
-      if (second_prog.image.exists((second_prog.entry & ~32'h7) + b)) begin
-        tb_fail($sformatf("loader read in the first cycle after reset: byte 0x%08h is 0x%02h, loaded 0x%02h",
-                          (second_prog.entry & ~32'h7) + b, read_data[0][8*b +: 8],
-                          second_prog.image[(second_prog.entry & ~32'h7) + b]));
-      end
-    end
+  if (read_data[0] !== 64'd0) begin
+    tb_fail($sformatf("loader read in the first cycle after reset returned 0x%016h, not the zero of the initialization",
+                      read_data[0]));
   end
   if (!done) tb_fail("Q-Channel exit in the first cycle after reset not acknowledged");
   tb_measure("reset_mid_traffic_qaccept_rise_cycles", $sformatf("%0d", u_q.last_cycles - 1));
@@ -876,7 +876,30 @@ task automatic test_reset_mid_traffic();
     tb_fail($sformatf("o_qaccept_n rose %0d cycles after i_qreq_n, not 3", u_q.last_cycles - 1));
   end
 
-  // the stream after reset
+  // the first bundle after the initialization
+  first_present = -1;
+  while (first_present < 0) begin
+    @(posedge clk);
+    foreach (u_core.present_log[i]) begin
+      if (u_core.present_log[i].cycle >= released) begin
+        first_present = i;
+        break;
+      end
+    end
+    if (u_core.cycle > released + INIT_ROWS + 40) tb_fail("no bundle presented after the initialization");
+  end
+  present_cycles = u_core.present_log[first_present].cycle - released;
+  tb_measure("reset_mid_traffic_first_bundle_cycles", $sformatf("%0d", present_cycles));
+  if (present_cycles != INIT_ROWS + 3) begin
+    tb_fail($sformatf("first bundle after reset presented %0d cycles after the release, expected %0d",
+                      present_cycles, INIT_ROWS + 3));
+  end
+
+  // the second program loaded again, and the stream after reset
+  stop_core();
+  load_program(second_prog);
+  u_core.calls.delete();
+  boot_at(second_prog.entry);
   run_until_checked(u_core.checked + 600);
   stop_core();
   u_loader.read_burst(scratch, 1, 1'b0, read_data, read_resp);
@@ -905,6 +928,19 @@ task automatic check_regs_reset();
     u_apb.read_expect(REG_KEY0 + 12'(4 * w), 32'd0, 1'b0);
     u_apb.read_expect(REG_KEY1 + 12'(4 * w), 32'd0, 1'b0);
   end
+  check_ecc_reset();
+endtask
+
+// ECC registers at their reset values. INIT_BUSY is left out, because a read in the first
+// cycles after a reset still sees the initialization, and so are SCRUB_PASS and PASSES, because
+// the scrubber runs from reset and a short bank can see a pass within the test.
+task automatic check_ecc_reset();
+  u_apb.read_expect(REG_ECC_CTRL, 32'h0000_0903, 1'b0);
+  u_apb.read_expect(REG_ECC_STATUS, 32'd0, 1'b0, 32'h0000_000F);
+  u_apb.read_expect(REG_ECC_CE_COUNT, 32'd0, 1'b0);
+  u_apb.read_expect(REG_ECC_UE_ADDR, 32'd0, 1'b0);
+  u_apb.read_expect(REG_ECC_INJECT, 32'd0, 1'b0);
+  u_apb.read_expect(REG_IRQ_ENABLE, 32'd0, 1'b0);
 endtask
 
 task automatic region_writes(input bit expect_error, input int salt);

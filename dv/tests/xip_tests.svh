@@ -304,7 +304,7 @@ task automatic xip_setup(input code_image p, input int unsigned entry);
   u_xmem.clear_stats();
   u_core.prog = p;
   u_core.fault_target = (entry != 0) ? entry : XIP_PARK;
-  if (fill_en) fill_tcm();
+  if (fill_en) fill_tcm_random();
   xip_tcm_images.push_back(xip_make_park());
   write_dictionary(p);
   xip_write_ctrl();
@@ -1993,8 +1993,11 @@ task automatic test_xip_reset();
     u_apb.read_expect(REG_CACHE_STATUS, 32'd0, 1'b0);
     u_apb.read_expect(REG_STATUS, 32'h0000_0003, 1'b0, 32'h0000_0003);
 
-    // key slots and regions are empty again, the external memory keeps its bytes
+    // Key slots and regions are empty again, the external memory keeps its bytes, and the TCM
+    // is zero after its initialization, so its images are loaded again.
     model.reset_keys();
+    model.ecc_reset();
+    foreach (xip_tcm_images[i]) xip_load_image(xip_tcm_images[i]);
     model.clear_stacks();
     for (int n = 0; n < 4; n++) model.set_region(n, 20'd0, 20'd0, 1'b0, 1'b0, 1'b0, 1'b0, 32'd0);
     foreach (xip_region_used[n]) if (xip_region_used[n]) xip_write_region(n);
