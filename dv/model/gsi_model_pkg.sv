@@ -393,7 +393,7 @@ package gsi_model_pkg;
     // Correction buffer, oldest first. A row is the byte address >> 4, and an entry holds both
     // words as the fetch takes them.
     protected bit [27:0] cbuf_row[$];
-    protected ecc_codeword_t cbuf_word[$][2];
+    protected bit [143:0] cbuf_data[$];  // word 1 in 143:72, word 0 in 71:0
     protected bit cbuf_written[$];
 
     // rows that may or may not have an entry, after a retry dropped in its decision cycle
@@ -454,7 +454,7 @@ package gsi_model_pkg;
     function ecc_codeword_t tcm_fetch_read(bit [31:0] addr);
       int n;
       n = cbuf_find(addr);
-      if (n >= 0) return cbuf_word[n][addr[3]];
+      if (n >= 0) return cbuf_data[n][72*addr[3]+:72];
       tcm_observe(addr);
       return tcm_raw_read(addr);
     endfunction
@@ -515,7 +515,7 @@ package gsi_model_pkg;
       tcm_unknown.delete();
       cbuf_maybe.delete();
       cbuf_row.delete();
-      cbuf_word.delete();
+      cbuf_data.delete();
       cbuf_written.delete();
     endfunction
 
@@ -566,11 +566,11 @@ package gsi_model_pkg;
       if (!cbuf_written[n]) begin
         for (int w = 0; w < 2; w++) begin
           addr = {cbuf_row[n], 4'h0} + 8 * w;
-          if (tcm_stored(addr) != cbuf_word[n][w]) tcm_unknown[addr >> 3] = 1;
+          if (tcm_stored(addr) != cbuf_data[n][72*w+:72]) tcm_unknown[addr >> 3] = 1;
         end
       end
       cbuf_row.delete(n);
-      cbuf_word.delete(n);
+      cbuf_data.delete(n);
       cbuf_written.delete(n);
     endfunction
 
@@ -592,7 +592,7 @@ package gsi_model_pkg;
       end
       if (cbuf_row.size() == 4) cbuf_remove(0);
       cbuf_row.push_back(addr[31:4]);
-      cbuf_word.push_back(words);
+      cbuf_data.push_back({words[1], words[0]});
       cbuf_written.push_back(0);
       return corrected;
     endfunction
@@ -603,7 +603,7 @@ package gsi_model_pkg;
       n = cbuf_find(addr);
       if ((n < 0) || cbuf_written[n]) return;
       for (int w = 0; w < 2; w++) begin
-        tcm_store({addr[31:4], 4'h0} + 8 * w, cbuf_word[n][w], image_word({addr[31:4], 4'h0} + 8 * w));
+        tcm_store({addr[31:4], 4'h0} + 8 * w, cbuf_data[n][72*w+:72], image_word({addr[31:4], 4'h0} + 8 * w));
         tcm_unknown.delete(({addr[31:4], 4'h0} + 8 * w) >> 3);
       end
       cbuf_written[n] = 1;
@@ -622,7 +622,7 @@ package gsi_model_pkg;
     function ecc_codeword_t cbuf_entry_word(bit [31:0] addr);
       int n;
       n = cbuf_find(addr);
-      return (n >= 0) ? cbuf_word[n][addr[3]] : tcm_raw_read(addr);
+      return (n >= 0) ? cbuf_data[n][72*addr[3]+:72] : tcm_raw_read(addr);
     endfunction
 
     function void cbuf_clear_row(bit [31:0] addr);
@@ -753,7 +753,7 @@ package gsi_model_pkg;
         // The row is read. A word that an entry still has to write back may be read either way.
         stored[w] = tcm_raw_read(word_addr);
         unknown[w] = tcm_unknown.exists(word_addr >> 3)
-            || ((n >= 0) && !cbuf_written[n] && (tcm_stored(word_addr) != cbuf_word[n][w]));
+            || ((n >= 0) && !cbuf_written[n] && (tcm_stored(word_addr) != cbuf_data[n][72*w+:72]));
         if (strb[w] == 8'h00) continue;
         if (unknown[w]) ecc_unknown = 1;
 

@@ -8,7 +8,7 @@
 //   bd_tcm_flip(addr, bit_index)             flip a stored bit of a TCM word (model too)
 //   bd_tcm_stick(addr, bit_index, value)     force a bit on every read of a TCM word (model too)
 //   bd_tcm_unstick_all()                     release every stuck TCM bit (model too)
-//   bd_tcm_peek(addr) -> ecc_codeword_t      stored TCM word {check, data}, without stuck bits
+//   bd_tcm_peek(addr) -> bd_word_t           stored TCM word {check, data}, without stuck bits
 //   bd_tcm_peek_row(addr) -> bd_row_t        stored TCM row of the address
 //   bd_tcm_fill_random()                     random data with valid check bits in every TCM row,
 //                                            drawn from rng32 like the loader fill (model too)
@@ -30,6 +30,9 @@
 // only in builds with the external path. In the gate-level run there are no models, and every
 // call fails the test.
 
+// A word as peeked, {check, data}, unknown bits kept
+typedef logic [71:0] bd_word_t;
+
 // a macro row as the RAM wrapper stores it, check bits 7:0 for data bits 63:0
 typedef struct packed {
   logic [15:0]  check;
@@ -47,7 +50,7 @@ function automatic int unsigned bd_row_bit(bit [31:0] addr, int unsigned bit_ind
   return 128 + 8 * addr[3] + (bit_index - 64);
 endfunction
 
-function automatic ecc_codeword_t bd_row_word(bd_row_t row, bit [31:0] addr);
+function automatic bd_word_t bd_row_word(bd_row_t row, bit [31:0] addr);
   return {row.check[8*addr[3]+:8], row.data[64*addr[3]+:64]};
 endfunction
 
@@ -240,7 +243,7 @@ function automatic bd_row_t bd_tcm_peek_row(bit [31:0] addr);
   return value;
 endfunction
 
-function automatic ecc_codeword_t bd_tcm_peek(bit [31:0] addr);
+function automatic bd_word_t bd_tcm_peek(bit [31:0] addr);
   return bd_row_word(bd_tcm_peek_row(addr), addr);
 endfunction
 
@@ -314,7 +317,7 @@ function automatic void bd_tcm_scramble();
 endfunction
 
 function automatic void bd_tcm_check(bit [31:0] first, bit [31:0] last);
-  ecc_codeword_t seen;
+  bd_word_t      seen;
   ecc_codeword_t expected;
   for (bit [31:0] addr = first & ~32'd7; addr <= last; addr += 8) begin
     if (model.tcm_is_unknown(addr)) begin
@@ -343,7 +346,7 @@ endfunction
 
 // Cache
 
-task automatic bd_cache_peek(int way, bit [31:0] addr, output ecc_codeword_t word);
+task automatic bd_cache_peek(int way, bit [31:0] addr, output bd_word_t word);
   bd_cache_access(way, addr, BD_READ);
   word = bd_row_word(bd_cache_value, addr);
 endtask
