@@ -495,6 +495,30 @@ package gsi_model_pkg;
       tcm_unknown.delete(addr >> 3);
     endfunction
 
+    // Words with an error or an unknown content, for a testbench that reads them back.
+    function void tcm_error_words(output bit [31:0] addrs[$]);
+      bit seen[int unsigned];
+      addrs.delete();
+      foreach (tcm_error[word]) seen[word] = 1;
+      foreach (tcm_unknown[word]) seen[word] = 1;
+      foreach (seen[word]) addrs.push_back(word << 3);
+    endfunction
+
+    // A word as the testbench found it in its macro after a write-back that the model cannot
+    // time, by the correction buffer or the scrubber. Only the word as the model has it and the
+    // word corrected are accepted.
+    function bit tcm_found(bit [31:0] addr, ecc_codeword_t stored);
+      ecc_result_t result;
+      result = ecc_decode(tcm_stored(addr));
+      if ((stored != tcm_stored(addr)) && !tcm_unknown.exists(addr >> 3)
+          && !((result.status == ECC_CORRECTED) && (stored == ecc_codeword(result.data)))) begin
+        return 0;
+      end
+      tcm_store(addr, stored, image_word(addr));
+      tcm_unknown.delete(addr >> 3);
+      return 1;
+    endfunction
+
     function bit tcm_is_unknown(bit [31:0] addr);
       return tcm_unknown.exists(addr >> 3);
     endfunction

@@ -19,6 +19,10 @@
 //                                            are skipped and counted in bd_unknown_words)
 //   bd_sync_writebacks()                     tell the model which correction-buffer entries
 //                                            have been written back, from the stored rows
+//   bd_sync_tcm()                            the same, and take every TCM word that the model
+//                                            holds with an error or unknown from its macro,
+//                                            failing unless it is the model's word or that word
+//                                            corrected (write-backs of the scrubber)
 //   bd_cache_flip(way, addr, bit_index)      flip a stored bit of a cache word
 //   bd_cache_stick(way, addr, bit_index, v)  force a bit on every read of a cache word
 //   bd_cache_unstick_all()                   release every stuck cache bit
@@ -340,6 +344,20 @@ function automatic void bd_sync_writebacks();
     if (pending[i] && bd_tcm_peek(rows[i]) === model.cbuf_entry_word(rows[i])
         && bd_tcm_peek(rows[i] + 8) === model.cbuf_entry_word(rows[i] + 8)) begin
       model.cbuf_written_back(rows[i]);
+    end
+  end
+endfunction
+
+function automatic void bd_sync_tcm();
+  bit [31:0] addrs[$];
+  bd_word_t  seen;
+  bd_sync_writebacks();
+  model.tcm_error_words(addrs);
+  foreach (addrs[i]) begin
+    seen = bd_tcm_peek(addrs[i]);
+    if ($isunknown(seen) || !model.tcm_found(addrs[i], seen)) begin
+      tb_fail($sformatf("backdoor: TCM word 0x%08h holds %018h, the model %018h", addrs[i], seen,
+                        model.tcm_stored(addrs[i])));
     end
   end
 endfunction
