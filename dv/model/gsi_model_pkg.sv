@@ -1779,8 +1779,9 @@ package gsi_model_pkg;
       next_serial = next_serial + 1;
       if (!model.in_tcm(fetch_pc)) out_of_scope = 1;
 
-      // A retried bundle changes no state and is cut again two cycles after its X cycle.
-      if (model.tcm_retry(fetch_pc, x_retry_rows)) begin
+      // A retried bundle changes no state and is cut again two cycles after its X cycle. A
+      // replayed bundle comes from the loop buffer, which has no check bits.
+      if (!replayed && model.tcm_retry(fetch_pc, x_retry_rows)) begin
         if (trace) $display("timing %0d: 0x%08h retried for a corrected error", cycle, fetch_pc);
         model.tcm_retry_enter(x_retry_rows);
         x_retry = 1;

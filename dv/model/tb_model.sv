@@ -1117,6 +1117,7 @@ module tb_model;
   // cycle 17, and again into the same row, now in the correction buffer, four cycles after.
   task automatic test_ecc_timing();
     gsi_model model;
+    gsi_model loop_model;
     gsi_timing_model timing;
     timing_inputs_t inputs;
     bit [31:0] seen_addr[$];
@@ -1161,6 +1162,22 @@ module tb_model;
     model.cbuf_entries(rows, pending);
     check(rows.size() == 2 && rows[0] == 32'h600 && rows[1] == 32'h610, "ECC timing: two entries");
     check(!timing.out_of_scope, "ECC timing: in scope");
+
+    // A buffered loop whose body uses a flipped word: the capture takes the retry once, the
+    // replays come from the loop buffer, and the fall-through bundle finds the row's entry.
+    loop_model = new();
+    loop_model.loops_enabled = 1;
+    loop_model.set_static_all(1);
+    void'(put_bundle(loop_model, 32'h1000, make_header(1, 0, KIND_LOOP), loop_slot(3, 6, 1)));
+    for (int i = 0; i < 8; i++) begin
+      void'(put_bundle(loop_model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+    end
+    loop_model.tcm_flip(32'h1010, 3);
+    run_loop_timing(loop_model, 32'h1000, 20, seen_addr, seen_cycle);
+    check_loop_timing("ECC retry in a captured body", seen_addr, seen_cycle,
+                      '{32'h1000, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012},
+                      '{4, 5, 9, 10, 11, 12, 13, 14});
+    check(loop_model.ecc_ce_count == 1, $sformatf("ECC timing: %0d corrected in the loop", loop_model.ecc_ce_count));
 
     // nothing is cut before the initialization ends: R is 256 rows, reset high from cycle 3
     timing = new(model);
