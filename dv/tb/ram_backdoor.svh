@@ -30,6 +30,14 @@
 //   bd_enables(tcm, cache)                   enable counts summed over the TCM macros and the
 //                                            cache data macros; compare two samples
 //
+// In tb_top beside these: scramble_at_reset (set it before bring_up or reset_dut for random TCM
+// contents while in reset), loader_fill (bring_up fills through the loader), ecc_write_ctrl(value)
+// and ecc_write_inject(mask) (register and model together), and release_cycles (cycles since the
+// reset ended). The model's side: model.tcm_fetch_status(addr), model.image_word(addr),
+// model.tcm_stored(addr), model.loader_write_burst(), model.loader_read_beat(), model.ecc_status,
+// model.ecc_ce_count, model.ecc_ue_addr, model.init_tcm(), timing.retries and
+// timing.start_init(cycle).
+//
 // The cache tasks need time zero only, but they are tasks, because the cache instances exist
 // only in builds with the external path. In the gate-level run there are no models, and every
 // call fails the test.

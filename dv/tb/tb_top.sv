@@ -51,6 +51,7 @@ module tb_top
   bit              reset_check_first;
   bit              fill_en = 1'b1;
   bit              loader_fill;  // bring_up fills the TCM through the loader, not the backdoor
+  bit              scramble_at_reset;  // random data and check bits in the TCM during each reset
   bit              xip_traffic_expected;
   logic [7:0]      loader_shadow[int unsigned];
   int unsigned     seed;
@@ -433,6 +434,7 @@ module tb_top
   task automatic reset_dut(input int unsigned cycles);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
+    if (scramble_at_reset) bd_tcm_scramble();
     rst_n <= 1'b1;
     @(posedge clk);
     if (model != null) model.ecc_reset();
@@ -566,6 +568,19 @@ module tb_top
   task automatic set_static_all(input bit value);
     u_apb.write_expect(REG_CTRL, {29'd0, 1'b1, 1'b1, value}, 1'b0);
     model.set_static_all(value);
+  endtask
+
+  // ECC_CTRL and ECC_INJECT written, and the model told. INIT zeroes the model's TCM at once,
+  // so the test waits for INIT_BUSY before it fetches or loads.
+  task automatic ecc_write_ctrl(input logic [31:0] value);
+    u_apb.write_expect(REG_ECC_CTRL, value, 1'b0);
+    model.ecc_check_en = value[0];
+    if (value[2]) model.init_tcm();
+  endtask
+
+  task automatic ecc_write_inject(input logic [15:0] mask);
+    u_apb.write_expect(REG_ECC_INJECT, {16'd0, mask}, 1'b0);
+    model.set_inject(mask);
   endtask
 
   task automatic check_apb(input string where);
