@@ -16,5 +16,4 @@ gls_sram.sv
 fakeram_256x128.sv
 fakeram7_256x32.sv
 fakeram7_64x256.sv
-fakeram7_256x32.sv
 tb_gls_reset.sv
