@@ -238,7 +238,12 @@ Features
      - ``reset_mid_traffic``, ``regs_reset``, ``loop_reset``, ``xip_reset``
      - Reset at a random point with traffic on every port, during replay and
        with fills outstanding, an access on every port in the first cycle after
-       reset, the stream after reset.
+       reset, the stream after reset. The TCM reads zero after its
+       initialization, the loader takes its first address in cycle R, the first
+       bundle after a redirect in the first cycle comes in cycle R+3, and the
+       code is loaded again. The testbench's reset task reads
+       ``ECC_STATUS.INIT_BUSY`` across cycle R, as 1 in cycle R-1 and 0 in R+1,
+       or as 1 in R-2 and 0 in R, by seed.
      - written
    * - Registers, every build
      - ``regs``, ``regs_access``
@@ -281,6 +286,17 @@ Features
      - ``tb_model``
      - The four test vectors of the paper's appendix, all 16 S-box inputs for
        fixed points, differential and Walsh criteria.
+     - written
+   * - ECC model
+     - ``tb_model``
+     - The code built from the specification's rule has 72 distinct columns of odd
+       weight and 26 data bits under every check bit, and gives the
+       specification's known answers. Every single error of a few words is
+       corrected, and every double error is uncorrectable. The TCM store follows
+       the loader's write rules (a fresh word, a copied word, a merge, a refusal,
+       the one-shot injection), and a retry presents its bundle three cycles late
+       once, also in a captured loop body, and nothing is cut before the
+       initialization ends.
      - written
    * - Layout configuration with 8 KiB banks
      - ``smoke``, ``throughput``, ``redirect_latency``, ``static_timing``,
@@ -460,6 +476,16 @@ Unit testbenches
        then handed on with its own parcels and no fault within 24 cycles of
        the refetch.
      - written
+   * - ``unit/ecc/errors``
+     - The package's ``ecc_encode``, ``ecc_syndrome``, ``ecc_classify`` and
+       ``ecc_correct`` against the model on every single and double error of 16
+       words, zero and all ones among them.
+     - written
+   * - ``unit/ecc/random``
+     - The same functions on 100,000 random words with fresh check bits and again
+       with random check bits, which reach every syndrome, and ``ecc_encode_row``
+       on random rows.
+     - written
    * - ``unit/icache/inv_next``
      - A prefetch read queued behind a full line buffer and issued on the bus
        is covered by ``INV_LINE``, and in a second run by ``INV_ALL``. Once
@@ -502,19 +528,22 @@ Two checks run, and either one failing fails the target.
      - ``tb_gls_reset``
      - With every input idle and ``i_qreq_n`` low, reset is held for 8 cycles as in
        the top-level testbench. From the first edge of reset on, every valid and
-       ready output, ``o_pslverr`` and the three Q-Channel outputs are known and at
-       their idle value, and they stay known for 64 cycles after reset.
+       ready output, ``o_pslverr``, the three Q-Channel outputs and ``o_irq`` are
+       known and at their idle value, and they stay known for 64 cycles after reset.
        ``o_loop_stack`` is zero in reset.
    * - smoke
      - ``tb_top``
      - The ``smoke`` test with seed 1 passes against the reference model.
 
-The top-level testbench reaches the design through its ports only, with no
-hierarchical reference, so the netlist needs one change to it. The define
-``GSI_NETLIST`` drops the parameter overrides of the instance, because the netlist has
-no parameters. Its build list (``full``) sets the testbench's parameters instead. Data
-outputs that a low valid qualifies may stay unknown after reset. The reset check counts
-them in its log and does not fail on them.
+The top-level testbench reaches the design through its ports, and through one
+backdoor into the simulation models of the TCM and cache data RAMs
+(``dv/tb/ram_backdoor.svh``), which injects flipped and stuck bits, reads rows back and
+fills the TCM with random code. The define ``GSI_NETLIST`` leaves the backdoor out, and
+every use of it then fails the test, so the bring-up fills the TCM through the loader
+there. The define also drops the parameter overrides of the instance, because the
+netlist has no parameters. Its build list (``full``) sets the testbench's parameters
+instead. Data outputs that a low valid qualifies may stay unknown after reset. The reset
+check counts them in its log and does not fail on them.
 Formal proofs
 =============
 
