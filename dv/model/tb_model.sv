@@ -1106,6 +1106,38 @@ module tb_model;
     check(bundle.fault == FAULT_CODE_NONE && bundle.slot[1] == 32'h0006_0000,
           $sformatf("ECC store: with checking off the word is used as read, slot 1 %08h", bundle.slot[1]));
 
+    // Correction buffer: a fifth row replaces the oldest, whose word is unknown unless its
+    // write-back was seen. A loader write of a row removes its entry.
+    begin
+      bit [31:0] rows[$];
+      bit pending[$];
+      model.init_tcm();
+      model.ecc_check_en = 1;
+      for (int i = 0; i < 5; i++) begin
+        model.tcm_flip(32'h700 + 16 * i, 9);
+        void'(model.cbuf_enter(32'h700 + 16 * i));
+        if (i == 1) model.cbuf_written_back(32'h710);
+      end
+      model.cbuf_entries(rows, pending);
+      check(rows.size() == 4 && rows[0] == 32'h710 && !pending[0] && pending[1],
+            "ECC store: oldest entry replaced, write-back seen on the next");
+      check(model.tcm_is_unknown(32'h700) && !model.tcm_is_unknown(32'h708), "ECC store: replaced entry unknown");
+      check(model.tcm_fetch_status(32'h710) == ECC_CLEAN && model.tcm_stored(32'h710) == ecc_codeword(0),
+            "ECC store: written-back row clean");
+      check(model.tcm_fetch_status(32'h720) == ECC_CLEAN, "ECC store: row with an entry reads clean");
+      data = '{64'h5};
+      strb = '{8'hFF};
+      void'(model.loader_write_burst(32'h728, 0, data, strb));
+      check(!model.cbuf_holds(32'h720) && model.tcm_is_unknown(32'h720),
+            "ECC store: loader write removes the entry, the copied word unknown");
+      model.ecc_unknown = 0;
+      void'(model.tcm_fetch_status(32'h720));
+      check(model.ecc_unknown, "ECC store: reading an unknown word is flagged");
+      check(model.tcm_found(32'h720, ecc_codeword(0)) && !model.tcm_is_unknown(32'h720),
+            "ECC store: a word found corrected is taken");
+      check(!model.tcm_found(32'h730, ecc_codeword(64'h3)), "ECC store: a word found with new data is refused");
+    end
+
     // the initialization zeroes every row
     model.init_tcm();
     model.ecc_check_en = 1;
