@@ -832,6 +832,7 @@ package gsi_model_pkg;
       end
       case (result.status)
         ECC_UNCORRECTABLE: begin
+          record_ue(addr, 0, 0);
           data = '0;
           resp = 2'b10;
         end
@@ -1538,7 +1539,8 @@ package gsi_model_pkg;
       tcm_ready_cycle = 0;
     endfunction
 
-    // An initialization that starts in the given cycle, after ECC_CTRL.INIT.
+    // An initialization whose rows are written from the given cycle on: cycle 0 after a reset,
+    // and after ECC_CTRL.INIT written in cycle t with the loader idle, cycle t+1.
     function void start_init(longint unsigned first_cycle);
       tcm_ready_cycle = first_cycle + model.tcm_rows() + 1;
     endfunction
