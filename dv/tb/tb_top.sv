@@ -656,6 +656,7 @@ module tb_top
   `include "wake_tests.svh"
   `include "key_tests.svh"
   `include "btb_tests.svh"
+  `include "backdoor_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", name) && !$value$plusargs("test=%s", name)) name = "smoke";

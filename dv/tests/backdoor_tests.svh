@@ -1,0 +1,121 @@
+// RAM backdoor: its paths and placement against rows written through the loader and lines
+// installed by fills, and its flips and stuck bits against the loader's corrected reads
+
+// loader read of one word against the model, and the ECC registers after
+task automatic backdoor_read_check(input logic [31:0] addr, input string what);
+  logic [63:0] data[$];
+  logic [1:0]  resp;
+  bit   [63:0] expected;
+  bit   [1:0]  expected_resp;
+  u_loader.read_burst(addr, 1, 1'b0, data, resp);
+  model.loader_read_beat(addr, expected, expected_resp);
+  if (resp !== expected_resp || data[0] !== expected) begin
+    tb_fail($sformatf("backdoor: %s at 0x%08h read 0x%016h response %0d, the model 0x%016h response %0d", what,
+                      addr, data[0], resp, expected, expected_resp));
+  end
+endtask
+
+task automatic test_ram_backdoor();
+  gen_cfg          cfg;
+  code_image       p;
+  logic [31:0]     addr;
+  bd_word_t        word;
+  int unsigned     bit_index;
+  int unsigned     tcm_before;
+  int unsigned     cache_before;
+  int unsigned     tcm_after;
+  int unsigned     cache_after;
+  logic [31:0]     line;
+  int              holders;
+  int              lines;
+
+  // Rows written through the loader hold the model's codewords, in every bank, half and row.
+  cfg = default_cfg();
+  prog = new();
+  prog.build_straight(cfg, TCM_BASE + 32'h300 + 2 * rng_range(0, 7), 60);
+  use_core_defaults();
+  loader_fill = 1'b1;
+  bring_up(prog, 1'b0, 1'b0);
+  ecc_write_ctrl(32'h0000_0901);
+  bd_tcm_check(TCM_BASE, TCM_BASE + TCM_BYTES - 1);
+
+  // the backdoor fill, and a program loaded over it
+  bd_tcm_fill_random();
+  load_program(prog);
+  bd_tcm_check(TCM_BASE, TCM_BASE + TCM_BYTES - 1);
+
+  // Flipped and stuck bits in bank 1, away from the program, read back through the loader:
+  // one error corrects, two are refused.
+  for (int n = 0; n < 12; n++) begin
+    addr = BANK1 + 8 * rng_range(0, TCM_BANK_BYTES / 8 - 1);
+    bit_index = rng_range(0, 71);
+    word = bd_tcm_peek(addr);
+    if (n % 3 == 1) bd_tcm_stick(addr, bit_index, !word[bit_index]);
+    else bd_tcm_flip(addr, bit_index);
+    if (n % 3 == 2) bd_tcm_flip(addr, (bit_index + 1 + rng_range(0, 69)) % 72);
+    backdoor_read_check(addr, (n % 3 == 0) ? "flipped bit" : (n % 3 == 1) ? "stuck bit" : "two flipped bits");
+  end
+  bd_tcm_check(TCM_BASE, TCM_BASE + TCM_BYTES - 1);
+  u_apb.read_expect(REG_ECC_CE_COUNT, model.ecc_ce_count, 1'b0);
+  u_apb.read_expect(REG_ECC_STATUS, model.ecc_status_read(), 1'b0, 32'h0000_001F);
+  u_apb.read_expect(REG_ECC_UE_ADDR, model.ecc_ue_addr, 1'b0);
+  tb_measure("ram_backdoor_corrected", $sformatf("%0d", model.ecc_ce_count));
+  bd_tcm_unstick_all();
+  check_apb("backdoor errors");
+
+  // fetch enables the TCM macros
+  bd_enables(tcm_before, cache_before);
+  boot_at(prog.entry);
+  run_until_checked(40);
+  stop_core();
+  bd_enables(tcm_after, cache_after);
+  tb_measure("ram_backdoor_tcm_enables", $sformatf("%0d", tcm_after - tcm_before));
+  if (tcm_after == tcm_before) tb_fail("backdoor: no TCM macro enable counted while fetching");
+  if (!XIP_EN) return;
+
+  // Lines installed by fills hold the plaintext with valid check bits in one of the two ways.
+  cfg = default_cfg();
+  p = new();
+  p.build_straight(cfg, XIP_BASE + 32'h100 + 2 * rng_range(0, 15), 60);
+  prog = p;
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b0, rng32());
+  xip_set_key(0, xip_random_key());
+  xip_ext_images = {p};
+  xip_prefetch = 1'b0;
+  use_core_defaults();
+  u_core.watchdog_limit = 1000;
+  xip_setup(p, p.entry);
+  xip_run(50);
+  stop_core();
+  lines = 0;
+  for (line = p.base & ~32'h1F; line + 32 <= u_core.deliver_log[u_core.deliver_log.size() - 1].addr; line += 32) begin
+    holders = 0;
+    for (int way = 0; way < 2; way++) begin
+      bit same;
+      same = 1'b1;
+      for (int unsigned w = 0; w < 4; w++) begin
+        bd_cache_peek(way, line + 8 * w, word);
+        if ($isunknown(word) || ecc_decode(word).status != ECC_CLEAN) same = 1'b0;
+        for (int b = 0; b < 8; b++) begin
+          if (p.image.exists(line + 8 * w + b) && word[8*b+:8] !== p.image[line + 8 * w + b]) same = 1'b0;
+        end
+      end
+      if (same) holders++;
+    end
+    if (holders == 0) tb_fail($sformatf("backdoor: line 0x%08h is in neither way with valid check bits", line));
+    lines++;
+  end
+  tb_measure("ram_backdoor_cache_lines", $sformatf("%0d", lines));
+  if (lines == 0) tb_fail("backdoor: no cache line checked");
+  bd_enables(tcm_after, cache_after);
+  if (cache_after == cache_before) tb_fail("backdoor: no cache macro enable counted while fetching");
+endtask
+
+task automatic run_backdoor_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    "ram_backdoor": fork test_ram_backdoor(); join
+    default: found = 1'b0;
+  endcase
+endtask
