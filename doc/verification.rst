@@ -42,10 +42,12 @@ with ``taskset``.
   a top-level test on its first two seeds of each build. On the data of a run of every
   seed, the later seeds took 31% of the coverage run's test time, and the figures over
   all builds and the cover points hit were the same without them.
-- The simulator's tests and coverage on Verilator take most of the two-core time.
-  Filling the TCM through the testbench's backdoor instead of the loader in the bring-up
-  of most tests, and a single seed per test and build in coverage, are the next ways to
-  cut it. Neither was tried.
+- The simulator's tests and coverage on Verilator take most of the two-core time. The
+  bring-up of every top-level test but ``smoke`` now fills the TCM with its random code
+  through the testbench's backdoor into the RAM models instead of 16,384 loader beats,
+  with the same random words, and the gate-level run still uses the loader. The two-core
+  time has not been measured since. A single seed per test and build in coverage is the
+  next way to cut it, and was not tried.
 
 Seed sweep of the random tests
 ------------------------------
