@@ -760,9 +760,11 @@ package gsi_model_pkg;
       ecc_codeword_t stored[2];
       bit [63:0] image[2];
       bit unknown[2];
+      bit kept[2];
       ecc_result_t result;
       int n;
       refused = 0;
+      kept = '{0, 0};
       n = cbuf_find(addr);
       for (int w = 0; w < 2; w++) begin
         word_addr = {addr[31:4], 4'h0} + 8 * w;
@@ -788,6 +790,7 @@ package gsi_model_pkg;
         end
         if (result.status == ECC_UNCORRECTABLE) begin
           refused = 1;
+          kept[w] = 1;
           record_ue(word_addr, 0, 0);
           continue;
         end
@@ -801,9 +804,10 @@ package gsi_model_pkg;
       end
 
       cbuf_clear_row(addr);
+      // a refused word is left exactly as it was, so the mask does not reach it
       if (inject_mask != 0) begin
-        stored[0][71:64] ^= inject_mask[7:0];
-        stored[1][71:64] ^= inject_mask[15:8];
+        if (!kept[0]) stored[0][71:64] ^= inject_mask[7:0];
+        if (!kept[1]) stored[1][71:64] ^= inject_mask[15:8];
         inject_mask = '0;
       end
       for (int w = 0; w < 2; w++) begin
