@@ -700,12 +700,13 @@ package gsi_model_pkg;
       return retry;
     endfunction
 
-    // entries for the rows of a retried bundle, counted
+    // Entries for the rows of a retried bundle, made in its first X cycle. The correctable
+    // words of those rows are counted, used or not, at most three a retry.
     function void tcm_retry_enter(bit [31:0] rows[$]);
       int unsigned corrected;
       corrected = 0;
       foreach (rows[i]) corrected += cbuf_enter(rows[i]);
-      count_ce(corrected, 0);
+      count_ce((corrected > 3) ? 3 : corrected, 0);
     endfunction
 
     // Loader
@@ -1488,6 +1489,11 @@ package gsi_model_pkg;
     protected bit [31:0] x_retry_rows[$];
     int unsigned retries;
 
+    // A retried fall-through bundle of a replay is cut again two cycles after the last
+    // replayed bundle is accepted.
+    protected bit ft_retry_wait;
+    protected int unsigned ft_retry_serial;
+
     // No TCM read is made while the initialization runs, so nothing is cut before this cycle.
     protected longint unsigned tcm_ready_cycle;
     protected bit init_at_release;
@@ -1540,6 +1546,7 @@ package gsi_model_pkg;
       x_retry = 0;
       x_retry_rows.delete();
       retries = 0;
+      ft_retry_wait = 0;
       tcm_ready_cycle = 0;
     endfunction
 
@@ -1549,12 +1556,14 @@ package gsi_model_pkg;
       tcm_ready_cycle = first_cycle + model.tcm_rows() + 1;
     endfunction
 
-    // X is emptied by a redirect, a loop restart or a correction. A retry dropped in its
-    // decision cycle may or may not have made its entries.
-    protected function void drop_x();
-      if (x_valid && x_retry) model.cbuf_make_unknown(x_retry_rows);
+    // X is emptied by a redirect or a loop restart. A retry decided in the cycle of a redirect
+    // is dropped with its bundle and makes no entry. For a loop restart in that cycle the
+    // specification does not say, so the entries are left unknown.
+    protected function void drop_x(bit redirect);
+      if (x_valid && x_retry && !redirect) model.cbuf_make_unknown(x_retry_rows);
       x_valid = 0;
       x_retry = 0;
+      ft_retry_wait = 0;
     endfunction
 
     // The front end is parked on a wait bundle that was delivered and has resolved, so a wake
@@ -1789,11 +1798,15 @@ package gsi_model_pkg;
       // replayed bundle comes from the loop buffer, which has no check bits.
       if (!replayed && model.tcm_retry(fetch_pc, x_retry_rows)) begin
         if (trace) $display("timing %0d: 0x%08h retried for a corrected error", cycle, fetch_pc);
-        model.tcm_retry_enter(x_retry_rows);
         x_retry = 1;
         retries = retries + 1;
         ft_next = fall_through;
         earliest_cut = cycle + 3;
+        if (fall_through) begin
+          ft_retry_wait = 1;
+          ft_retry_serial = x_serial - 1;
+          earliest_cut = '1;
+        end
         x_fall_through = 0;
         if (model.ecc_unknown) out_of_scope = 1;
         return;
@@ -1880,7 +1893,7 @@ package gsi_model_pkg;
       foreach (latch_parks[i]) begin
         if (x_valid && (latch_parks[i] == x_serial)) wake_latch = 1;
       end
-      drop_x();
+      drop_x(0);
       x_restart = 0;
       d_restart = 0;
       ft_sample_pending = 0;
@@ -1944,7 +1957,7 @@ package gsi_model_pkg;
           if (dropped_by_redirect(latch_parks[i], in)) wake_latch = 1;
         end
         latch_parks.delete();
-        drop_x();
+        drop_x(1);
         d_valid = 0;
         d_logged = 0;
         x_restart = 0;
@@ -1971,13 +1984,19 @@ package gsi_model_pkg;
         inflight.push_back(d_serial);
         d_valid = 0;
         d_logged = 0;
+        if (ft_retry_wait && (d_serial == ft_retry_serial)) begin
+          earliest_cut = cycle + 2;
+          ft_retry_wait = 0;
+        end
         if (d_restart) loop_restart();
       end
 
       wake(in.wake);
 
-      // a retried bundle leaves X without moving on
+      // a retried bundle makes its entries and leaves X without moving on
       if (x_valid && x_retry) begin
+        model.tcm_retry_enter(x_retry_rows);
+        if (model.ecc_unknown) out_of_scope = 1;
         x_valid = 0;
         x_retry = 0;
       end

@@ -1211,6 +1211,48 @@ module tb_model;
                       '{4, 5, 9, 10, 11, 12, 13, 14});
     check(loop_model.ecc_ce_count == 1, $sformatf("ECC timing: %0d corrected in the loop", loop_model.ecc_ce_count));
 
+    // A retried fall-through bundle of a replay is cut two cycles after the last replayed
+    // bundle is accepted (13), and presented in 17 instead of 14.
+    loop_model = new();
+    loop_model.loops_enabled = 1;
+    loop_model.set_static_all(1);
+    void'(put_bundle(loop_model, 32'h1000, make_header(1, 0, KIND_LOOP), loop_slot(3, 9, 1)));
+    for (int i = 0; i < 8; i++) begin
+      void'(put_bundle(loop_model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+    end
+    loop_model.tcm_flip(32'h1018, 70);
+    run_loop_timing(loop_model, 32'h1000, 24, seen_addr, seen_cycle);
+    check_loop_timing("ECC retry of a fall-through bundle", seen_addr, seen_cycle,
+                      '{32'h1000, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C,
+                        32'h1012, 32'h1018, 32'h101E},
+                      '{4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 17, 18});
+
+    // A redirect in the retried bundle's X cycle drops the decision: no entry, no count, and
+    // the bundle retries again after the redirect.
+    model = new(1, 1, 1, 8192);
+    model.set_static_all(1);
+    for (int i = 0; i < 32; i++) void'(put_bundle(model, 32'h600 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+    model.tcm_flip(32'h608, 12);
+    timing = new(model);
+    seen_addr.delete();
+    seen_cycle.delete();
+    for (int cycle = 0; cycle < 40; cycle++) begin
+      inputs = '{default: 0};
+      inputs.rst_n = 1;
+      inputs.bundle_ready = 1;
+      inputs.exe_redirect = (cycle == 10) || (cycle == 13);
+      inputs.exe_target = 32'h606;
+      inputs.exe_valid = timing.expect_unresolved() > 2;
+      if (timing.expect_valid()) begin
+        seen_addr.push_back(timing.expect_bundle().addr);
+        seen_cycle.push_back(longint'(cycle));
+      end
+      timing.step(inputs);
+    end
+    check(seen_addr.size() > 0 && seen_cycle[0] == 20 && timing.retries == 2 && model.ecc_ce_count == 1,
+          $sformatf("ECC timing: retry dropped by a redirect in its X cycle, first bundle in %0d, %0d retries, %0d counted",
+                    seen_cycle.size() ? seen_cycle[0] : 0, timing.retries, model.ecc_ce_count));
+
     // nothing is cut before the initialization ends: R is 256 rows, reset high from cycle 3
     timing = new(model);
     seen_addr.delete();
