@@ -23,6 +23,8 @@
 //                                            holds with an error or unknown from its macro,
 //                                            failing unless it is the model's word or that word
 //                                            corrected (write-backs of the scrubber)
+//   bd_sync_each_cycle                       set it to run bd_sync_tcm at every falling edge,
+//                                            for timing checks with errors in many rows
 //   bd_cache_flip(way, addr, bit_index)      flip a stored bit of a cache word
 //   bd_cache_stick(way, addr, bit_index, v)  force a bit on every read of a cache word
 //   bd_cache_unstick_all()                   release every stuck cache bit
@@ -369,6 +371,12 @@ function automatic void bd_sync_tcm();
     end
   end
 endfunction
+
+// The model cannot tell when a correction-buffer entry wins a free cycle for its write-back,
+// so a timing check with errors in more rows than the buffer holds reads the rows back.
+bit bd_sync_each_cycle;
+
+always @(negedge clk) if (bd_sync_each_cycle) bd_sync_tcm();
 
 // Cache
 

@@ -1,5 +1,4 @@
-// RAM backdoor: its paths and placement against rows written through the loader and lines
-// installed by fills, and its flips and stuck bits against the loader's corrected reads
+// RAM backdoor checks, and random errors in static TCM code against the timing model
 
 // loader read of one word against the model, and the ECC registers after
 task automatic backdoor_read_check(input logic [31:0] addr, input string what);
@@ -112,10 +111,64 @@ task automatic test_ram_backdoor();
   if (cache_after == cache_before) tb_fail("backdoor: no cache macro enable counted while fetching");
 endtask
 
+// Static TCM code with flipped, double and stuck bits in random words, against the timing
+// model cycle by cycle: every retry, entry and replacement, and fault 6, with backpressure on
+// odd seeds. The scrubber is off, so the corrected count is the model's.
+task automatic test_ecc_static_random();
+  gen_cfg      cfg;
+  logic [31:0] addr;
+  int unsigned stuck;
+  int unsigned doubles;
+  cfg = default_cfg();
+  cfg.main_bundles = 160;
+  cfg.pct_wait = 2;
+  cfg.pct_indirect = 2;
+  prog = new();
+  prog.build(cfg, TCM_BASE + 32'h800 + 2 * rng_range(0, 7));
+  use_core_defaults();
+  u_core.ready_percent = seed[0] ? 70 : 100;
+  u_core.resolve_max = seed[0] ? 6 : 2;
+  u_core.wake_max = 6;
+  u_core.fault_resume_next = 1'b1;
+  bring_up(prog, 1'b1, 1'b0);
+  ecc_write_ctrl(32'h0000_0901);
+  check_apb("scrubber off");
+
+  stuck = 0;
+  doubles = 0;
+  for (int i = 0; i < 40; i++) begin
+    addr = (prog.base + 8 * rng_range(0, (prog.limit - prog.base) / 8)) & ~32'h7;
+    if (i % 3 == 1) begin
+      bd_tcm_stick(addr, rng_range(0, 71), rng_chance(50));
+      stuck++;
+    end else begin
+      bd_tcm_flip(addr, rng_range(0, 71));
+    end
+    if (i % 10 == 7) begin
+      bd_tcm_flip(addr, rng_range(0, 71));
+      doubles++;
+    end
+  end
+
+  bd_sync_each_cycle = 1'b1;
+  u_core.timing_check = 1'b1;
+  boot_at(prog.entry);
+  run_until_checked(3000);
+  stop_core();
+  bd_sync_each_cycle = 1'b0;
+  tb_measure("ecc_static_random_retries", $sformatf("%0d", timing.retries));
+  tb_measure("ecc_static_random_corrected", $sformatf("%0d", model.ecc_ce_count));
+  tb_measure("ecc_static_random_faults", $sformatf("%0d", u_core.faults));
+  if (timing.retries == 0) tb_fail("no retry in the run");
+  if (!model.ce_count_unknown) u_apb.read_expect(REG_ECC_CE_COUNT, model.ecc_ce_count, 1'b0);
+  check_apb("corrected count");
+endtask
+
 task automatic run_backdoor_test(input string test, output bit found);
   found = 1'b1;
   case (test)
     "ram_backdoor": fork test_ram_backdoor(); join
+    "ecc_static_random": fork test_ecc_static_random(); join
     default: found = 1'b0;
   endcase
 endtask
