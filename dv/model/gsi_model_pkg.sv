@@ -1101,9 +1101,11 @@ package gsi_model_pkg;
       bit [7:0] low;
       bit [7:0] high;
       ecc_codeword_t word;
-      // with checking off a TCM word is used as read
-      if (!ecc_check_en && in_tcm(addr) && ((tcm_error.size() != 0) || (tcm_stuck_mask.size() != 0))) begin
+      // A TCM word with an error is used as read with checking off, and as decoded otherwise,
+      // which for three or more flipped bits can be a wrong correction.
+      if (in_tcm(addr) && ((tcm_error.size() != 0) || (tcm_stuck_mask.size() != 0))) begin
         word = tcm_fetch_read(addr);
+        if (ecc_check_en) word[63:0] = ecc_decode(word).data;
         return word[16*addr[2:1]+:16];
       end
       low = read_byte(addr) ^ keystream_byte(addr);

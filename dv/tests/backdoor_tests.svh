@@ -119,6 +119,8 @@ task automatic test_ecc_static_random();
   logic [31:0] addr;
   int unsigned stuck;
   int unsigned doubles;
+  int unsigned bit_index;
+  bit          used[logic [31:0]];
   cfg = default_cfg();
   cfg.main_bundles = 160;
   cfg.pct_wait = 2;
@@ -134,18 +136,22 @@ task automatic test_ecc_static_random();
   ecc_write_ctrl(32'h0000_0901);
   check_apb("scrubber off");
 
+  // one error, or two, in each of 40 different words
   stuck = 0;
   doubles = 0;
+  used.delete();
   for (int i = 0; i < 40; i++) begin
-    addr = (prog.base + 8 * rng_range(0, (prog.limit - prog.base) / 8)) & ~32'h7;
+    do addr = (prog.base + 8 * rng_range(0, (prog.limit - prog.base) / 8)) & ~32'h7; while (used.exists(addr));
+    used[addr] = 1'b1;
+    bit_index = rng_range(0, 71);
     if (i % 3 == 1) begin
-      bd_tcm_stick(addr, rng_range(0, 71), rng_chance(50));
+      bd_tcm_stick(addr, bit_index, !bd_tcm_peek(addr)[bit_index]);
       stuck++;
     end else begin
-      bd_tcm_flip(addr, rng_range(0, 71));
+      bd_tcm_flip(addr, bit_index);
     end
     if (i % 10 == 7) begin
-      bd_tcm_flip(addr, rng_range(0, 71));
+      bd_tcm_flip(addr, (bit_index + 1 + rng_range(0, 69)) % 72);
       doubles++;
     end
   end
