@@ -66,7 +66,6 @@ module tb_gls_reset;
   logic                                 qaccept_n;
   logic                                 qdeny;
   logic                                 qactive;
-  logic                                 irq;
 
   logic        [    CONTROLS-1:0]       controls;
   logic        [    CONTROLS-1:0]       control_idle;
@@ -173,8 +172,7 @@ module tb_gls_reset;
       .i_qreq_n           (1'b0),
       .o_qaccept_n        (qaccept_n),
       .o_qdeny            (qdeny),
-      .o_qactive          (qactive),
-      .o_irq              (irq)
+      .o_qactive          (qactive)
   );
 
   // data outputs, for the report only

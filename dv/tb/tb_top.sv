@@ -158,7 +158,6 @@ module tb_top
   logic                    qaccept_n;
   logic                    qdeny;
   logic                    qactive;
-  logic                    irq;
 
   // The synthesized netlist has no parameters, and the build list it was synthesized from sets
   // this testbench's parameters to match.
@@ -251,8 +250,7 @@ module tb_top
     .i_qreq_n           (qreq_n),
     .o_qaccept_n        (qaccept_n),
     .o_qdeny            (qdeny),
-    .o_qactive          (qactive),
-    .o_irq              (irq)
+    .o_qactive          (qactive)
   );
 
   decode_bfm u_core (
