@@ -406,8 +406,9 @@ module tb_top
 
   // ECC_STATUS.INIT_BUSY must read 1 in cycles 0 to R-1 after the reset and 0 from cycle R. The
   // poll reads it back to back across that boundary, in cycles R-1 and R+1 or in R-2 and R, by
-  // seed and reset count, so that runs cover both cycles next to the boundary. A read started
-  // just after a clock edge reads the register two cycles later.
+  // seed and reset count, so that runs cover both cycles next to the boundary. A read returns
+  // the value of its setup phase, which for a read started just after a clock edge is the next
+  // cycle.
   int unsigned init_polls;
 
   task automatic wait_init();
@@ -417,10 +418,10 @@ module tb_top
     longint unsigned first;
     first = INIT_ROWS - 1 - ((seed + init_polls) % 2);
     init_polls++;
-    while (release_cycles + 2 < first) @(posedge clk);
+    while (release_cycles + 1 < first) @(posedge clk);
     do begin
       u_apb.read(REG_ECC_STATUS, status, slverr);
-      sampled = release_cycles;
+      sampled = release_cycles - 1;
       if (slverr) tb_fail("ECC_STATUS read after reset got an error response");
       if (status[ECC_STATUS_INIT_BUSY] !== (sampled < INIT_ROWS)) begin
         tb_fail($sformatf("ECC_STATUS.INIT_BUSY %b in cycle %0d after reset, the initialization takes %0d cycles",
