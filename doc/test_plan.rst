@@ -298,6 +298,22 @@ Features
        once, also in a captured loop body, and nothing is cut before the
        initialization ends.
      - written
+   * - RAM backdoor
+     - ``ram_backdoor``
+     - Every TCM word written through the loader, and again after the backdoor
+       fill, holds the model's data and check bits at the place the backdoor
+       computes. Flipped, double and stuck bits read back through the loader as
+       the model corrects or refuses them, with the corrected count. Fetch counts
+       TCM macro enables, and lines installed by fills are found in one way with
+       the plaintext and valid check bits.
+     - written
+   * - Random errors in static TCM code
+     - ``ecc_static_random``
+     - Flipped, double and stuck bits in 40 words of a static program, with and
+       without backpressure. Every bundle and its cycle match the timing model
+       through every retry, entry and replacement, and fault 6, and
+       ``ECC_CE_COUNT`` matches the model at the end. The scrubber is off.
+     - written
    * - Layout configuration with 8 KiB banks
      - ``smoke``, ``throughput``, ``redirect_latency``, ``static_timing``,
        ``random_dynamic``, ``regs``
