@@ -345,7 +345,6 @@ module tb_regs_decomp;
   function automatic void model_read(input int build, input logic [APB_ADDR_W-1:0] addr,
                                      output logic [31:0] data, output bit error,
                                      output bit defined);
-    /* verilator no_inline_task */
     int n;
     kind_e kind;
     data    = '0;
@@ -401,7 +400,6 @@ module tb_regs_decomp;
   // because a removed unit has no state that could refuse a write.
   function automatic bit model_write_error(input int build, input logic [APB_ADDR_W-1:0] addr,
                                            input logic [31:0] data, input logic [3:0] strb);
-    /* verilator no_inline_task */
     bit removed;
     bit size_locked;
     removed = is_removed(build, addr);
@@ -426,7 +424,6 @@ module tb_regs_decomp;
   function automatic strobes_t model_strobes(input int build, input bit write,
                                              input logic [APB_ADDR_W-1:0] addr,
                                              input logic [31:0] data, input logic [3:0] strb);
-    /* verilator no_inline_task */
     strobes_t s;
     kind_e kind;
     s = '{default: '0};
@@ -459,7 +456,6 @@ module tb_regs_decomp;
   // applies an accepted write to the model, build by build
   function automatic void model_apply(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
                                       input logic [3:0] strb);
-    /* verilator no_inline_task */
     int n;
     for (int b = 0; b < BUILDS; b++) begin
       kind_e kind;
@@ -520,7 +516,6 @@ module tb_regs_decomp;
 
   // The TCM takes the mask before a write in the same cycle replaces it.
   function automatic void model_inject_taken(ecc_stim_t stim);
-    /* verilator no_inline_task */
     if (stim.inject_taken) m_inject = '0;
   endfunction
 
@@ -528,7 +523,6 @@ module tb_regs_decomp;
   // taken in the order: delivered ECC fault, fetch, loader write, loader read, scrub, and only
   // while both UE bits are clear after the write.
   function automatic void model_ecc_events(ecc_stim_t stim);
-    /* verilator no_inline_task */
     ecc_event_t ordered[5];
     bit         record;
     logic [4:0] set;
@@ -563,7 +557,6 @@ module tb_regs_decomp;
   endfunction
 
   function automatic void model_capture();
-    /* verilator no_inline_task */
     m_fault_valid = 1'b1;
     m_fault_pc    = fault_pc;
     m_fault_code  = fault_code;
