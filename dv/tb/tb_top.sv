@@ -40,6 +40,10 @@ module tb_top
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h0C4;
   localparam logic [11:0] REG_DICT = 12'h400;
 
+  // ECC control values: after reset, and the scrubber at its shortest interval
+  localparam logic [31:0] ECC_CTRL_RESET = 32'h0000_0903;
+  localparam logic [31:0] ECC_CTRL_FAST = 32'h0000_0003;
+
   // TCM initialization after reset, one row of every half a cycle
   localparam int unsigned INIT_ROWS = TCM_BANK_BYTES / 32;
   localparam int unsigned ECC_STATUS_INIT_BUSY = 8;
@@ -53,6 +57,7 @@ module tb_top
   bit              loader_fill;  // bring_up fills the TCM through the loader, not the backdoor
   bit              scramble_at_reset;  // random data and check bits in the TCM during each reset
   bit              xip_traffic_expected;
+  bit              scrub_fast;
   logic [7:0]      loader_shadow[int unsigned];
   int unsigned     seed;
   string           name;
@@ -600,6 +605,7 @@ module tb_top
     load_program(p);
     write_dictionary(p);
     set_static_all(static_all);
+    if (scrub_fast) u_apb.write_expect(REG_ECC_CTRL, ECC_CTRL_FAST, 1'b0);
     check_apb("configuration");
     u_q.exit(done);
     if (!done) tb_fail("Q-Channel exit not acknowledged");
@@ -656,6 +662,7 @@ module tb_top
   `include "key_tests.svh"
   `include "btb_tests.svh"
   `include "backdoor_tests.svh"
+  `include "scrub_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", name) && !$value$plusargs("test=%s", name)) name = "smoke";

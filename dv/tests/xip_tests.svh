@@ -308,6 +308,7 @@ task automatic xip_setup(input code_image p, input int unsigned entry);
   xip_tcm_images.push_back(xip_make_park());
   write_dictionary(p);
   xip_write_ctrl();
+  if (scrub_fast) u_apb.write_expect(REG_ECC_CTRL, ECC_CTRL_FAST, 1'b0);
   foreach (xip_region_used[n]) if (xip_region_used[n]) xip_write_region(n);
   xip_write_keys();
   foreach (xip_tcm_images[i]) xip_load_image(xip_tcm_images[i]);
