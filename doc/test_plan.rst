@@ -1281,3 +1281,124 @@ every APB response, every ``KEY_STATUS`` value and every decrypted beat from it.
        ``tcmonly`` builds the same full-strobe writes get no error and every
        key register reads zero.
      - written
+
+ECC initialization, loader, registers and scrubber
+==================================================
+
+These top-level tests reach the TCM and cache macros through the testbench's backdoor into the
+RAM models. They plant errors by flipping stored bits and read rows back to check what the design
+wrote. The reference model gives the loader's responses, read data and stored words, and the
+tests check the register fields, cycle numbers and scrubbed rows against the specification's
+rules directly. The scrubber's row order and pass length are not specified, so a planted error
+is known to be scrubbed once two passes have completed after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 40 12
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - Partial-strobe loader writes from the first cycle after reset (DR-15)
+     - ``ecc_init_partial``
+     - Random data and check bits in every TCM row during reset. A partial-strobe burst
+       presented in the release cycle, taken in cycle R and answered OKAY. INIT_BUSY read as
+       set exactly in cycles 0 to R-1, every other row zero afterwards. The program then
+       written only with partial strobes (each beat twice, with a random strobe set and its
+       complement), read back and run. Builds full, TCM-only and 8 KiB banks.
+     - written
+   * - Loader merges, refusals, reads and ECC_INJECT
+     - ``ecc_loader``
+     - Merges over a single data-bit or check-bit error in either word, counted once each.
+       A full-strobe beat copies the other word with its error. A partial strobe over an
+       uncorrectable word answers SLVERR, leaves that word as it was and writes the other
+       one, and ECC_UE_ADDR keeps the first error until TCM_UE is cleared. A four-beat read
+       of a clean, a corrected data bit, a corrected check bit and an uncorrectable word with
+       a response a beat. One-shot masks for a single error in each word and for a double
+       error. Every TCM word and the registers against the model at the end.
+     - written
+   * - ECC registers, o_irq and initialization
+     - ``ecc_regs``
+     - Reset values, reserved bits, partial strobes, a misaligned address and a write to the
+       read-only ECC_UE_ADDR. W1C with zeros and ones, the CE count cleared by any full write.
+       o_irq for each enable bit alone and all together, and after each clear. CHECK off: raw
+       read data, a merge of the raw word, no count, no record, and no scrub correction. A
+       redirect in the release cycle presents its first bundle in cycle R+3. INIT written in
+       cycle t: INIT_BUSY from t+1 to t+R, a waiting loader address taken in t+1+R, a second
+       INIT write ignored, a redirect's bundle in t+4+R, and every row zero.
+     - written
+   * - Reset in mid-scrub and mid-init
+     - ``ecc_reset``
+     - A reset while the scrubber runs at its shortest interval with an error planted, and a
+       reset in the middle of the initialization after random contents. In the first cycle
+       after each: an APB read that sees INIT_BUSY, a loader write and read taken in cycle R,
+       and a redirect. Every row zero after the initialization and after one more pass.
+     - written
+   * - The scrubber finds errors in every array
+     - ``scrub_find``
+     - A data-bit, a check-bit and an uncorrectable error in both halves of both TCM banks and,
+       in the full build, in both halves of both cache ways. After two passes the corrected
+       rows are clean, the TCM rows with uncorrectable errors are unchanged, the cache lines
+       with them miss on their next fetch and the corrected lines hit. ECC_CE_COUNT counts
+       every corrected word, ECC_UE_ADDR names one of the planted words with its scrub bit,
+       and o_irq follows each enable bit.
+     - written
+   * - Write-back dropped on a meeting write
+     - ``scrub_drop``
+     - The pass length and the loader's write latency are measured first. Then a planted error
+       and a full-strobe loader beat to the other word of its row that reaches the macro from
+       eight cycles before the scrubber's write-back to two after it. The loader's word must
+       survive, the planted word must decode to its data, and at least one write-back must be
+       dropped and one kept. Fill writes are not swept.
+     - written
+   * - Counts and status
+     - ``scrub_counts``
+     - Two passes at intervals 0 and 1, the second at least half as long again. PASSES and
+       SCRUB_PASS, W1C with a zero and a one, no pass with SCRUB clear. Eight words corrected
+       in six rows give a count of eight, then zero after a write and after a clean pass.
+     - written
+   * - A pass while fetch is busy
+     - ``scrub_busy``
+     - Two passes completed while a ring across the bank boundary runs at one bundle a cycle,
+       with the throughput measured and the planted error corrected.
+     - written
+   * - Targets with the scrubber at its shortest interval
+     - ``scrub_targets``
+     - The ``throughput``, ``redirect_latency``, ``wake``, ``btb_bubble`` and
+       ``loop_zero_overhead`` runs with ECC_CTRL at interval 0 from the bring-up on.
+     - written
+   * - Scrubber held during replay (DR-16)
+     - ``scrub_replay``
+     - A 64-bundle buffered loop that replays for about two pass lengths. The enable counts of
+       the TCM and cache macros do not move in any replay cycle but the first and the last,
+       PASSES does not move during the replay, the loop takes N x M cycles, and two passes
+       complete after it and correct a planted error.
+     - written
+
+The cover points below are bound to the ports of ``gsi_ifu`` by
+``dv/coverage/gsi_scrub_port_cover.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Hit when
+   * - ``c_init_aw_waits``, ``c_init_ar_waits``
+     - A loader address waits during the initialization after a reset.
+   * - ``c_init_reset_mid_init``
+     - A reset comes before the initialization after the last reset ends.
+   * - ``c_init_demand``, ``c_init_demand_again``, ``c_init_demand_aw_waits``
+     - INIT is written, written again while the initialization runs, and a loader address
+       waits for it.
+   * - ``c_loader_read_slverr_after_okay``, ``c_loader_write_slverr``
+     - A read beat answers SLVERR after an OKAY beat of its burst, and a write burst answers
+       SLVERR.
+   * - ``c_inject_write``
+     - ECC_INJECT is written with a nonzero mask.
+   * - ``c_irq_rise``, ``c_irq_fall``
+     - o_irq rises and falls outside reset.
+   * - ``c_scrub_fast_replay``, ``c_scrub_reset_mid_scrub``
+     - The loop buffer replays, or a reset comes after the initialization, while the scrubber
+       runs at its shortest interval.

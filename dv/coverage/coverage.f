@@ -7,4 +7,5 @@ gsi_loop_cover.sv
 gsi_icache_cover.sv
 gsi_keystream_cover.sv
 gsi_regs_cover.sv
+gsi_scrub_port_cover.sv
 gsi_cover_bind.sv

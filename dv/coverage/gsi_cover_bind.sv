@@ -30,6 +30,31 @@ bind gsi_ifu gsi_ifu_port_cover u_port_cover (
     .i_replay       (u_loop.u_replay.rep_r)
 );
 
+bind gsi_ifu gsi_scrub_port_cover #(
+    .ROWS(TCM_BANK_BYTES / 32)
+) u_scrub_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_s_awvalid(i_s_awvalid),
+    .i_s_awready(o_s_awready),
+    .i_s_arvalid(i_s_arvalid),
+    .i_s_arready(o_s_arready),
+    .i_s_rvalid (o_s_rvalid),
+    .i_s_rready (i_s_rready),
+    .i_s_rresp  (o_s_rresp),
+    .i_s_rlast  (o_s_rlast),
+    .i_s_bvalid (o_s_bvalid),
+    .i_s_bresp  (o_s_bresp),
+    .i_psel     (i_psel),
+    .i_penable  (i_penable),
+    .i_pwrite   (i_pwrite),
+    .i_paddr    (i_paddr),
+    .i_pwdata   (i_pwdata),
+    .i_pready   (o_pready),
+    .i_irq      (o_irq),
+    .i_replay   (u_loop.u_replay.rep_r)
+);
+
 bind gsi_aligner gsi_aligner_cover u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),

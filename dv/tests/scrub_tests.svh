@@ -42,8 +42,11 @@ longint          scrub_busy_reads[$];
 longint          scrub_idle_reads[$];
 
 // loader addresses taken, by cycle after the release
-longint          scrub_first_aw;
-longint          scrub_first_ar;
+longint          scrub_first_aw = -1;
+longint          scrub_first_ar = -1;
+
+// access phase of the first ECC_CTRL write with INIT set
+longint          scrub_init_write = -1;
 
 always @(posedge clk) begin
   scrub_cycle++;
@@ -51,6 +54,10 @@ always @(posedge clk) begin
       && scrub_status_log_en) begin
     if (prdata[ECC_INIT_BUSY]) scrub_busy_reads.push_back(scrub_cycle - scrub_release);
     else scrub_idle_reads.push_back(scrub_cycle - scrub_release);
+  end
+  if (rst_n === 1'b1 && psel && penable && pready === 1'b1 && pwrite && paddr == REG_ECC_CTRL && pwdata[2]
+      && scrub_init_write < 0) begin
+    scrub_init_write = scrub_cycle - scrub_release;
   end
   if (rst_n === 1'b1 && s_awvalid && s_awready === 1'b1 && scrub_first_aw < 0) scrub_first_aw = scrub_cycle - scrub_release;
   if (rst_n === 1'b1 && s_arvalid && s_arready === 1'b1 && scrub_first_ar < 0) scrub_first_ar = scrub_cycle - scrub_release;
@@ -187,6 +194,8 @@ task automatic scrub_loader_read(input logic [31:0] addr, input int beats, outpu
   if (u_loader.read_resps.size() != beats) tb_fail($sformatf("loader read at 0x%08h: %0d beats", addr, u_loader.read_resps.size()));
   for (int n = 0; n < beats; n++) begin
     model.loader_read_beat(addr + 8 * n, expected, expected_resp);
+    // an uncorrectable read beat is recorded with its word's address
+    if (expected_resp == 2'b10) model.record_ue(addr + 8 * n, 1'b0, 1'b0);
     if (u_loader.read_resps[n] !== expected_resp || data[n] !== expected) begin
       tb_fail($sformatf("loader read beat at 0x%08h: 0x%016h RRESP %0d, the model gives 0x%016h RRESP %0d", addr + 8 * n,
                         data[n], u_loader.read_resps[n], expected, expected_resp));
@@ -309,8 +318,8 @@ task automatic test_ecc_init_partial();
   join
   if (resp != 2'b00) tb_fail($sformatf("partial-strobe burst from the release cycle: response %0d", resp));
   tb_measure("ecc_init_partial_first_address_cycle", $sformatf("%0d", scrub_first_aw));
-  if (scrub_first_aw < SCRUB_INIT_ROWS) begin
-    tb_fail($sformatf("loader address taken in cycle %0d after the release, before the %0d rows are initialized",
+  if (scrub_first_aw != SCRUB_INIT_ROWS) begin
+    tb_fail($sformatf("loader address presented from the release cycle taken in cycle %0d, expected %0d",
                       scrub_first_aw, SCRUB_INIT_ROWS));
   end
   for (int n = 0; n < 4; n++) begin
@@ -402,7 +411,6 @@ task automatic test_ecc_loader();
   logic [63:0] fresh;
   logic [7:0]  mask;
   logic [15:0] inject;
-  logic [31:0] reg_data;
   int unsigned addr;
   int unsigned count;
   int          w;
@@ -521,9 +529,8 @@ task automatic test_ecc_loader();
   if (u_loader.read_resps[3] !== 2'b10) tb_fail($sformatf("loader read of an uncorrectable word: RRESP %0d", u_loader.read_resps[3]));
   if (read_data[3] !== 64'd0) tb_fail($sformatf("loader read of an uncorrectable word: data 0x%016h, expected zero", read_data[3]));
   scrub_expect_count("loader read", 2);
-  scrub_read(REG_ECC_STATUS, reg_data);
-  if (!reg_data[ECC_TCM_CE]) tb_fail("loader read corrections left ECC_STATUS.TCM_CE clear");
-  tb_measure("ecc_loader_read_ue_status", $sformatf("%b", reg_data[4:0]));
+  scrub_expect_status("loader read", 5'b00011);
+  u_apb.read_expect(REG_ECC_UE_ADDR, addr + 24, 1'b0);
   scrub_expect_word("word after a corrected read", addr + 8, saved[0]);
   scrub_expect_word("word after an uncorrectable read", addr + 24, bad);
 
@@ -598,8 +605,10 @@ task automatic test_ecc_regs();
   int unsigned     scratch;
   int unsigned     passes;
   longint unsigned took;
-  longint unsigned first_busy;
-  longint unsigned last_busy;
+  longint          core_offset;
+  longint          init_end;
+  longint          presented;
+  longint          expected;
   int              first;
   bit              done;
   bit              skip[int unsigned];
@@ -637,7 +646,10 @@ task automatic test_ecc_regs();
   scrub_status_log_en = 1'b0;
   scrub_check_init_window("ecc_regs_reset_init");
   if (resp != 2'b00) tb_fail($sformatf("loader write from the release cycle: response %0d", resp));
-  if (scrub_first_aw < SCRUB_INIT_ROWS) tb_fail($sformatf("loader address taken in cycle %0d, before the initialization ends", scrub_first_aw));
+  if (scrub_first_aw != SCRUB_INIT_ROWS) begin
+    tb_fail($sformatf("loader address presented from the release cycle taken in cycle %0d, expected %0d", scrub_first_aw,
+                      SCRUB_INIT_ROWS));
+  end
   tb_measure("ecc_regs_first_address_cycle", $sformatf("%0d", scrub_first_aw));
   repeat (20) @(posedge clk);
   first = present_after(u_core.last_redirect - 1);
@@ -767,31 +779,32 @@ task automatic test_ecc_regs();
   scrub_expect_count("scrub with checking off", 0);
   scrub_set_ctrl(ECC_CTRL_RESET);
 
-  // Initialization on demand: the loader and TCM fetch wait, a second INIT write is ignored,
-  // and the rows are zero after it.
+  // Initialization on demand, written in cycle t with the loader idle: INIT_BUSY from t+1 to
+  // t+R, a loader write and a redirect that wait for cycle t+1+R, a second INIT write that
+  // is ignored, and every row zero after it.
   scrub_clear_status();
   boot_at(prog.entry);
   run_until_checked(100);
   stop_core();
   repeat (30) @(posedge clk);
+  @(negedge clk);
+  core_offset = longint'(u_core.cycle) - scrub_cycle;
   scrub_status_log_en = 1'b1;
   scrub_busy_reads.delete();
   scrub_idle_reads.delete();
-  scrub_release = scrub_cycle;
-  init_write = u_core.cycle;
+  scrub_release = 0;
+  scrub_init_write = -1;
   scrub_set_ctrl(ECC_CTRL_RESET | 32'h4);
-  u_apb.read_expect(REG_ECC_CTRL, ECC_CTRL_RESET, 1'b0);
   model.init_tcm();
+  u_apb.read_expect(REG_ECC_CTRL, ECC_CTRL_RESET, 1'b0);
   beat = '{{rng32(), rng32()}};
   strb = '{8'hFF};
   scratch = scrub_tcm_addr(1, 1, 5, 1);
   u_core.active = 1'b1;
   u_core.watchdog_en = 1'b0;
+  scrub_first_aw = -1;
   fork
-    begin
-      scrub_first_aw = -1;
-      u_loader.write_burst(scratch, 1'b0, beat, strb, resp);
-    end
+    u_loader.write_burst(scratch, 1'b0, beat, strb, resp);
     begin
       scrub_set_ctrl(ECC_CTRL_RESET | 32'h4);
       u_core.redirect(TCM_BASE + 32'h80);
@@ -799,21 +812,35 @@ task automatic test_ecc_regs();
   join
   scrub_wait_init("ecc_regs on demand");
   scrub_status_log_en = 1'b0;
+  init_end = scrub_init_write + 1 + SCRUB_INIT_ROWS;
+  tb_measure("ecc_regs_demand_init_write_cycle", $sformatf("%0d", scrub_init_write));
+  foreach (scrub_busy_reads[i]) begin
+    if (scrub_busy_reads[i] <= scrub_init_write || scrub_busy_reads[i] >= init_end) begin
+      tb_fail($sformatf("INIT_BUSY read as set %0d cycles after the INIT write", scrub_busy_reads[i] - scrub_init_write));
+    end
+  end
+  foreach (scrub_idle_reads[i]) begin
+    if (scrub_idle_reads[i] > scrub_init_write && scrub_idle_reads[i] < init_end) begin
+      tb_fail($sformatf("INIT_BUSY read as clear %0d cycles after the INIT write", scrub_idle_reads[i] - scrub_init_write));
+    end
+  end
   if (scrub_busy_reads.size() == 0) tb_fail("INIT_BUSY never read as set after an INIT write");
-  first_busy = scrub_busy_reads[0];
-  last_busy = scrub_busy_reads[scrub_busy_reads.size() - 1];
-  tb_measure("ecc_regs_demand_busy_reads", $sformatf("%0d..%0d", first_busy, last_busy));
-  if (last_busy - first_busy >= SCRUB_INIT_ROWS) tb_fail($sformatf("INIT_BUSY read as set over %0d cycles, more than %0d rows",
-                                                                   last_busy - first_busy + 1, SCRUB_INIT_ROWS));
-  if (scrub_first_aw >= 0 && scrub_first_aw <= last_busy) tb_fail($sformatf("loader address taken in cycle %0d while INIT_BUSY read as set in cycle %0d",
-                                                                          scrub_first_aw, last_busy));
+  if (resp != 2'b00) tb_fail($sformatf("loader write during the initialization: response %0d", resp));
+  tb_measure("ecc_regs_demand_address_cycle", $sformatf("%0d", scrub_first_aw - scrub_init_write));
+  if (scrub_first_aw != init_end) begin
+    tb_fail($sformatf("loader address taken %0d cycles after the INIT write, expected %0d", scrub_first_aw - scrub_init_write,
+                      1 + SCRUB_INIT_ROWS));
+  end
   repeat (20) @(posedge clk);
   first = present_after(u_core.last_redirect - 1);
   if (first < 0) tb_fail("nothing presented after a redirect during the initialization");
-  tb_measure("ecc_regs_demand_first_bundle_after_init_write", $sformatf("%0d", u_core.present_log[first].cycle - init_write));
-  if (u_core.present_log[first].cycle < init_write + SCRUB_INIT_ROWS) begin
-    tb_fail($sformatf("bundle presented %0d cycles after the INIT write, while the %0d rows are initialized",
-                      u_core.present_log[first].cycle - init_write, SCRUB_INIT_ROWS));
+  presented = longint'(u_core.present_log[first].cycle) - core_offset;
+  expected = init_end + 3;
+  if (longint'(u_core.last_redirect) - core_offset + 4 > expected) expected = longint'(u_core.last_redirect) - core_offset + 4;
+  tb_measure("ecc_regs_demand_first_bundle_cycle", $sformatf("%0d", presented - scrub_init_write));
+  if (presented != expected) begin
+    tb_fail($sformatf("redirect during the initialization: first bundle %0d cycles after the INIT write, expected %0d",
+                      presented - scrub_init_write, expected - scrub_init_write));
   end
   stop_core();
   for (int b = 0; b < 8; b++) model.write_byte(scratch + b, beat[0][8*b +: 8]);
@@ -893,9 +920,9 @@ task automatic test_ecc_reset();
     if (resp != 2'b00) tb_fail($sformatf("%s: loader write in the first cycle: response %0d", label, resp));
     if (read_resp != 2'b00) tb_fail($sformatf("%s: loader read in the first cycle: response %0d", label, read_resp));
     if (read_data[0] !== 64'd0 || read_data[1] !== 64'd0) tb_fail($sformatf("%s: loader read in the first cycle not zero", label));
-    if (scrub_first_aw < SCRUB_INIT_ROWS || scrub_first_ar < SCRUB_INIT_ROWS) begin
-      tb_fail($sformatf("%s: loader addresses taken in cycles %0d and %0d, before the initialization ends", label,
-                        scrub_first_aw, scrub_first_ar));
+    if (scrub_first_aw != SCRUB_INIT_ROWS || scrub_first_ar != SCRUB_INIT_ROWS) begin
+      tb_fail($sformatf("%s: loader addresses presented from the first cycle taken in cycles %0d and %0d, expected %0d",
+                        label, scrub_first_aw, scrub_first_ar, SCRUB_INIT_ROWS));
     end
     repeat (20) @(posedge clk);
     first = present_after(u_core.last_redirect - 1);
@@ -1447,8 +1474,11 @@ task automatic scrub_drop_trial(input int unsigned row_addr, input int w, input 
   if (result.status == ECC_UNCORRECTABLE || result.data !== clean[63:0]) begin
     tb_fail($sformatf("scrubbed word 0x%08h holds 0x%018h, clean 0x%018h", row_addr + 8 * w, word, clean));
   end
-  if (written_back != 0) scrub_expect_word("word after a scrub write-back", row_addr + 8 * w, clean);
-  else if (word !== planted) tb_fail($sformatf("word 0x%08h changed without a write-back seen", row_addr + 8 * w));
+  // A write-back between the loader's read and write of the row is undone by that write.
+  if (word !== clean && word !== planted) begin
+    tb_fail($sformatf("word 0x%08h holds 0x%018h, neither clean 0x%018h nor as planted", row_addr + 8 * w, word, clean));
+  end
+  if (written_back == 0 && word !== planted) tb_fail($sformatf("word 0x%08h changed without a write-back seen", row_addr + 8 * w));
 endtask
 
 task automatic test_scrub_drop();
@@ -1515,17 +1545,18 @@ task automatic test_scrub_drop();
     @(negedge clk);
     scrub_drop_trial(row_addr, w, writeback + offset, latency, landed, written_back);
     if (landed == 0) tb_fail($sformatf("loader beat %0d cycles from the write-back not seen in the macro", offset));
-    $display("scrub_drop: loader write %0d cycles from the expected write-back (%0d), write-back %s", offset,
-             longint'(landed) - longint'(writeback), written_back ? $sformatf("in cycle %0d", longint'(written_back) - longint'(writeback)) : "dropped");
-    if (written_back != 0) begin
-      kept++;
-      writeback = written_back;
-    end else begin
-      drops++;
+    $display("scrub_drop: loader write %0d cycles from the expected write-back, write-back %s",
+             longint'(landed) - longint'(writeback),
+             written_back ? $sformatf("%0d cycles from it", longint'(written_back) - longint'(writeback)) : "dropped");
+    if (written_back != 0) kept++;
+    else drops++;
+    if (written_back != 0) writeback = written_back;
+
+    // an error left in the row is corrected a pass later, which sets the next schedule
+    if (ecc_decode(bd_tcm_peek(row_addr + 8 * w)).status != ECC_CLEAN) begin
       scrub_watch_word(row_addr + 8 * w, 2 * period, writeback);
       if (writeback == 0) tb_fail("the scrubber never corrected the row after a dropped write-back");
-      scrub_expect_word("row a pass after a dropped write-back", row_addr + 8 * w,
-                        ecc_codeword(bd_tcm_peek(row_addr + 8 * w)[63:0]));
+      if (ecc_decode(bd_tcm_peek(row_addr + 8 * w)).status != ECC_CLEAN) tb_fail("row not clean a pass after a dropped write-back");
     end
   end
   tb_measure("scrub_drop_dropped_write_backs", $sformatf("%0d", drops));
