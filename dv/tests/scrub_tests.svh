@@ -159,6 +159,9 @@ task automatic scrub_wait_passes(input string label, input int unsigned count, i
   if (16'(now - start) < count) begin
     tb_fail($sformatf("%s: %0d scrub passes in %0d cycles, expected %0d", label, 16'(now - start), took, count));
   end
+
+  // the last row's write-back may follow the count
+  repeat (20) @(posedge clk);
 endtask
 
 // longest expected pass with nothing else using the macros
@@ -168,6 +171,7 @@ endfunction
 
 task automatic scrub_set_ctrl(input logic [31:0] value);
   u_apb.write_expect(REG_ECC_CTRL, value, 1'b0);
+  model.ecc_check_en = value[0];
 endtask
 
 // A loader burst, also given to the model, whose response must match.
@@ -315,6 +319,10 @@ task automatic test_ecc_init_partial();
   fork
     scrub_release_now();
     u_loader.write_burst(scratch, 1'b0, data, strb, resp);
+    begin
+      @(negedge clk);
+      scrub_wait_init("ecc_init_partial");
+    end
   join
   if (resp != 2'b00) tb_fail($sformatf("partial-strobe burst from the release cycle: response %0d", resp));
   tb_measure("ecc_init_partial_first_address_cycle", $sformatf("%0d", scrub_first_aw));
@@ -328,7 +336,6 @@ task automatic test_ecc_init_partial();
       model.write_byte(scratch + 8 * n + b, loader_shadow[scratch + 8 * n + b]);
     end
   end
-  scrub_wait_init("ecc_init_partial");
   scrub_check_init_window("ecc_init_partial_init");
   scrub_status_log_en = 1'b0;
 
@@ -613,7 +620,9 @@ task automatic test_ecc_regs();
   bit              done;
   bit              skip[int unsigned];
 
+  // no compressed slots, because the dictionary is not written after power-up here
   cfg = default_cfg();
+  cfg.decomp_en = 1'b0;
   prog = new();
   prog.build_straight(cfg, TCM_BASE + 32'h300 + 2 * rng_range(0, 7), 200);
   use_core_defaults();
@@ -669,7 +678,6 @@ task automatic test_ecc_regs();
   model.init_tcm();
   for (int b = 0; b < 8; b++) model.write_byte(scratch + b, beat[0][8*b +: 8]);
   load_program(prog);
-  write_dictionary(prog);
   set_static_all(1'b0);
   u_q.exit(done);
   if (!done) tb_fail("Q-Channel exit not acknowledged");
@@ -706,10 +714,11 @@ task automatic test_ecc_regs();
   scrub_flip_tcm(addr, rng_range(0, 63), 1'b0);
   u_loader.read_burst(addr, 1, 1'b0, read_data, resp);
   scrub_expect_status("TCM corrected", 5'b00001);
-  scrub_double_tcm(addr + 8);
+  scrub_write_row(addr + 32, row);
+  scrub_double_tcm(addr + 40);
   beat = '{{rng32(), rng32()}};
   strb = '{8'h3C};
-  scrub_loader_write(addr + 8, beat, strb, resp);
+  scrub_loader_write(addr + 40, beat, strb, resp);
   if (resp != 2'b10) tb_fail("partial write over an uncorrectable word not refused");
   scrub_expect_status("TCM uncorrectable", 5'b00011);
 
@@ -860,6 +869,7 @@ task automatic test_ecc_reset();
   logic [1:0]      resp;
   logic [63:0]     read_data[$];
   logic [1:0]      read_resp;
+  logic [63:0]     merged;
   int unsigned     addr;
   int unsigned     scratch;
   int              first;
@@ -954,12 +964,13 @@ task automatic test_ecc_reset();
     scrub_expect_count({"pass after ", label}, 0);
 
     // load again and run
+    merged = scrub_merge(64'd0, beat[0], strb[0]);
     for (int b = 0; b < 8; b++) begin
-      model.write_byte(scratch + b, scrub_merge(64'd0, beat[0], strb[0])[8*b +: 8]);
+      model.write_byte(scratch + b, merged[8*b +: 8]);
       model.write_byte(scratch + 8 + b, beat[1][8*b +: 8]);
     end
     load_program(prog);
-    write_dictionary(prog);
+    for (int i = 0; i < int'(DICT_ENTRIES); i++) model.write_dict(i, prog.dict[i]);
     boot_at(prog.entry);
     run_until_checked(u_core.checked + 200);
     check_apb({"ecc_reset ", label});
@@ -1063,6 +1074,7 @@ task automatic test_scrub_find();
       xip_run(rings[k].bundles.size() + 10);
     end
     xip_park();
+    stop_core();
   end else begin
     prog = new();
     prog.build_straight(cfg, TCM_BASE + 32'h200, 40);
@@ -1089,8 +1101,7 @@ task automatic test_scrub_find();
     end
   end
 
-  // The same in every way and half of the cache, one error a line. The lines after the first
-  // of each ring are used, because the park may still hold a block of the first.
+  // the same in every way and half of the cache, one error a line
   cache_ce = 0;
   if (XIP_EN) begin
     done_ce = '{default: 0};
@@ -1169,6 +1180,7 @@ task automatic test_scrub_find();
   // line must be read at least once.
   if (XIP_EN) begin
     u_xmem.clear_stats();
+    u_core.active = 1'b1;
     foreach (scrub_plants[i]) begin
       if (!scrub_plants[i].cache) continue;
       line = xip_line(scrub_plants[i].addr);
