@@ -170,8 +170,7 @@ function automatic longint unsigned scrub_pass_bound(input int interval);
 endfunction
 
 task automatic scrub_set_ctrl(input logic [31:0] value);
-  u_apb.write_expect(REG_ECC_CTRL, value, 1'b0);
-  model.ecc_check_en = value[0];
+  ecc_write_ctrl(value);
 endtask
 
 // A loader burst, also given to the model, whose response must match.
@@ -198,8 +197,6 @@ task automatic scrub_loader_read(input logic [31:0] addr, input int beats, outpu
   if (u_loader.read_resps.size() != beats) tb_fail($sformatf("loader read at 0x%08h: %0d beats", addr, u_loader.read_resps.size()));
   for (int n = 0; n < beats; n++) begin
     model.loader_read_beat(addr + 8 * n, expected, expected_resp);
-    // an uncorrectable read beat is recorded with its word's address
-    if (expected_resp == 2'b10) model.record_ue(addr + 8 * n, 1'b0, 1'b0);
     if (u_loader.read_resps[n] !== expected_resp || data[n] !== expected) begin
       tb_fail($sformatf("loader read beat at 0x%08h: 0x%016h RRESP %0d, the model gives 0x%016h RRESP %0d", addr + 8 * n,
                         data[n], u_loader.read_resps[n], expected, expected_resp));
@@ -804,7 +801,6 @@ task automatic test_ecc_regs();
   scrub_release = 0;
   scrub_init_write = -1;
   scrub_set_ctrl(ECC_CTRL_RESET | 32'h4);
-  model.init_tcm();
   u_apb.read_expect(REG_ECC_CTRL, ECC_CTRL_RESET, 1'b0);
   beat = '{{rng32(), rng32()}};
   strb = '{8'hFF};
