@@ -1350,7 +1350,15 @@ is known to be scrubbed once two passes have completed after it.
        and a full-strobe loader beat to the other word of its row that reaches the macro from
        eight cycles before the scrubber's write-back to two after it. The loader's word must
        survive, the planted word must decode to its data, and at least one write-back must be
-       dropped and one kept. Fill writes are not swept.
+       dropped and one kept.
+     - written
+   * - Write-back dropped on a meeting fill
+     - ``scrub_drop_fill``
+     - Two lines of one set with way 1 locked, so every fill of the set goes into way 0. An
+       error planted in the cached line X, and a miss on line Y timed so that its fill writes
+       the row from eight cycles before the scrubber's expected write-back to two after it.
+       The row must end with line Y's data and Y's bundles must be delivered as the model
+       gives them, and the sweep must see fills both before and after a write-back.
      - written
    * - Counts and status
      - ``scrub_counts``

@@ -1574,6 +1574,179 @@ task automatic test_scrub_drop();
   check_apb("scrub_drop");
 endtask
 
+// scrub_drop_fill
+
+// Changes of a cache word in the macro, cycle and value, over the given cycles
+task automatic scrub_watch_cache(input int way, input int unsigned addr, input longint unsigned cycles,
+                                 output longint unsigned at[$], output ecc_codeword_t values[$]);
+  ecc_codeword_t last;
+  ecc_codeword_t now;
+  at.delete();
+  values.delete();
+  bd_cache_peek(way, addr, last);
+  for (longint unsigned n = 0; n < cycles; n++) begin
+    @(posedge clk);
+    #1;
+    bd_cache_peek(way, addr, now);
+    if (now !== last) begin
+      at.push_back(scrub_cycle);
+      values.push_back(now);
+      last = now;
+    end
+  end
+endtask
+
+// the first write-back of a planted error in a cache word, or 0
+task automatic scrub_cache_writeback(input int way, input int unsigned addr, input longint unsigned limit,
+                                     output longint unsigned at);
+  ecc_codeword_t planted;
+  ecc_codeword_t now;
+  bd_cache_peek(way, addr, planted);
+  at = 0;
+  for (longint unsigned n = 0; n < limit && at == 0; n++) begin
+    @(posedge clk);
+    #1;
+    bd_cache_peek(way, addr, now);
+    if (now !== planted) at = scrub_cycle;
+  end
+endtask
+
+function automatic ecc_codeword_t scrub_image_word(input int unsigned addr);
+  logic [63:0] data;
+  for (int b = 0; b < 8; b++) data[8*b +: 8] = model.read_byte((addr & ~32'h7) + b);
+  return ecc_codeword(data);
+endfunction
+
+// fetch a little of one of the two programs, then park and stop, so fetch leaves the macros
+task automatic scrub_fill_visit(input code_image p);
+  u_core.active = 1'b1;
+  xip_redirect(p.entry);
+  xip_run(2);
+  xip_park();
+  stop_core();
+  repeat (10) @(posedge clk);
+endtask
+
+// Two lines of one set, each holding a two-bundle ring, with way 1 locked, so every fill of
+// the set goes into way 0. Line X is cached with an error planted in one word, and a miss on
+// line Y is timed so that its fill writes the word's row from eight cycles before the
+// scrubber's expected write-back to two after it. Whatever the order, the row must end with
+// line Y's data, and fetch of line Y must deliver its own bundles.
+task automatic test_scrub_drop_fill();
+  gen_cfg          cfg;
+  code_image       progs[2];
+  int unsigned     lines[2];
+  int unsigned     addr;
+  int unsigned     target;
+  int              way;
+  longint unsigned first;
+  longint unsigned second;
+  longint unsigned period;
+  longint unsigned latency;
+  longint unsigned issued;
+  longint unsigned writeback;
+  longint unsigned at[$];
+  ecc_codeword_t   values[$];
+  ecc_codeword_t   word;
+  int unsigned     direct;
+  int unsigned     kept;
+
+  if (!XIP_EN) tb_fail("scrub_drop_fill needs the cache");
+  cfg = default_cfg();
+  cfg.max_slots = 2;
+  lines[0] = XIP_BASE + 32 * rng_range(8, 120);
+  lines[1] = lines[0] + XIP_WAY_STRIDE;
+  foreach (progs[k]) begin
+    do begin
+      progs[k] = new();
+      progs[k].build_straight(cfg, lines[k], 2);
+    end while (progs[k].limit > lines[k] + 32);
+  end
+  xip_clear_env();
+  xip_set_region(0, XIP_BASE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b0, 1'b0, 32'd0);
+  xip_ext_images = {progs[0], progs[1]};
+  xip_prefetch = 1'b0;
+  use_core_defaults();
+  u_core.watchdog_limit = 1000;
+  u_xmem.latency_min = 8;
+  u_xmem.latency_max = 8;
+  xip_setup(progs[0], 32'd0);
+  xip_park();
+  stop_core();
+  u_apb.write_expect(REG_CACHE_LOCK, 32'h0000_0002, 1'b0);
+  scrub_set_ctrl(ECC_CTRL_FAST);
+  addr = lines[0] + 16 * rng_range(0, 1) + 8 * rng_range(0, 1);
+  target = lines[1] + (addr & 32'h1F);
+  scrub_fill_visit(progs[0]);
+  scrub_way_of(addr, way);
+  if (way != 0) tb_fail($sformatf("line 0x%08h cached in way %0d with way 1 locked", lines[0], way));
+
+  // the pass length, from two write-backs of the planted word
+  @(negedge clk);
+  bd_cache_flip(0, addr, rng_range(0, 63));
+  scrub_cache_writeback(0, addr, 3 * scrub_pass_bound(0), first);
+  @(negedge clk);
+  bd_cache_flip(0, addr, rng_range(0, 63));
+  scrub_cache_writeback(0, addr, 3 * scrub_pass_bound(0), second);
+  if (first == 0 || second == 0) tb_fail("the scrubber did not write the planted cache word back");
+  period = second - first;
+  tb_measure("scrub_drop_fill_pass_cycles", $sformatf("%0d", period));
+
+  // the latency from a redirect to line Y to the fill's write of the row
+  u_core.active = 1'b1;
+  issued = scrub_cycle;
+  fork
+    u_core.redirect(progs[1].entry);
+    scrub_watch_cache(0, addr, 60, at, values);
+  join
+  if (at.size() == 0) tb_fail("the fill of line Y never wrote the row");
+  latency = at[0] - issued;
+  tb_measure("scrub_drop_fill_latency", $sformatf("%0d", latency));
+  xip_run(2);
+  xip_park();
+  stop_core();
+
+  // the sweep
+  direct = 0;
+  kept = 0;
+  for (int offset = -8; offset <= 2; offset++) begin
+    scrub_fill_visit(progs[0]);
+    scrub_way_of(addr, way);
+    if (way != 0) tb_fail($sformatf("line 0x%08h cached again in way %0d", lines[0], way));
+    @(negedge clk);
+    bd_cache_flip(0, addr, rng_range(0, 63));
+    scrub_cache_writeback(0, addr, 3 * scrub_pass_bound(0), writeback);
+    if (writeback == 0) tb_fail("the scrubber did not write the planted cache word back");
+    @(negedge clk);
+    bd_cache_flip(0, addr, rng_range(0, 63));
+    writeback += period;
+    while (scrub_cycle + latency < writeback + offset) @(posedge clk);
+    u_core.active = 1'b1;
+    fork
+      u_core.redirect(progs[1].entry);
+      scrub_watch_cache(0, addr, latency + 40, at, values);
+    join
+    if (at.size() == 0) tb_fail($sformatf("fill %0d cycles from the write-back never wrote the row", offset));
+    if (values[values.size() - 1] !== scrub_image_word(target)) begin
+      tb_fail($sformatf("fill %0d cycles from the write-back: row holds 0x%018h, line Y's word 0x%018h", offset,
+                        values[values.size() - 1], scrub_image_word(target)));
+    end
+    if (at.size() == 1) direct++;
+    else kept++;
+    $display("scrub_drop_fill: fill %0d cycles from the expected write-back, %0d changes of the word", 
+             longint'(at[at.size() - 1]) - longint'(writeback), at.size());
+    xip_run(4);
+    xip_park();
+    stop_core();
+    bd_cache_peek(0, target, word);
+    if (word !== scrub_image_word(target)) tb_fail($sformatf("word 0x%08h of line Y changed after its fill", target));
+  end
+  tb_measure("scrub_drop_fill_direct_fills", $sformatf("%0d", direct));
+  tb_measure("scrub_drop_fill_after_write_back", $sformatf("%0d", kept));
+  if (direct == 0 || kept == 0) tb_fail("the sweep did not reach both sides of the scrubber's write-back");
+  check_apb("scrub_drop_fill");
+endtask
+
 // dispatch
 
 task automatic run_scrub_test(input string test, output bit found);
@@ -1585,6 +1758,7 @@ task automatic run_scrub_test(input string test, output bit found);
     "ecc_reset":        fork test_ecc_reset(); join
     "scrub_find":       fork test_scrub_find(); join
     "scrub_drop":       fork test_scrub_drop(); join
+    "scrub_drop_fill":  fork test_scrub_drop_fill(); join
     "scrub_counts":     fork test_scrub_counts(); join
     "scrub_busy":       fork test_scrub_busy(); join
     "scrub_targets":    fork test_scrub_targets(); join
