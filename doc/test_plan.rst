@@ -1289,8 +1289,8 @@ These top-level tests reach the TCM and cache macros through the testbench's bac
 RAM models. They plant errors by flipping stored bits and read rows back to check what the design
 wrote. The reference model gives the loader's responses, read data and stored words, and the
 tests check the register fields, cycle numbers and scrubbed rows against the specification's
-rules directly. The scrubber's row order and pass length are not specified, so a planted error
-is known to be scrubbed once two passes have completed after it.
+rules directly. A planted error is known to be scrubbed once two passes have completed after
+it, whatever position the walk had reached.
 
 .. list-table::
    :header-rows: 1
@@ -1323,7 +1323,7 @@ is known to be scrubbed once two passes have completed after it.
      - Reset values, reserved bits, partial strobes, a misaligned address and a write to the
        read-only ECC_UE_ADDR. W1C with zeros and ones, the CE count cleared by any full write.
        o_irq for each enable bit alone and all together, and after each clear. CHECK off: raw
-       read data, a merge of the raw word, no count, no record, and no scrub correction. A
+       read data, a merge of the raw word, no count or record, and a scrubber that holds. A
        redirect in the release cycle presents its first bundle in cycle R+3. INIT written in
        cycle t: INIT_BUSY from t+1 to t+R, a waiting loader address taken in t+1+R, a second
        INIT write ignored, a redirect's bundle in t+4+R, and every row zero.
@@ -1346,7 +1346,8 @@ is known to be scrubbed once two passes have completed after it.
      - written
    * - Write-back dropped on a meeting write
      - ``scrub_drop``
-     - The pass length and the loader's write latency are measured first. Then a planted error
+     - The pass length, which must be the specification's figure for a pass with one
+       corrected row, and the loader's write latency are measured first. Then a planted error
        and a full-strobe loader beat to the other word of its row that reaches the macro from
        eight cycles before the scrubber's write-back to two after it. The loader's word must
        survive, the planted word must decode to its data, and at least one write-back must be
@@ -1362,7 +1363,9 @@ is known to be scrubbed once two passes have completed after it.
      - written
    * - Counts and status
      - ``scrub_counts``
-     - Two passes at intervals 0 and 1, the second at least half as long again. PASSES and
+     - Two passes at intervals 0 and 1. The clean pass at interval 0 must take the
+       specification's figure within the 100 cycles that polling PASSES allows, and the pass at
+       interval 1 at least half as long again. PASSES and
        SCRUB_PASS, W1C with a zero and a one, no pass with SCRUB clear. Eight words corrected
        in six rows give a count of eight, then zero after a write and after a clean pass.
      - written

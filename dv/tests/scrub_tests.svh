@@ -164,6 +164,12 @@ task automatic scrub_wait_passes(input string label, input int unsigned count, i
   repeat (20) @(posedge clk);
 endtask
 
+// A pass at interval 0 with nothing else using the macros: 8R cycles in the TCM, and 4 for
+// each valid and 2 for each invalid cache line. A corrected row adds one cycle.
+function automatic longint unsigned scrub_pass_cycles(input int valid_lines, input int corrected_rows);
+  return 8 * SCRUB_INIT_ROWS + (XIP_EN ? 4 * valid_lines + 2 * (256 - valid_lines) : 0) + corrected_rows;
+endfunction
+
 // longest expected pass with nothing else using the macros
 function automatic longint unsigned scrub_pass_bound(input int interval);
   return longint'(SCRUB_TCM_ROWS + SCRUB_CACHE_ROWS) * (longint'(1) << (interval + 1)) + 200;
@@ -778,11 +784,14 @@ task automatic test_ecc_regs();
   scrub_expect_status("checking off", 5'b00000);
   u_apb.read_expect(REG_ECC_UE_ADDR, ue_addr, 1'b0);
 
-  // the scrubber with checking off leaves the error where it is
+  // the scrubber holds while checking is off, so the error stays where it is
+  scrub_passes(passes);
   scrub_set_ctrl(32'h0000_0002);
-  scrub_wait_passes("ecc_regs checking off", 2, 3 * scrub_pass_bound(0), took);
-  scrub_expect_word("scrubbed with checking off", addr, flipped);
-  scrub_expect_count("scrub with checking off", 0);
+  repeat (2 * scrub_pass_bound(0)) @(posedge clk);
+  scrub_read(REG_ECC_STATUS, data);
+  if (data[31:16] != 16'(passes)) tb_fail($sformatf("PASSES moved from %0d to %0d with checking off", passes, data[31:16]));
+  scrub_expect_word("row with checking off", addr, flipped);
+  scrub_expect_count("scrubber with checking off", 0);
   scrub_set_ctrl(ECC_CTRL_RESET);
 
   // Initialization on demand, written in cycle t with the loader idle: INIT_BUSY from t+1 to
@@ -1235,6 +1244,10 @@ task automatic test_scrub_counts();
     lengths.push_back(took);
     tb_measure($sformatf("scrub_counts_pass_cycles_interval%0d", interval), $sformatf("%0d", took));
   end
+  if (lengths[0] + 100 < scrub_pass_cycles(0, 0) || lengths[0] > scrub_pass_cycles(0, 0) + 100) begin
+    tb_fail($sformatf("a clean pass at interval 0 took %0d cycles between two reads of PASSES, expected %0d", lengths[0],
+                      scrub_pass_cycles(0, 0)));
+  end
   if (lengths[1] < lengths[0] + lengths[0] / 2) begin
     tb_fail($sformatf("a pass took %0d cycles at interval 0 and %0d at interval 1", lengths[0], lengths[1]));
   end
@@ -1541,6 +1554,10 @@ task automatic test_scrub_drop();
   if (first == 0 || second == 0) tb_fail("the scrubber did not write the planted row back");
   period = second - first;
   tb_measure("scrub_drop_pass_cycles", $sformatf("%0d", period));
+  if (period != scrub_pass_cycles(0, 1)) begin
+    tb_fail($sformatf("a pass with one corrected row and no cached line took %0d cycles, expected %0d", period,
+                      scrub_pass_cycles(0, 1)));
+  end
   writeback = second;
 
   // Loader writes that reach the row from eight cycles before the expected write-back to two
@@ -1691,6 +1708,10 @@ task automatic test_scrub_drop_fill();
   if (first == 0 || second == 0) tb_fail("the scrubber did not write the planted cache word back");
   period = second - first;
   tb_measure("scrub_drop_fill_pass_cycles", $sformatf("%0d", period));
+  if (period != scrub_pass_cycles(1, 1)) begin
+    tb_fail($sformatf("a pass with one corrected row and one cached line took %0d cycles, expected %0d", period,
+                      scrub_pass_cycles(1, 1)));
+  end
 
   // the latency from a redirect to line Y to the fill's write of the row
   u_core.active = 1'b1;
