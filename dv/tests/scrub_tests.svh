@@ -36,10 +36,12 @@ longint          scrub_cycle;
 longint          scrub_release;
 longint unsigned scrub_release_core;
 
-// ECC_STATUS reads seen at the port, by cycle after the release
+// ECC_STATUS reads seen at the port, by the cycle after the release of their setup phase,
+// whose state a read returns
 bit              scrub_status_log_en;
 longint          scrub_busy_reads[$];
 longint          scrub_idle_reads[$];
+longint          scrub_setup_cycle;
 
 // loader addresses taken, by cycle after the release
 longint          scrub_first_aw = -1;
@@ -50,10 +52,11 @@ longint          scrub_init_write = -1;
 
 always @(posedge clk) begin
   scrub_cycle++;
+  if (psel && !penable) scrub_setup_cycle = scrub_cycle - scrub_release;
   if (rst_n === 1'b1 && psel && penable && pready === 1'b1 && !pwrite && paddr == REG_ECC_STATUS
       && scrub_status_log_en) begin
-    if (prdata[ECC_INIT_BUSY]) scrub_busy_reads.push_back(scrub_cycle - scrub_release);
-    else scrub_idle_reads.push_back(scrub_cycle - scrub_release);
+    if (prdata[ECC_INIT_BUSY]) scrub_busy_reads.push_back(scrub_setup_cycle);
+    else scrub_idle_reads.push_back(scrub_setup_cycle);
   end
   if (rst_n === 1'b1 && psel && penable && pready === 1'b1 && pwrite && paddr == REG_ECC_CTRL && pwdata[2]
       && scrub_init_write < 0) begin
@@ -712,7 +715,7 @@ task automatic test_ecc_regs();
   check_apb("ECC access rules");
 
   // each status bit set by its own event
-  addr = scrub_tcm_addr(0, 0, 300, 0);
+  addr = scrub_tcm_addr(0, 0, 200, 0);
   scrub_write_row(addr, row);
   scrub_flip_tcm(addr, rng_range(0, 63), 1'b0);
   u_loader.read_burst(addr, 1, 1'b0, read_data, resp);
@@ -764,7 +767,7 @@ task automatic test_ecc_regs();
   // CHECK = 0: nothing is corrected, refused or recorded, and writes still encode
   scrub_clear_status();
   scrub_set_ctrl(32'h0000_0900);
-  addr = scrub_tcm_addr(1, 0, 310, 0);
+  addr = scrub_tcm_addr(1, 0, 210, 0);
   scrub_write_row(addr, row);
   scrub_flip_tcm(addr, rng_range(0, 63), 1'b0);
   flipped = bd_tcm_peek(addr);
@@ -814,17 +817,20 @@ task automatic test_ecc_regs();
   beat = '{{rng32(), rng32()}};
   strb = '{8'hFF};
   scratch = scrub_tcm_addr(1, 1, 5, 1);
-  u_core.active = 1'b1;
   u_core.watchdog_en = 1'b0;
   scrub_first_aw = -1;
+
+  // The bundle held in D since the stop was fetched before the initialization, so decode
+  // takes nothing until the redirect has dropped it.
   fork
     u_loader.write_burst(scratch, 1'b0, beat, strb, resp);
     begin
       scrub_set_ctrl(ECC_CTRL_RESET | 32'h4);
       u_core.redirect(TCM_BASE + 32'h80);
+      u_core.active = 1'b1;
+      scrub_wait_init("ecc_regs on demand");
     end
   join
-  scrub_wait_init("ecc_regs on demand");
   scrub_status_log_en = 1'b0;
   init_end = scrub_init_write + 1 + SCRUB_INIT_ROWS;
   tb_measure("ecc_regs_demand_init_write_cycle", $sformatf("%0d", scrub_init_write));
@@ -1226,6 +1232,7 @@ task automatic test_scrub_counts();
   longint unsigned lengths[$];
   int unsigned     addr;
   int unsigned     start;
+  logic [143:0]    clean[6];
 
   cfg = default_cfg();
   prog = new();
@@ -1281,12 +1288,18 @@ task automatic test_scrub_counts();
   @(negedge clk);
   for (int k = 0; k < 6; k++) begin
     addr = scrub_tcm_addr(k % 2, (k / 2) % 2, SCRUB_INIT_ROWS / 4 + 7 * k, 0);
+    clean[k] = {bd_tcm_peek(addr + 8), bd_tcm_peek(addr)};
     scrub_flip_tcm(addr, rng_range(0, 63), 1'b0);
     if (k >= 4) scrub_flip_tcm(addr + 8, rng_range(0, 7), 1'b1);
   end
   u_apb.write_expect(REG_ECC_CE_COUNT, 32'd0, 1'b0);
   scrub_set_ctrl(ECC_CTRL_FAST);
   scrub_wait_passes("CE count", 2, 3 * scrub_pass_bound(0), took);
+  for (int k = 0; k < 6; k++) begin
+    addr = scrub_tcm_addr(k % 2, (k / 2) % 2, SCRUB_INIT_ROWS / 4 + 7 * k, 0);
+    scrub_expect_word($sformatf("scrubbed row %0d, word 0", k), addr, clean[k][71:0]);
+    scrub_expect_word($sformatf("scrubbed row %0d, word 1", k), addr + 8, clean[k][143:72]);
+  end
   scrub_expect_count("scrubbed words", 8);
   scrub_expect_status("scrubbed words", 5'b10001);
   u_apb.read_expect(REG_ECC_UE_ADDR, 32'd0, 1'b0);
