@@ -1353,11 +1353,13 @@ endtask
 task automatic test_scrub_targets();
   logic [31:0] data;
   scrub_fast = 1'b1;
+
+  // The wake phase goes first, because it expects the decode model as a new run leaves it.
+  test_wake();
   test_throughput();
   scrub_read(REG_ECC_STATUS, data);
   tb_measure("scrub_targets_passes_after_throughput", $sformatf("%0d", data[31:16]));
   test_redirect_latency();
-  test_wake();
   test_btb_bubble();
   test_loop_zero_overhead();
   scrub_read(REG_ECC_CTRL, data);
