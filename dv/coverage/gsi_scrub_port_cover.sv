@@ -45,21 +45,26 @@ module gsi_scrub_port_cover #(
 
   assign initializing = i_rst_n && (since_release < ROWS);
 
-  // ECC_CTRL as written, and the cycles since the last INIT write
+  // ECC_CTRL enables and interval as written, and the cycles since the last INIT write
   logic        apb_write;
-  logic [31:0] ecc_ctrl_r;
+  logic [ 1:0] enables_r;
+  logic [ 3:0] interval_r;
   logic [31:0] since_init;
   logic        fast;
 
   assign apb_write = i_rst_n && i_psel && i_penable && i_pready && i_pwrite;
-  assign fast = (ecc_ctrl_r[1:0] == 2'b11) && (ecc_ctrl_r[11:8] == 4'd0);
+  assign fast = (enables_r == 2'b11) && (interval_r == 4'd0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ecc_ctrl_r <= ECC_CTRL_RESET;
+      enables_r  <= ECC_CTRL_RESET[1:0];
+      interval_r <= ECC_CTRL_RESET[11:8];
       since_init <= '1;
     end else begin
-      if (apb_write && (i_paddr == REG_ECC_CTRL)) ecc_ctrl_r <= i_pwdata & 32'h0000_0F03;
+      if (apb_write && (i_paddr == REG_ECC_CTRL)) begin
+        enables_r  <= i_pwdata[1:0];
+        interval_r <= i_pwdata[11:8];
+      end
       if (apb_write && (i_paddr == REG_ECC_CTRL) && i_pwdata[2]) since_init <= '0;
       else if (since_init != '1) since_init <= since_init + 1;
     end
