@@ -1349,7 +1349,7 @@ it, whatever position the walk had reached.
      - The pass length, which must be the specification's figure for a pass with one
        corrected row, and the loader's write latency are measured first. Then a planted error
        and a full-strobe loader beat to the other word of its row that reaches the macro from
-       eight cycles before the scrubber's write-back to two after it. The loader's word must
+       six cycles before the scrubber's write-back to four after it. The loader's word must
        survive, the planted word must decode to its data, and at least one write-back must be
        dropped and one kept.
      - written
@@ -1357,7 +1357,7 @@ it, whatever position the walk had reached.
      - ``scrub_drop_fill``
      - Two lines of one set with way 1 locked, so every fill of the set goes into way 0. An
        error planted in the cached line X, and a miss on line Y timed so that its fill writes
-       the row from eight cycles before the scrubber's expected write-back to two after it.
+       the row from four cycles before the scrubber's expected write-back to six after it.
        The row must end with line Y's data and Y's bundles must be delivered as the model
        gives them, and the sweep must see fills both before and after a write-back.
      - written

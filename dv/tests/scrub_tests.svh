@@ -1575,12 +1575,12 @@ task automatic test_scrub_drop();
   end
   writeback = second;
 
-  // Loader writes that reach the row from eight cycles before the expected write-back to two
+  // Loader writes that reach the row from six cycles before the expected write-back to four
   // after it. Those after the scrub read must drop the write-back, and a dropped one leaves
   // the error for the next pass.
   drops = 0;
   kept = 0;
-  for (longint offset = -8; offset <= 2; offset++) begin
+  for (longint offset = -6; offset <= 4; offset++) begin
     writeback += period;
     @(negedge clk);
     scrub_drop_trial(row_addr, w, longint'(writeback) + offset, latency, landed, written_back);
@@ -1661,8 +1661,9 @@ endtask
 
 // Two lines of one set, each holding a two-bundle ring, with way 1 locked, so every fill of
 // the set goes into way 0. Line X is cached with an error planted in one word, and a miss on
-// line Y is timed so that its fill writes the word's row from eight cycles before the
-// scrubber's expected write-back to two after it. Whatever the order, the row must end with
+// line Y is timed so that its fill writes the word's row from four cycles before the
+// scrubber's expected write-back to six after it. The victim is cleared a few cycles before
+// the row write, so the sweep reaches further after the write-back than before it. Whatever the order, the row must end with
 // line Y's data, and fetch of line Y must deliver its own bundles.
 task automatic test_scrub_drop_fill();
   gen_cfg          cfg;
@@ -1747,7 +1748,7 @@ task automatic test_scrub_drop_fill();
   // the sweep
   direct = 0;
   kept = 0;
-  for (longint offset = -8; offset <= 2; offset++) begin
+  for (longint offset = -4; offset <= 6; offset++) begin
     scrub_fill_visit(progs[0]);
     scrub_way_of(addr, way);
     if (way != 0) tb_fail($sformatf("line 0x%08h cached again in way %0d", lines[0], way));
