@@ -2,10 +2,11 @@
 //
 // The syndromes of the packets arriving in L are registered into a ring that runs beside the
 // aligner's four slots, and every row write or line clear reported by the arrays marks the packets
-// it meets as stale. In the first X cycle of a bundle the words it uses are judged from these
-// registers alone: a correctable or stale error retries the bundle and enters its rows into the
-// correction buffer, an uncorrectable TCM word faults it, and an uncorrectable cache line is
-// invalidated and the bundle retried.
+// it meets as stale. When a bundle is cut, the flags of its words are registered beside the X
+// register, taken from the ring or from the lanes landing in that cycle, so the first X cycle
+// judges it from a few gates: a correctable or stale error retries the bundle and enters its rows
+// into the correction buffer, an uncorrectable TCM word faults it, and an uncorrectable cache line
+// is invalidated and the bundle retried.
 module gsi_fetch_ecc
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
@@ -152,24 +153,38 @@ module gsi_fetch_ecc
   ring_entry_t [  BUF_PACKETS-1:0] ring_r;
   logic        [  BUF_PACKETS-1:0] stale_r;
 
+  // packets of the bundle as the ring holds them after the cut
+  ring_entry_t [BLOCK_PACKETS-1:0] cut_entry;
+  logic        [BLOCK_PACKETS-1:0] cut_stale;
+  logic        [BLOCK_PACKETS-1:0] cut_line_match;
+  logic                            line_way;
+  logic        [              6:0] line_set;
+
   // bundle in X
   slot_idx_t                       x_slot_r;
   logic        [              3:0] x_used_r;
   logic                            x_head_beat_r;
   logic                            x_fault_r;
   logic        [              3:0] used;
+  logic        [              3:0] x_ce_r;
+  logic        [              3:0] x_ue_r;
+  logic        [BLOCK_PACKETS-1:0] x_stale_r;
+  logic        [BLOCK_PACKETS-1:0] x_cache_r;
+  ecc_loc_t    [BLOCK_PACKETS-1:0] x_loc_r;
+  logic        [BLOCK_PACKETS-1:0] x_line_match_r;
 
   // words of the bundle, by window beat
   logic        [              3:0] beat_ce;
   logic        [              3:0] beat_ue;
   logic        [              3:0] beat_stale;
-  logic        [              3:0] beat_cache;
   ecc_loc_t    [              3:0] beat_loc;
   logic        [              1:0] head_beat;
   logic                            head_ue;
   logic                            retry_ce;
   logic                            any_ue;
   logic        [              1:0] ue_beat;
+  logic                            ue_packet;
+  logic                            pc_match;
   logic        [BLOCK_PACKETS-1:0] row_ce;
   logic                            ue_take;
   logic                            ue_cache;
@@ -262,22 +277,56 @@ module gsi_fetch_ecc
     end
   end
 
+  // A packet of the cut bundle is in the ring already or lands from its lane at the cut edge, at
+  // the slot the ring loop above writes. The ring value after that edge is rebuilt here.
+  always_comb begin
+    for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
+      cut_entry[packet] = ring_r[i_head+slot_idx_t'(packet)];
+      cut_stale[packet] = stale_r[i_head+slot_idx_t'(packet)] ||
+                          meets(ring_r[i_head+slot_idx_t'(packet)].loc, notice);
+      for (int lane = 0; lane < BLOCK_PACKETS; lane++) begin
+        if ((lane < int'(i_live)) && (i_occ[1:0] + slot_idx_t'(lane) == slot_idx_t'(packet))) begin
+          cut_entry[packet] = lane_entry[lane];
+          cut_stale[packet] = lane_stale[lane];
+        end
+      end
+    end
+  end
+
+  // The line of the last invalidate, as it stands after the cut edge
+  assign line_way = o_inv_valid ? o_inv_way : ue_way_r;
+  assign line_set = o_inv_valid ? o_inv_set : ue_set_r;
+
+  always_comb begin
+    for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
+      cut_line_match[packet] = (line_way == cut_entry[packet].loc.unit) &&
+                               (line_set == cut_entry[packet].loc.row[6:0]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_x_free) begin
       x_slot_r      <= i_head;
       x_used_r      <= used;
       x_head_beat_r <= i_cut_head_beat;
+      for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
+        x_ce_r[2*packet+:2]    <= cut_entry[packet].ce;
+        x_ue_r[2*packet+:2]    <= cut_entry[packet].ue;
+        x_stale_r[packet]      <= cut_stale[packet];
+        x_cache_r[packet]      <= cut_entry[packet].cache;
+        x_loc_r[packet]        <= cut_entry[packet].loc;
+        x_line_match_r[packet] <= cut_line_match[packet];
+      end
     end
   end
 
   // the bundle's words, from registers only
   always_comb begin
     for (int beat = 0; beat < 4; beat++) begin
-      beat_ce[beat]    = ring_r[x_slot_r+slot_idx_t'(beat>>1)].ce[beat%2] && x_used_r[beat];
-      beat_ue[beat]    = ring_r[x_slot_r+slot_idx_t'(beat>>1)].ue[beat%2] && x_used_r[beat];
-      beat_stale[beat] = stale_r[x_slot_r+slot_idx_t'(beat>>1)];
-      beat_cache[beat] = ring_r[x_slot_r+slot_idx_t'(beat>>1)].cache;
-      beat_loc[beat]   = ring_r[x_slot_r+slot_idx_t'(beat>>1)].loc;
+      beat_ce[beat]    = x_ce_r[beat] && x_used_r[beat];
+      beat_ue[beat]    = x_ue_r[beat] && x_used_r[beat];
+      beat_stale[beat] = x_stale_r[beat>>1];
+      beat_loc[beat]   = x_loc_r[beat>>1];
     end
   end
 
@@ -297,10 +346,11 @@ module gsi_fetch_ecc
 
   // A header with an uncorrectable error comes first, because the words it seems to use are not
   // known. Otherwise any correctable or stale error retries the bundle.
-  assign ue_take  = head_ue || (!retry_ce && any_ue);
-  assign ue_cache = beat_cache[ue_beat];
-  assign ue_again = ue_seen_r && (ue_pc_r == i_x_pc) && (ue_way_r == beat_loc[ue_beat].unit) &&
-                    (ue_set_r == beat_loc[ue_beat].row[6:0]);
+  assign ue_packet = ue_beat[1];
+  assign pc_match  = ue_pc_r == i_x_pc;
+  assign ue_take   = head_ue || (!retry_ce && any_ue);
+  assign ue_cache  = x_cache_r[ue_packet];
+  assign ue_again  = ue_seen_r && pc_match && x_line_match_r[ue_packet];
 
   assign decide      = i_x_first && !i_flush;
   assign cache_retry = ue_take && ue_cache && !ue_again;
@@ -325,7 +375,7 @@ module gsi_fetch_ecc
       row_ce[packet] = (beat_ce[2*packet] && !beat_stale[2*packet]) ||
                        (beat_ce[2*packet+1] && !beat_stale[2*packet+1]);
       o_alloc_valid[packet] = decide && !head_ue && row_ce[packet];
-      o_alloc_loc[packet] = ring_r[x_slot_r+slot_idx_t'(packet)].loc;
+      o_alloc_loc[packet] = x_loc_r[packet];
       for (int word = 0; word < 2; word++) begin
         {o_alloc_row[packet].check[8*word+:8], o_alloc_row[packet].data[64*word+:64]} =
             word_correct(i_slot_data[x_slot_r+slot_idx_t'(packet)][64*word+:64],
@@ -337,8 +387,8 @@ module gsi_fetch_ecc
 
   // uncorrectable cache line
   assign o_inv_valid = decide && cache_retry;
-  assign o_inv_way   = beat_loc[ue_beat].unit;
-  assign o_inv_set   = beat_loc[ue_beat].row[6:0];
+  assign o_inv_way   = x_loc_r[ue_packet].unit;
+  assign o_inv_set   = x_loc_r[ue_packet].row[6:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_hand_on) begin
@@ -356,8 +406,7 @@ module gsi_fetch_ecc
     ce_words = '0;
     for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
       if (o_alloc_valid[packet]) begin
-        ce_words = ce_words + 3'(ring_r[x_slot_r+slot_idx_t'(packet)].ce[0]) +
-                   3'(ring_r[x_slot_r+slot_idx_t'(packet)].ce[1]);
+        ce_words = ce_words + 3'(x_ce_r[2*packet]) + 3'(x_ce_r[2*packet+1]);
       end
     end
     event_nxt       = '0;
