@@ -219,6 +219,7 @@ module gsi_tcm
   row_t            init_row_r;
   row_t            init_row_nxt;
   logic            init_write;
+  logic            init_turn;
 
   // fetch side
   logic            fetch_odd;
@@ -660,7 +661,10 @@ module gsi_tcm
   // initialization
   // Rows are cleared one a cycle in all four halves at once. A request waits for a pending row
   // operation, which therefore lands before the clear, and the loader takes no new transfer.
-  assign init_write = i_rst_n && init_busy_r && !op_valid_r;
+  // The reset input arrives late, so it gates only the enables. The data and address muxes take
+  // the turn without it, which is safe because nothing else is granted while the TCM initializes.
+  assign init_turn  = init_busy_r && !op_valid_r;
+  assign init_write = i_rst_n && init_turn;
   assign o_init_busy = init_busy_r;
 
   always_comb begin
@@ -735,7 +739,7 @@ module gsi_tcm
 
   // SRAM ports: initialization, fetch, row operation, read burst, correction, scrubber
   always_comb begin
-    if (init_write) begin
+    if (init_turn) begin
       ram_wdata = '0;
     end else if (op_write_wants) begin
       ram_wdata.data  = op_data_r;
@@ -757,12 +761,20 @@ module gsi_tcm
       assign r_here = (r_loc.bank == 1'(bank)) && (r_loc.half == 1'(half));
       assign cbuf_here = (cbuf_loc.bank == 1'(bank)) && (cbuf_loc.half == 1'(half));
       assign scrub_here = (scrub_loc.bank == 1'(bank)) && (scrub_loc.half == 1'(half));
-      assign ram_en[bank][half] = fetch_use[bank][half] || init_write || (op_grant && op_here) ||
-          (r_grant && r_here) || (o_cbuf_wb_grant && cbuf_here) || (o_scrub_grant && scrub_here);
-      assign ram_we[bank][half] = init_write || (op_grant && op_here && (op_state_r == OP_WRITE)) ||
-          (o_cbuf_wb_grant && cbuf_here) || (o_scrub_grant && scrub_here && i_scrub_write);
+      logic other_en;
+      logic other_we;
+
+      // Every grant is its request with this half left free by fetch, so the late fetch enable is
+      // applied once, in the last gate before the macros, instead of inside each grant.
+      assign other_en = init_write || (op_wants && op_here) ||
+          (r_wants && r_here && !(op_wants && op_here)) || (cbuf_ok && cbuf_here) ||
+          (scrub_ok && scrub_here);
+      assign other_we = (op_write_wants && op_here) || (cbuf_ok && cbuf_here) ||
+          (scrub_ok && scrub_here && i_scrub_write);
+      assign ram_en[bank][half] = fetch_use[bank][half] || other_en;
+      assign ram_we[bank][half] = init_write || (other_we && !fetch_use[bank][half]);
       assign ram_addr[bank][half] = fetch_use[bank][half] ? fetch_row[half] :
-          init_write ? init_row_r :
+          init_turn ? init_row_r :
           (op_wants && op_here) ? op_loc_r.row :
           (r_wants && r_here) ? r_loc.row :
           cbuf_claim[bank][half] ? cbuf_loc.row : scrub_loc.row;
