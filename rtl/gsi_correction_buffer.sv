@@ -82,13 +82,11 @@ module gsi_correction_buffer
 
   notice_t                notice;
   logic     [        1:0] alloc_keep;
-  slot_t    [        1:0] alloc_slot;
   slots_t                 valid_r;
   slots_t                 pending_r;
   ecc_loc_t [ENTRIES-1:0] loc_r;
   ecc_row_t [ENTRIES-1:0] row_r;
   slot_t                  wb_slot_r;
-  slots_t   [        1:0] select_r;
   logic                   wb_taken;
 
   always_comb begin
@@ -101,13 +99,6 @@ module gsi_correction_buffer
     notice.clear_way   = i_cache_clear_way;
     notice.clear_set   = i_cache_clear_set;
     notice.clear_all   = i_cache_clear_all;
-  end
-
-  // entries that stay through this cycle's row writes and clears
-  slots_t stay;
-
-  for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_stay
-    assign stay[slot] = valid_r[slot] && !row_written(loc_r[slot], notice);
   end
 
   // allocation
@@ -138,53 +129,82 @@ module gsi_correction_buffer
     return pick;
   endfunction
 
+  // the slots of both lanes, given the entries that stay and whether lane 0 allocates
+  function automatic slots_t [1:0] pick_slots(slots_t kept, logic keep_first, order_t older);
+    slots_t [1:0] take;
+    slots_t       left;
+    take[0] = (~kept != '0) ? lowest(~kept) : oldest(kept, older);
+    left    = keep_first ? take[0] : '0;
+    take[1] = ((~kept & ~left) != '0) ? lowest(~kept & ~left) : oldest(kept & ~left, older);
+    return take;
+  endfunction
+
   slots_t [1:0] held_match;
   slots_t [1:0] alloc_take;
-  slots_t [1:0] free;
-  slots_t [1:0] candidates;
   order_t       older_r;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_keep
-    for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_held
+  for (genvar lane = 0; lane < 2; lane++) begin : g_held
+    for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_held_slot
       assign held_match[lane][slot] = valid_r[slot] && (loc_r[slot] == i_alloc_loc[lane]);
     end
-    assign alloc_keep[lane] = i_alloc_valid[lane] && !row_written(
-        i_alloc_loc[lane], notice
-    ) && !(|held_match[lane]);
   end
 
-  assign free[0]       = ~stay;
-  assign candidates[0] = stay;
-  assign alloc_take[0] = (free[0] != '0) ? lowest(free[0]) : oldest(candidates[0], older_r);
-  assign free[1]       = free[0] & ~(alloc_keep[0] ? alloc_take[0] : '0);
-  assign candidates[1] = stay & ~(alloc_keep[0] ? alloc_take[0] : '0);
-  assign alloc_take[1] = (free[1] != '0) ? lowest(free[1]) : oldest(candidates[1], older_r);
+  // The TCM row-write notice comes late from the TCM arbiter, so the entries that stay and the
+  // allocation are worked out for both of its values and the notice only picks one.
+  slots_t                stay;
+  slots_t [1:0]          stay_if;
+  logic   [1:0][1:0]     keep_if;
+  slots_t [1:0][1:0]     take_if;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_slot
+  for (genvar tcm_write = 0; tcm_write < 2; tcm_write++) begin : g_notice
+    notice_t seen;
+
     always_comb begin
-      alloc_slot[lane] = '0;
+      seen           = notice;
+      seen.tcm_valid = 1'(tcm_write);
       for (int slot = 0; slot < ENTRIES; slot++) begin
-        if (alloc_take[lane][slot]) alloc_slot[lane] = SLOT_W'(slot);
+        stay_if[tcm_write][slot] = valid_r[slot] && !row_written(loc_r[slot], seen);
       end
+      for (int lane = 0; lane < 2; lane++) begin
+        keep_if[tcm_write][lane] = i_alloc_valid[lane] && !row_written(i_alloc_loc[lane], seen) &&
+                                   !(|held_match[lane]);
+      end
+      take_if[tcm_write] = pick_slots(stay_if[tcm_write], keep_if[tcm_write][0], older_r);
     end
   end
+
+  assign stay       = stay_if[i_tcm_write_valid];
+  assign alloc_keep = keep_if[i_tcm_write_valid];
+  assign alloc_take = take_if[i_tcm_write_valid];
 
   assign wb_taken = o_wb_valid && i_wb_grant;
 
   // age order
-  // A new entry is younger than every other one, and lane 1 is younger than lane 0.
+  // A new entry is younger than every other one, and lane 1 is younger than lane 0. The one-hot
+  // slot picks the row and column directly, which keeps the index encoder off this late path.
+  order_t older_nxt;
+
+  always_comb begin
+    older_nxt = older_r;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int slot = 0; slot < ENTRIES; slot++) begin
+        for (int other = 0; other < ENTRIES; other++) begin
+          if (alloc_keep[lane] && alloc_take[lane][other]) begin
+            older_nxt[slot][other] = (slot != other);
+          end
+        end
+      end
+      for (int slot = 0; slot < ENTRIES; slot++) begin
+        if (alloc_keep[lane] && alloc_take[lane][slot]) older_nxt[slot] = '0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       older_r <= '0;
     end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_keep[lane]) begin
-          for (int slot = 0; slot < ENTRIES; slot++) begin
-            older_r[slot][alloc_slot[lane]] <= (slot != int'(alloc_slot[lane]));
-            older_r[alloc_slot[lane]][slot] <= 1'b0;
-          end
-        end
-      end
+      older_r <= older_nxt;
     end
   end
 
@@ -227,13 +247,17 @@ module gsi_correction_buffer
   // lookup in A, select in L
   // A retry drops A and L, so a lookup in the cycle of an allocation selects nothing. The entry's
   // contents then never change between its compare and its use.
-  // The way of a cache read is known only in L, so A selects the entries of both ways and the
-  // registered way of the hit picks one in L. An entry of a way holds the line that the way holds,
+  // The way of a cache read is known only in L. A therefore registers one select for each way,
+  // with the entries that this cycle's writes remove left out, and the registered way of the hit
+  // picks one in L with a single mux. An entry of a way holds the line that the way holds,
   // because every clear of the line removes it.
   for (genvar lane = 0; lane < 2; lane++) begin : g_lookup
-    slots_t match;
-    slots_t way_ok;
-    slots_t use_slot;
+    slots_t          match;
+    slots_t [1:0]    way_fits;
+    slots_t [1:0]    select_nxt;
+    slots_t [1:0]    select_r;
+    logic   [1:0]    hit_r;
+    slots_t          use_slot;
 
     for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_match
       assign match[slot] = i_lookup_valid[lane] && valid_r[slot] &&
@@ -241,20 +265,27 @@ module gsi_correction_buffer
           (loc_r[slot].half == i_lookup_loc[lane].half) &&
           (loc_r[slot].row == i_lookup_loc[lane].row) &&
           (loc_r[slot].cache || (loc_r[slot].unit == i_lookup_loc[lane].unit));
-      assign way_ok[slot] = !loc_r[slot].cache || (loc_r[slot].unit == i_l_way[lane]);
+      for (genvar way = 0; way < 2; way++) begin : g_way
+        assign way_fits[way][slot] = !loc_r[slot].cache || (loc_r[slot].unit == 1'(way));
+      end
+    end
+
+    for (genvar way = 0; way < 2; way++) begin : g_select
+      assign select_nxt[way] = (|i_alloc_valid) ? '0 : (match & stay & way_fits[way]);
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        select_r[lane] <= '0;
+        select_r <= '0;
+        hit_r    <= '0;
       end else begin
-        select_r[lane] <= (|i_alloc_valid) ? '0 : match;
+        select_r <= select_nxt;
+        hit_r    <= {|select_nxt[1], |select_nxt[0]};
       end
     end
 
-    // An entry removed in A is not used in L, and fetch has marked the packet stale.
-    assign use_slot = select_r[lane] & valid_r & way_ok;
-    assign o_l_hit[lane] = |use_slot;
+    assign use_slot      = select_r[i_l_way[lane]];
+    assign o_l_hit[lane] = hit_r[i_l_way[lane]];
 
     always_comb begin
       o_l_row[lane] = '0;
@@ -267,18 +298,37 @@ module gsi_correction_buffer
   // write-back
   // The offer moves on every cycle to the next entry that will be pending, granted or not, so an
   // entry whose half fetch keeps busy holds up no other, and a new entry is offered in the cycle
-  // after its creation when no other one waits. The offered row comes from flops only.
-  slot_t  wb_slot_nxt;
-  slots_t waiting;
+  // after its creation when no other one waits. The offered row comes from flops only. The grant
+  // and the TCM row-write notice come late from the arbiters, so the next offer is found for all
+  // four of their values and they only pick one.
+  slot_t                wb_slot_nxt;
+  slot_t  [1:0][1:0]    wb_slot_next;
+  slots_t               waiting;
 
   assign waiting = valid_r & pending_r;
 
   always_comb begin
-    wb_slot_nxt = wb_slot_r;
-    for (int step = ENTRIES; step >= 1; step--) begin
-      if (pending_nxt[wb_slot_r+SLOT_W'(step)]) wb_slot_nxt = wb_slot_r + SLOT_W'(step);
+    for (int tcm_write = 0; tcm_write < 2; tcm_write++) begin
+      for (int taken = 0; taken < 2; taken++) begin
+        slots_t fresh;
+        slots_t pending_after;
+        fresh = '0;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (keep_if[tcm_write][lane]) fresh = fresh | take_if[tcm_write][lane];
+        end
+        pending_after = fresh | (pending_r & stay_if[tcm_write] &
+                                 ~((taken != 0) ? (slots_t'(1) << wb_slot_r) : '0));
+        wb_slot_next[tcm_write][taken] = wb_slot_r;
+        for (int step = ENTRIES; step >= 1; step--) begin
+          if (pending_after[wb_slot_r+SLOT_W'(step)]) begin
+            wb_slot_next[tcm_write][taken] = wb_slot_r + SLOT_W'(step);
+          end
+        end
+      end
     end
   end
+
+  assign wb_slot_nxt = wb_slot_next[i_tcm_write_valid][wb_taken];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
