@@ -412,7 +412,8 @@ module gsi_fetch_ecc
     event_nxt       = '0;
     event_nxt.ce    = (ce_words > 3'd3) ? 2'd3 : ce_words[1:0];
     event_nxt.ue    = o_inv_valid;
-    event_nxt.cache = o_inv_valid;
+    event_nxt.cache = o_inv_valid || (o_alloc_valid[0] && o_alloc_loc[0].cache) ||
+                      (o_alloc_valid[1] && o_alloc_loc[1].cache);
     event_nxt.word  = {i_x_pc[PC_W-1:3] + PKT_W'(ue_beat[1]), ue_beat[0]};
   end
 
