@@ -663,6 +663,7 @@ module tb_top
   `include "btb_tests.svh"
   `include "backdoor_tests.svh"
   `include "scrub_tests.svh"
+  `include "ecc_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", name) && !$value$plusargs("test=%s", name)) name = "smoke";

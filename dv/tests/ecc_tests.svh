@@ -1,0 +1,688 @@
+// ECC tests of the fetch path, included in tb_top
+
+localparam logic [11:0] REG_ECC_CTRL = 12'h0B0;
+localparam logic [11:0] REG_ECC_STATUS = 12'h0B4;
+localparam logic [11:0] REG_ECC_CE_COUNT = 12'h0B8;
+localparam logic [11:0] REG_ECC_UE_ADDR = 12'h0BC;
+localparam logic [11:0] REG_ECC_INJECT = 12'h0C0;
+localparam logic [11:0] REG_IRQ_ENABLE = 12'h0C4;
+
+localparam logic [31:0] ECC_STATUS_TCM_CE = 32'h01;
+localparam logic [31:0] ECC_STATUS_TCM_UE = 32'h02;
+localparam logic [31:0] ECC_STATUS_CACHE_CE = 32'h04;
+localparam logic [31:0] ECC_STATUS_CACHE_UE = 32'h08;
+localparam logic [31:0] ECC_STATUS_STICKY = 32'h1F;
+
+localparam int unsigned ECC_RETRY_COST = 3;
+localparam logic [2:0] ECC_FAULT = 3'd6;
+
+// The scrubber is off in these tests. A scrub read of a row that holds a planted error would
+// correct it before fetch uses it, so a case would lose its retry.
+localparam logic [31:0] ECC_CTRL_NO_SCRUB = 32'h0000_0901;
+
+// one timed run: the bundles presented after a redirect and their cycles from it
+class ecc_run;
+  int unsigned addr[$];
+  int unsigned rel[$];
+endclass
+
+// one case of a sweep: the redirect target, the word in error and the first bundle using it
+class ecc_case;
+  int unsigned target;
+  int unsigned word;
+  int          first_user;  // index into the run, -1 if no bundle of the run uses the word
+  int          count;       // bundles measured
+endclass
+
+int unsigned     ecc_park_addr;
+bit              ecc_cache_run;
+int unsigned     ecc_cases_run;
+int unsigned     ecc_retries_seen;
+
+// counters for the cover points of these tests
+int unsigned     ecc_cover_word[3][2][2];  // word of the bundle x data/check x TCM/cache
+int unsigned     ecc_cover_straddle_row;
+int unsigned     ecc_cover_straddle_block;
+int unsigned     ecc_cover_stuck[2][2][2];  // unit x half x data/check, TCM
+int unsigned     ecc_cover_stuck_cache[2][2][2];
+
+// place of a word in its array
+
+function automatic int unsigned ecc_tcm_bank(int unsigned addr);
+  return ((addr - TCM_BASE) / TCM_BANK_BYTES) & 1;
+endfunction
+
+function automatic int unsigned ecc_half(int unsigned addr);
+  return (addr >> 4) & 1;
+endfunction
+
+function automatic int unsigned ecc_tcm_row(int unsigned addr);
+  return ((addr - TCM_BASE) % TCM_BANK_BYTES) >> 5;
+endfunction
+
+function automatic int unsigned ecc_cache_set(int unsigned addr);
+  return (addr >> 5) & 127;
+endfunction
+
+function automatic int unsigned ecc_word_of(int unsigned addr);
+  return addr & ~32'd7;
+endfunction
+
+// register access
+
+task automatic ecc_read(input logic [11:0] offset, output logic [31:0] data);
+  bit slverr;
+  u_apb.read(offset, data, slverr);
+  if (slverr) tb_fail($sformatf("ECC register 0x%03h read with an error response", offset));
+endtask
+
+task automatic ecc_write(input logic [11:0] offset, input logic [31:0] data);
+  u_apb.write_expect(offset, data, 1'b0);
+  check_apb($sformatf("ECC register 0x%03h", offset));
+endtask
+
+task automatic ecc_registers_quiet();
+  ecc_write(REG_ECC_CTRL, ECC_CTRL_NO_SCRUB);
+  ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
+  ecc_write(REG_ECC_CE_COUNT, 32'd0);
+endtask
+
+task automatic ecc_ce_count(output int unsigned count);
+  logic [31:0] data;
+  ecc_read(REG_ECC_CE_COUNT, data);
+  count = data;
+endtask
+
+// Checks the sticky status bits against the expected set and clears them
+task automatic ecc_expect_status(input string label, input logic [31:0] expected);
+  logic [31:0] data;
+  ecc_read(REG_ECC_STATUS, data);
+  if ((data & ECC_STATUS_STICKY & ~32'h10) !== expected) begin
+    tb_fail($sformatf("%s: ECC_STATUS 0x%08h, expected error bits 0x%02h", label, data, expected));
+  end
+  ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
+endtask
+
+// the model's view of a planted error, so the stream and the static timing model know it
+
+function automatic void ecc_model_flip(int unsigned addr, int bit_index);
+endfunction
+
+function automatic void ecc_model_clear(int unsigned addr);
+endfunction
+
+// programs
+
+function automatic bundle_desc ecc_add_plain(code_image p, int unsigned addr, int len);
+  bundle_desc b;
+  b = new();
+  if (!p.shape(b, len, 1'b0, DECOMP_EN)) void'(p.shape(b, (len < 3) ? 3 : len - 1, 1'b0, DECOMP_EN));
+  b.addr = addr;
+  b.decode = 2'(rng32());
+  p.add_placed(b);
+  return b;
+endfunction
+
+function automatic bundle_desc ecc_add_jump(code_image p, int unsigned addr, int unsigned target);
+  bundle_desc b;
+  b = new();
+  b.slots = 1;
+  b.ctrl = CTRL_JUMP;
+  b.hint = 1'b1;
+  b.addr = addr;
+  b.target_addr = target;
+  b.decode = 2'(rng32());
+  p.add_placed(b);
+  return b;
+endfunction
+
+// Straight code with a bundle of every length at every parcel offset of a packet, each after
+// fillers that move it there, then a jump back to the start. Bundle indices of the swept
+// bundles go to cases.
+function automatic code_image ecc_sweep_program(input int unsigned start, output int cases[$]);
+  code_image   p;
+  bundle_desc  b;
+  bundle_desc  probe;
+  int unsigned addr;
+  int          offset;
+  int          delta;
+  int          order[$];
+  p = new();
+  p.base = start;
+  p.entry = start;
+  p.limit = start;
+  addr = start;
+  cases.delete();
+  repeat (3) begin
+    b = ecc_add_plain(p, addr, rng_range(2, 9));
+    addr += 2 * b.len();
+  end
+  for (int n = 0; n < 64; n++) order.push_back(n);
+  order.shuffle();
+  foreach (order[i]) begin
+    probe = new();
+    if (!p.shape(probe, 2 + order[i] / 8, 1'b0, DECOMP_EN)) continue;
+    offset = order[i] % 8;
+    delta = (offset - int'(packet_offset(addr)) + 8) % 8;
+    if (delta == 1) delta = 9;
+    if (delta != 0) begin
+      b = ecc_add_plain(p, addr, delta);
+      addr += 2 * b.len();
+      if (packet_offset(addr) != offset) begin
+        b = ecc_add_plain(p, addr, (offset - int'(packet_offset(addr)) + 8) % 8 + 8);
+        addr += 2 * b.len();
+      end
+    end
+    b = ecc_add_plain(p, addr, 2 + order[i] / 8);
+    if (packet_offset(addr) == offset && b.len() == 2 + order[i] / 8) cases.push_back(b.index);
+    addr += 2 * b.len();
+  end
+  repeat (6) begin
+    b = ecc_add_plain(p, addr, rng_range(2, 9));
+    addr += 2 * b.len();
+  end
+  void'(ecc_add_jump(p, addr, start));
+  p.main_count = p.bundles.size();
+  return p;
+endfunction
+
+// A spin loop (a jump to itself) to wait in between runs. Fetch reads its bank in every cycle
+// there, so the loader, which yields to fetch, reaches only the other bank.
+function automatic code_image ecc_spin_program(input int unsigned addr);
+  code_image p;
+  p = new();
+  p.base = addr;
+  p.entry = addr;
+  p.limit = addr;
+  void'(ecc_add_jump(p, addr, addr));
+  return p;
+endfunction
+
+task automatic ecc_load_spin(input int unsigned addr);
+  xip_load_image(ecc_spin_program(addr));
+  ecc_park_addr = addr;
+endtask
+
+// a bundle uses the bytes from its address to its end
+function automatic bit ecc_uses(bundle_desc b, int unsigned word);
+  return b.addr < word + 8 && b.addr + 2 * b.len() > word;
+endfunction
+
+function automatic int ecc_first_word(bundle_desc b);
+  return ecc_word_of(b.addr);
+endfunction
+
+function automatic int ecc_last_word(bundle_desc b);
+  return ecc_word_of(b.addr + 2 * b.len() - 1);
+endfunction
+
+// the last bundle starting in the packet before the given bundle's first packet, or -1
+function automatic int ecc_block_lead(code_image p, int index);
+  int unsigned packet;
+  int          found;
+  packet = p.bundles[index].addr >> 4;
+  found = -1;
+  for (int i = index - 1; i >= 0 && i >= index - 12; i--) begin
+    if ((p.bundles[i].addr >> 4) == packet - 1) begin
+      found = i;
+      break;
+    end
+    if ((p.bundles[i].addr >> 4) < packet - 1) break;
+  end
+  return found;
+endfunction
+
+// timed runs
+
+task automatic ecc_park();
+  u_core.redirect(ecc_park_addr);
+  repeat (12) @(posedge clk);
+endtask
+
+// Redirects to target and takes the first count presentations after the redirect cycle
+task automatic ecc_timed_run(input string label, input int unsigned target, input int count, output ecc_run run);
+  longint unsigned at;
+  int              first;
+  int              waited;
+  run = new();
+  u_core.redirect(target);
+  at = u_core.last_redirect;
+  waited = 0;
+  forever begin
+    @(posedge clk);
+    waited++;
+    first = present_after(at);
+    if (first >= 0 && u_core.present_log.size() - first >= count) break;
+    if (waited > 40 + 8 * count) tb_fail($sformatf("%s: %0d bundles not presented after the redirect to 0x%08h",
+                                                    label, count, target));
+  end
+  for (int i = first; i < first + count; i++) begin
+    run.addr.push_back(u_core.present_log[i].addr);
+    run.rel.push_back(32'(u_core.present_log[i].cycle - at));
+  end
+  ecc_park();
+endtask
+
+// The run with an error must present the same bundles, each before the first user of the word
+// in the cycle of the reference run and each from it on exactly shift cycles later
+function automatic void ecc_compare_runs(input string label, input ecc_run reference, input ecc_run seen,
+                                         input int first_user, input int unsigned shift);
+  int unsigned expected;
+  if (reference.addr.size() != seen.addr.size()) tb_fail($sformatf("%s: run lengths differ", label));
+  foreach (reference.addr[i]) begin
+    expected = reference.rel[i] + ((first_user >= 0 && i >= first_user) ? shift : 0);
+    if (seen.addr[i] != reference.addr[i]) begin
+      tb_fail($sformatf("%s: bundle %0d of the run is 0x%08h, expected 0x%08h", label, i, seen.addr[i],
+                        reference.addr[i]));
+    end
+    if (seen.rel[i] != expected) begin
+      tb_fail($sformatf("%s: bundle 0x%08h presented %0d cycles after the redirect, expected %0d (%0d without the error)",
+                        label, seen.addr[i], seen.rel[i], expected, reference.rel[i]));
+    end
+  end
+endfunction
+
+// index into a run of the first bundle that uses the word, or -1
+function automatic int ecc_first_user(code_image p, int start_index, int count, int unsigned word);
+  for (int i = 0; i < count && start_index + i < p.bundles.size(); i++) begin
+    if (ecc_uses(p.bundles[start_index + i], word)) return i;
+  end
+  return -1;
+endfunction
+
+// loader rewrite of the row holding a word, with the image's bytes: clears planted flips and
+// removes a correction-buffer entry of the row
+task automatic ecc_restore_row(input code_image p, input int unsigned word);
+  logic [7:0]  bytes[int unsigned];
+  int unsigned first;
+  first = word & ~32'hF;
+  for (int unsigned a = first; a < first + 16; a++) bytes[a] = model.read_byte(a);
+  loader_write_bytes(first, first + 15, bytes, 1'b0);
+  ecc_model_clear(word);
+  ecc_model_clear(word ^ 32'd8);
+endtask
+
+// test programs placed in the TCM and the external window
+
+localparam logic [31:0] ECC_TCM_CODE = TCM_BASE + 32'h1000;
+localparam logic [31:0] ECC_SPIN_OFFSET = 32'h0000_0200;
+localparam logic [31:0] ECC_EXT_CODE = TCM_BASE + 32'h0010_0000 + 32'h200;
+
+// Backdoor into the RAM models: a row of 128 data and 16 check bits, check[7:0] for the low word
+
+typedef logic [143:0] ecc_bd_row_t;
+
+function automatic int ecc_row_bit(int unsigned addr, int bit_index);
+  return (bit_index < 64) ? 64 * int'((addr >> 3) & 1) + bit_index
+                          : 128 + 8 * int'((addr >> 3) & 1) + (bit_index - 64);
+endfunction
+
+function automatic ecc_bd_row_t ecc_tcm_get(int unsigned bank, int unsigned half, int unsigned row);
+  case ({bank[0], half[0]})
+    2'b00: return u_dut.u_tcm.g_bank[0].g_half[0].u_ram.g_model.mem[row];
+    2'b01: return u_dut.u_tcm.g_bank[0].g_half[1].u_ram.g_model.mem[row];
+    2'b10: return u_dut.u_tcm.g_bank[1].g_half[0].u_ram.g_model.mem[row];
+    default: return u_dut.u_tcm.g_bank[1].g_half[1].u_ram.g_model.mem[row];
+  endcase
+endfunction
+
+function automatic void ecc_tcm_put(int unsigned bank, int unsigned half, int unsigned row, ecc_bd_row_t value);
+  case ({bank[0], half[0]})
+    2'b00: u_dut.u_tcm.g_bank[0].g_half[0].u_ram.g_model.mem[row] = value;
+    2'b01: u_dut.u_tcm.g_bank[0].g_half[1].u_ram.g_model.mem[row] = value;
+    2'b10: u_dut.u_tcm.g_bank[1].g_half[0].u_ram.g_model.mem[row] = value;
+    default: u_dut.u_tcm.g_bank[1].g_half[1].u_ram.g_model.mem[row] = value;
+  endcase
+endfunction
+
+function automatic void ecc_tcm_stick_row(int unsigned bank, int unsigned half, int unsigned row,
+                                          ecc_bd_row_t mask, ecc_bd_row_t value);
+  case ({bank[0], half[0]})
+    2'b00: begin
+      u_dut.u_tcm.g_bank[0].g_half[0].u_ram.g_model.stuck_mask[row] = mask;
+      u_dut.u_tcm.g_bank[0].g_half[0].u_ram.g_model.stuck_value[row] = value;
+    end
+    2'b01: begin
+      u_dut.u_tcm.g_bank[0].g_half[1].u_ram.g_model.stuck_mask[row] = mask;
+      u_dut.u_tcm.g_bank[0].g_half[1].u_ram.g_model.stuck_value[row] = value;
+    end
+    2'b10: begin
+      u_dut.u_tcm.g_bank[1].g_half[0].u_ram.g_model.stuck_mask[row] = mask;
+      u_dut.u_tcm.g_bank[1].g_half[0].u_ram.g_model.stuck_value[row] = value;
+    end
+    default: begin
+      u_dut.u_tcm.g_bank[1].g_half[1].u_ram.g_model.stuck_mask[row] = mask;
+      u_dut.u_tcm.g_bank[1].g_half[1].u_ram.g_model.stuck_value[row] = value;
+    end
+  endcase
+endfunction
+
+// The cache arrays exist only with the external path, so the same names stand for a failure
+// in the TCM-only build.
+if (XIP_EN) begin : g_ecc_cache_bd
+  function automatic ecc_bd_row_t get(int unsigned way, int unsigned half, int unsigned set);
+    case ({way[0], half[0]})
+      2'b00: return u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.mem[set];
+      2'b01: return u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.mem[set];
+      2'b10: return u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.mem[set];
+      default: return u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.mem[set];
+    endcase
+  endfunction
+
+  function automatic void put(int unsigned way, int unsigned half, int unsigned set, ecc_bd_row_t value);
+    case ({way[0], half[0]})
+      2'b00: u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.mem[set] = value;
+      2'b01: u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.mem[set] = value;
+      2'b10: u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.mem[set] = value;
+      default: u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.mem[set] = value;
+    endcase
+  endfunction
+
+  function automatic void stick(int unsigned way, int unsigned half, int unsigned set, ecc_bd_row_t mask,
+                                ecc_bd_row_t value);
+    case ({way[0], half[0]})
+      2'b00: begin
+        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.stuck_mask[set] = mask;
+        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.stuck_value[set] = value;
+      end
+      2'b01: begin
+        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.stuck_mask[set] = mask;
+        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.stuck_value[set] = value;
+      end
+      2'b10: begin
+        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.stuck_mask[set] = mask;
+        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.stuck_value[set] = value;
+      end
+      default: begin
+        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.stuck_mask[set] = mask;
+        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.stuck_value[set] = value;
+      end
+    endcase
+  endfunction
+end else begin : g_ecc_cache_bd
+  function automatic ecc_bd_row_t get(int unsigned way, int unsigned half, int unsigned set);
+    tb_fail("cache backdoor used in a build without the cache");
+    return '0;
+  endfunction
+
+  function automatic void put(int unsigned way, int unsigned half, int unsigned set, ecc_bd_row_t value);
+    tb_fail("cache backdoor used in a build without the cache");
+  endfunction
+
+  function automatic void stick(int unsigned way, int unsigned half, int unsigned set, ecc_bd_row_t mask,
+                                ecc_bd_row_t value);
+    tb_fail("cache backdoor used in a build without the cache");
+  endfunction
+end
+
+// word-level access, in the TCM (cache clear) or in a cache way
+
+function automatic ecc_bd_row_t ecc_row_get(bit cache, int unsigned way, int unsigned addr);
+  if (cache) return g_ecc_cache_bd.get(way, ecc_half(addr), ecc_cache_set(addr));
+  return ecc_tcm_get(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr));
+endfunction
+
+function automatic void ecc_row_put(bit cache, int unsigned way, int unsigned addr, ecc_bd_row_t value);
+  if (cache) g_ecc_cache_bd.put(way, ecc_half(addr), ecc_cache_set(addr), value);
+  else ecc_tcm_put(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr), value);
+endfunction
+
+// bit_index 0 to 63 is a data bit of the word at addr, 64 to 71 one of its check bits
+function automatic void ecc_flip(bit cache, int unsigned way, int unsigned addr, int bit_index);
+  ecc_bd_row_t row;
+  row = ecc_row_get(cache, way, addr);
+  row[ecc_row_bit(addr, bit_index)] = ~row[ecc_row_bit(addr, bit_index)];
+  ecc_row_put(cache, way, addr, row);
+  if (!cache) ecc_model_flip(addr, bit_index);
+endfunction
+
+// A stuck bit reads as the inverse of what the row holds now, so it is an error at once.
+function automatic void ecc_stick(bit cache, int unsigned way, int unsigned addr, int bit_index);
+  ecc_bd_row_t row;
+  ecc_bd_row_t mask;
+  row = ecc_row_get(cache, way, addr);
+  mask = '0;
+  mask[ecc_row_bit(addr, bit_index)] = 1'b1;
+  if (cache) g_ecc_cache_bd.stick(way, ecc_half(addr), ecc_cache_set(addr), mask, ~row & mask);
+  else ecc_tcm_stick_row(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr), mask, ~row & mask);
+  if (!cache) ecc_model_flip(addr, bit_index);
+endfunction
+
+function automatic void ecc_unstick(bit cache, int unsigned way, int unsigned addr);
+  if (cache) g_ecc_cache_bd.stick(way, ecc_half(addr), ecc_cache_set(addr), '0, '0);
+  else ecc_tcm_stick_row(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr), '0, '0);
+  if (!cache) ecc_model_clear(addr);
+endfunction
+
+function automatic void ecc_peek(bit cache, int unsigned way, int unsigned addr, output logic [63:0] data,
+                                 output logic [7:0] check);
+  ecc_bd_row_t row;
+  row = ecc_row_get(cache, way, addr);
+  data = ((addr >> 3) & 1) ? row[127:64] : row[63:0];
+  check = ((addr >> 3) & 1) ? row[143:136] : row[135:128];
+endfunction
+
+// the way of the cache that holds the line of addr with the model's bytes, or -1
+function automatic int ecc_cache_way(int unsigned addr);
+  logic [63:0] data;
+  logic [7:0]  check;
+  logic [63:0] expected;
+  int          found;
+  found = -1;
+  for (int unsigned b = 0; b < 8; b++) expected[8*b +: 8] = model.read_byte(ecc_word_of(addr) + b);
+  for (int way = 0; way < 2; way++) begin
+    ecc_peek(1'b1, way, addr, data, check);
+    if (data === expected) found = (found < 0) ? way : -2;
+  end
+  return found;
+endfunction
+
+// Reads and writes of one watched row, by cycle of the testbench's clock count. The enables are
+// the RAM wrapper's ports.
+bit              ecc_watch_en;
+bit              ecc_watch_cache;
+int unsigned     ecc_watch_unit;
+int unsigned     ecc_watch_half;
+int unsigned     ecc_watch_row;
+longint unsigned ecc_watch_reads[$];
+longint unsigned ecc_watch_writes[$];
+
+// The decode model's cycle number of the current clock edge, free of the order in which the
+// processes of one edge run
+function automatic longint unsigned ecc_now();
+  return longint'(($time + 5) / 10);
+endfunction
+
+function automatic void ecc_watch(bit cache, int unsigned unit, int unsigned addr);
+  ecc_watch_cache = cache;
+  ecc_watch_unit = unit;
+  ecc_watch_half = ecc_half(addr);
+  ecc_watch_row = cache ? ecc_cache_set(addr) : ecc_tcm_row(addr);
+  ecc_watch_reads.delete();
+  ecc_watch_writes.delete();
+  ecc_watch_en = 1'b1;
+endfunction
+
+function automatic void ecc_note_access(bit cache, int unsigned unit, int unsigned half, int unsigned row,
+                                        logic write);
+  if (!ecc_watch_en || cache != ecc_watch_cache || unit != ecc_watch_unit || half != ecc_watch_half
+      || row != ecc_watch_row) begin
+    return;
+  end
+  if (write) ecc_watch_writes.push_back(ecc_now());
+  else ecc_watch_reads.push_back(ecc_now());
+endfunction
+
+for (genvar bank = 0; bank < 2; bank++) begin : g_ecc_tcm_watch
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_tcm.g_bank[bank].g_half[half].u_ram.i_en === 1'b1) begin
+        ecc_note_access(1'b0, bank, half, u_dut.u_tcm.g_bank[bank].g_half[half].u_ram.i_addr,
+                        u_dut.u_tcm.g_bank[bank].g_half[half].u_ram.i_we);
+      end
+    end
+  end
+end
+
+if (XIP_EN) begin : g_ecc_cache_watch
+  for (genvar way = 0; way < 2; way++) begin : g_way
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      always @(posedge clk) begin
+        if (rst_n && u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[way].g_half_ram[half].u_data.i_en === 1'b1) begin
+          ecc_note_access(1'b1, way, half, u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[way].g_half_ram[half].u_data.i_addr,
+                          u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[way].g_half_ram[half].u_data.i_we);
+        end
+      end
+    end
+  end
+end
+
+// single-bit errors
+
+// Reference run, run with one flipped bit, run again with the row in the correction buffer
+task automatic ecc_single_case(input string label, input code_image p, input bit cache, input int target_index,
+                               input int unsigned word, input int bit_index);
+  ecc_run      reference;
+  ecc_run      seen;
+  ecc_run      after;
+  int          first_user;
+  int          count;
+  int          way;
+  int unsigned target;
+  int unsigned count_before;
+  int unsigned now;
+  target = p.bundles[target_index].addr;
+  first_user = ecc_first_user(p, target_index, 16, word);
+  if (first_user < 0) tb_fail($sformatf("%s: no bundle after 0x%08h uses word 0x%08h", label, target, word));
+  count = first_user + 4;
+
+  way = 0;
+  if (cache) begin
+    ecc_timed_run(label, target, count, reference);
+    way = ecc_cache_way(word);
+    if (way < 0) tb_fail($sformatf("%s: word 0x%08h not found in exactly one way", label, word));
+  end
+  ecc_timed_run(label, target, count, reference);
+  if (reference.rel[0] != 4) begin
+    tb_fail($sformatf("%s: redirect to 0x%08h without an error presented it after %0d cycles", label, target,
+                      reference.rel[0]));
+  end
+
+  ecc_ce_count(count_before);
+  ecc_flip(cache, way, word, bit_index);
+  ecc_timed_run(label, target, count, seen);
+  ecc_compare_runs(label, reference, seen, first_user, ECC_RETRY_COST);
+  ecc_ce_count(now);
+  if (now != count_before + 1) begin
+    tb_fail($sformatf("%s: ECC_CE_COUNT went from %0d to %0d for one corrected word", label, count_before, now));
+  end
+  ecc_expect_status(label, cache ? ECC_STATUS_CACHE_CE : ECC_STATUS_TCM_CE);
+
+  ecc_timed_run(label, target, count, after);
+  ecc_compare_runs({label, ", fetched again"}, reference, after, -1, 0);
+  ecc_ce_count(now);
+  if (now != count_before + 1) tb_fail($sformatf("%s: ECC_CE_COUNT moved on the second fetch of the row", label));
+  ecc_expect_status({label, ", fetched again"}, 32'd0);
+  ecc_retries_seen++;
+  ecc_cases_run++;
+
+  if (cache) xip_invalidate_line(word);
+  else ecc_restore_row(p, word);
+endtask
+
+// Every word of every swept bundle, a data bit and a check bit each. A bundle across two packets
+// is reached once from its own packet and once from the packet before, where it also runs across
+// two fetch blocks.
+task automatic ecc_single_sweep(input string label, input code_image p, input int cases[$], input bit cache);
+  bundle_desc b;
+  int         lead;
+  int         targets[$];
+  int         word_index;
+  string      name;
+  foreach (cases[k]) begin
+    b = p.bundles[cases[k]];
+    targets = {cases[k]};
+    lead = ecc_block_lead(p, cases[k]);
+    if ((b.addr >> 4) != ((b.addr + 2 * b.len() - 1) >> 4)) begin
+      ecc_cover_straddle_row++;
+      if (lead >= 0) targets.push_back(lead);
+    end
+    foreach (targets[t]) begin
+      word_index = 0;
+      for (int unsigned word = ecc_first_word(b); word <= ecc_last_word(b); word += 8) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          name = $sformatf("%s bundle 0x%08h len %0d word %0d %s%s", label, b.addr, b.len(), word_index,
+                           kind ? "check bit" : "data bit", (t != 0) ? " from the packet before" : "");
+          ecc_single_case(name, p, cache, targets[t], word, kind ? rng_range(64, 71) : rng_range(0, 63));
+          ecc_cover_word[word_index][kind][cache]++;
+          if (t != 0) ecc_cover_straddle_block++;
+        end
+        word_index++;
+      end
+    end
+  end
+endtask
+
+task automatic test_ecc_single();
+  code_image p;
+  code_image moved;
+  int        cases[$];
+
+  p = ecc_sweep_program(ECC_TCM_CODE + 2 * rng_range(0, 7), cases);
+  prog = p;
+  use_core_defaults();
+  bring_up(p, 1'b0, 1'b0);
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+  ecc_single_sweep("TCM bank 0", p, cases, 1'b0);
+
+  // the same code in the other bank
+  ecc_load_spin(TCM_BASE + ECC_SPIN_OFFSET);
+  ecc_park();
+  moved = xip_clone(p, TCM_BANK_BYTES);
+  xip_load_image(moved);
+  prog = moved;
+  u_core.prog = moved;
+  ecc_single_sweep("TCM bank 1", moved, cases, 1'b0);
+  tb_measure("ecc_single_tcm_cases", $sformatf("%0d", ecc_cases_run));
+
+  if (XIP_EN) begin
+    ecc_single_cache(cases);
+  end
+  stop_core();
+  tb_measure("ecc_single_cases", $sformatf("%0d", ecc_cases_run));
+endtask
+
+// external code run from the cache, the spin loop in the TCM
+task automatic ecc_single_cache(output int cases[$]);
+  code_image p;
+  p = ecc_sweep_program(ECC_EXT_CODE + 2 * rng_range(0, 7), cases);
+  ecc_xip_bring_up(p);
+  ecc_single_sweep("cache", p, cases, 1'b1);
+endtask
+
+task automatic ecc_xip_bring_up(input code_image p);
+  xip_clear_env();
+  xip_set_region(0, p.base & ~32'hFFF, (p.limit | 32'hFFF) + 32'h1000, 1'b1, 1'b0, 1'b0, 1'b0, 32'd0);
+  xip_ext_images = {p};
+  use_core_defaults();
+  u_core.watchdog_limit = 1000;
+  xip_setup(p, 32'd0);
+  u_core.prog = p;
+  prog = p;
+  ecc_park_addr = XIP_PARK;
+  ecc_registers_quiet();
+  ecc_park();
+endtask
+
+// dispatch
+
+task automatic run_ecc_test(input string test, output bit found);
+  found = 1'b1;
+  case (test)
+    "ecc_single": fork test_ecc_single(); join
+    default: found = 1'b0;
+  endcase
+endtask
