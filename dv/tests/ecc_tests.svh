@@ -677,12 +677,140 @@ task automatic ecc_xip_bring_up(input code_image p);
   ecc_park();
 endtask
 
+// stuck bits
+
+// The line of addr is installed in the given way, the other way locked meanwhile
+task automatic ecc_install_in_way(input string label, input int unsigned target, input int count, input int way,
+                                  input int unsigned word);
+  ecc_run run;
+  u_apb.write_expect(REG_CACHE_LOCK, 32'(1 << (1 - way)), 1'b0);
+  xip_invalidate_line(word);
+  ecc_timed_run(label, target, count, run);
+  u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
+  check_apb("cache lock");
+  if (ecc_cache_way(word) != way) begin
+    tb_fail($sformatf("%s: line of 0x%08h not installed in way %0d with the other way locked", label, word, way));
+  end
+endtask
+
+// A stuck bit is read wrong on every read. The bundle is retried once and later fetches of the
+// row cost nothing, before and after the entry's write-back.
+task automatic ecc_stuck_case(input string label, input code_image p, input bit cache, input int way,
+                              input int target_index, input int unsigned word, input int bit_index);
+  ecc_run      reference;
+  ecc_run      seen;
+  int          first_user;
+  int          count;
+  int unsigned target;
+  int unsigned count_before;
+  int unsigned now;
+  target = p.bundles[target_index].addr;
+  first_user = ecc_first_user(p, target_index, 16, word);
+  if (first_user < 0) tb_fail($sformatf("%s: no bundle after 0x%08h uses word 0x%08h", label, target, word));
+  count = first_user + 4;
+  if (cache) ecc_install_in_way(label, target, count, way, word);
+  ecc_timed_run(label, target, count, reference);
+  if (reference.rel[0] != 4) tb_fail($sformatf("%s: redirect without an error took %0d cycles", label, reference.rel[0]));
+
+  ecc_ce_count(count_before);
+  ecc_stick(cache, way, word, bit_index);
+  ecc_timed_run(label, target, count, seen);
+  ecc_compare_runs(label, reference, seen, first_user, ECC_RETRY_COST);
+  for (int round = 0; round < 3; round++) begin
+    ecc_timed_run(label, target, count, seen);
+    ecc_compare_runs($sformatf("%s, fetch %0d after the retry", label, round + 1), reference, seen, -1, 0);
+  end
+
+  // the spin loop leaves the row's macro free, so the write-back is done by now
+  repeat (300) @(posedge clk);
+  for (int round = 0; round < 3; round++) begin
+    ecc_timed_run(label, target, count, seen);
+    ecc_compare_runs($sformatf("%s, fetch %0d after the write-back", label, round + 1), reference, seen, -1, 0);
+  end
+  ecc_ce_count(now);
+  if (now != count_before + 1) begin
+    tb_fail($sformatf("%s: ECC_CE_COUNT went from %0d to %0d for one stuck bit", label, count_before, now));
+  end
+  ecc_expect_status(label, cache ? ECC_STATUS_CACHE_CE : ECC_STATUS_TCM_CE);
+  ecc_unstick(cache, way, word);
+  if (cache) begin
+    ecc_cover_stuck_cache[way][ecc_half(word)][bit_index >= 64]++;
+    xip_invalidate_line(word);
+  end else begin
+    ecc_cover_stuck[ecc_tcm_bank(word)][ecc_half(word)][bit_index >= 64]++;
+    ecc_restore_row(p, word);
+  end
+  ecc_cases_run++;
+endtask
+
+// one swept bundle whose first word lies in the given half, from the n-th on
+function automatic int ecc_case_in_half(code_image p, int cases[$], int half, int n);
+  int seen;
+  seen = 0;
+  foreach (cases[k]) begin
+    if (ecc_half(p.bundles[cases[k]].addr) == half) begin
+      if (seen == n) return cases[k];
+      seen++;
+    end
+  end
+  return -1;
+endfunction
+
+task automatic ecc_stuck_units(input string label, input code_image p, input int cases[$], input bit cache,
+                               input int unit);
+  int index;
+  for (int half = 0; half < 2; half++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      index = ecc_case_in_half(p, cases, half, 3 * kind + rng_range(0, 2));
+      if (index < 0) tb_fail($sformatf("%s: no swept bundle in half %0d", label, half));
+      ecc_stuck_case($sformatf("%s half %0d stuck %s bit, bundle 0x%08h", label, half, kind ? "check" : "data",
+                               p.bundles[index].addr),
+                     p, cache, unit, index, ecc_word_of(p.bundles[index].addr),
+                     kind ? rng_range(64, 71) : rng_range(0, 63));
+    end
+  end
+endtask
+
+task automatic test_ecc_stuck();
+  code_image p;
+  code_image moved;
+  int        cases[$];
+
+  p = ecc_sweep_program(ECC_TCM_CODE + 2 * rng_range(0, 7), cases);
+  prog = p;
+  use_core_defaults();
+  bring_up(p, 1'b0, 1'b0);
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+  ecc_stuck_units("TCM bank 0", p, cases, 1'b0, 0);
+
+  ecc_load_spin(TCM_BASE + ECC_SPIN_OFFSET);
+  ecc_park();
+  moved = xip_clone(p, TCM_BANK_BYTES);
+  xip_load_image(moved);
+  prog = moved;
+  u_core.prog = moved;
+  ecc_stuck_units("TCM bank 1", moved, cases, 1'b0, 1);
+
+  if (XIP_EN) begin
+    p = ecc_sweep_program(ECC_EXT_CODE + 2 * rng_range(0, 7), cases);
+    ecc_xip_bring_up(p);
+    ecc_stuck_units("cache way 0", p, cases, 1'b1, 0);
+    ecc_stuck_units("cache way 1", p, cases, 1'b1, 1);
+  end
+  stop_core();
+  tb_measure("ecc_stuck_cases", $sformatf("%0d", ecc_cases_run));
+endtask
+
 // dispatch
 
 task automatic run_ecc_test(input string test, output bit found);
   found = 1'b1;
   case (test)
     "ecc_single": fork test_ecc_single(); join
+    "ecc_stuck":  fork test_ecc_stuck(); join
     default: found = 1'b0;
   endcase
 endtask
