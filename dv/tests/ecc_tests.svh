@@ -103,12 +103,15 @@ task automatic ecc_expect_status(input string label, input logic [31:0] expected
   ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
 endtask
 
-// the model's view of a planted error, so the stream and the static timing model know it
+// The model keeps the planted TCM errors, so the stream and the static timing model know them.
+// It keeps no cache contents.
 
 function automatic void ecc_model_flip(int unsigned addr, int bit_index);
+  if (model.in_tcm(addr)) model.tcm_flip(addr, bit_index);
 endfunction
 
-function automatic void ecc_model_clear(int unsigned addr);
+function automatic void ecc_model_stick(int unsigned addr, int bit_index, bit value);
+  if (model.in_tcm(addr)) model.tcm_stick(addr, bit_index, value);
 endfunction
 
 // programs
@@ -290,16 +293,35 @@ function automatic int ecc_first_user(code_image p, int start_index, int count, 
   return -1;
 endfunction
 
-// loader rewrite of the row holding a word, with the image's bytes: clears planted flips and
-// removes a correction-buffer entry of the row
+// One loader burst, in the design and in the model
+task automatic ecc_loader_burst(input string label, input logic [31:0] addr, input logic [63:0] data[$],
+                                input logic [7:0] strb[$], input logic [1:0] expected = 2'b00);
+  bit [63:0]  model_data[$];
+  bit [7:0]   model_strb[$];
+  logic [1:0] resp;
+  logic [1:0] model_resp;
+  foreach (data[i]) begin
+    model_data.push_back(data[i]);
+    model_strb.push_back(strb[i]);
+  end
+  u_loader.write_burst(addr, 1'b0, data, strb, resp);
+  model_resp = model.loader_write_burst(addr, 1'b0, model_data, model_strb);
+  if (resp !== expected || model_resp !== expected) begin
+    tb_fail($sformatf("%s: loader write at 0x%08h answered %0d, model %0d, expected %0d", label, addr, resp,
+                      model_resp, expected));
+  end
+endtask
+
+// The row holding a word is written again with the image's bytes, both beats in full, which
+// clears planted flips and removes the row's correction-buffer entry.
 task automatic ecc_restore_row(input code_image p, input int unsigned word);
-  logic [7:0]  bytes[int unsigned];
-  int unsigned first;
+  logic [63:0] data[$];
+  logic [7:0]  strb[$];
+  logic [31:0] first;
   first = word & ~32'hF;
-  for (int unsigned a = first; a < first + 16; a++) bytes[a] = model.read_byte(a);
-  loader_write_bytes(first, first + 15, bytes, 1'b0);
-  ecc_model_clear(word);
-  ecc_model_clear(word ^ 32'd8);
+  data = {model.image_word(first), model.image_word(first + 8)};
+  strb = {8'hFF, 8'hFF};
+  ecc_loader_burst("row restore", first, data, strb);
 endtask
 
 // test programs placed in the TCM and the external window
@@ -445,13 +467,13 @@ function automatic void ecc_stick(bit cache, int unsigned way, int unsigned addr
   mask[ecc_row_bit(addr, bit_index)] = 1'b1;
   if (cache) g_ecc_cache_bd.stick(way, ecc_half(addr), ecc_cache_set(addr), mask, ~row & mask);
   else ecc_tcm_stick_row(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr), mask, ~row & mask);
-  if (!cache) ecc_model_flip(addr, bit_index);
+  if (!cache) ecc_model_stick(addr, bit_index, ~row[ecc_row_bit(addr, bit_index)]);
 endfunction
 
 function automatic void ecc_unstick(bit cache, int unsigned way, int unsigned addr);
   if (cache) g_ecc_cache_bd.stick(way, ecc_half(addr), ecc_cache_set(addr), '0, '0);
   else ecc_tcm_stick_row(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr), '0, '0);
-  if (!cache) ecc_model_clear(addr);
+  if (!cache) model.tcm_unstick_all();
 endfunction
 
 function automatic void ecc_peek(bit cache, int unsigned way, int unsigned addr, output logic [63:0] data,
@@ -804,6 +826,277 @@ task automatic test_ecc_stuck();
   tb_measure("ecc_stuck_cases", $sformatf("%0d", ecc_cases_run));
 endtask
 
+// double-bit errors
+
+int unsigned ecc_cover_ue_tcm;
+int unsigned ecc_cover_ue_cache;
+int unsigned ecc_cover_ue_locked;
+int unsigned ecc_cover_ue_refetch_fault;
+int unsigned ecc_cover_ue_unused;
+int unsigned ecc_cover_ue_dropped[5];
+
+// two distinct bits of a word, data or check
+function automatic void ecc_two_bits(output int first, output int second);
+  first = rng_range(0, 71);
+  do second = rng_range(0, 71); while (second == first);
+endfunction
+
+task automatic ecc_expect_ue_addr(input string label, input logic [31:0] expected);
+  logic [31:0] data;
+  ecc_read(REG_ECC_UE_ADDR, data);
+  if (data !== expected) tb_fail($sformatf("%s: ECC_UE_ADDR 0x%08h, expected 0x%08h", label, data, expected));
+endtask
+
+task automatic ecc_expect_fault(input string label, input logic [31:0] addr);
+  logic [31:0] data;
+  ecc_read(REG_FAULT_ADDR, data);
+  if (data !== addr) tb_fail($sformatf("%s: FAULT_ADDR 0x%08h, expected 0x%08h", label, data, addr));
+  ecc_read(REG_FAULT_INFO, data);
+  if (data[2:0] !== ECC_FAULT || data[31] !== 1'b1) begin
+    tb_fail($sformatf("%s: FAULT_INFO 0x%08h, expected code 6 and VALID", label, data));
+  end
+  ecc_write(REG_FAULT_INFO, 32'h8000_0000);
+endtask
+
+// Nothing recorded since the last check: no fault, no status bit, no count
+task automatic ecc_expect_nothing(input string label, input int unsigned faults_before, input int unsigned ce_before);
+  logic [31:0] data;
+  int unsigned now;
+  if (u_core.faults != faults_before) tb_fail($sformatf("%s: a faulted bundle was delivered", label));
+  ecc_read(REG_FAULT_INFO, data);
+  if (data[31] !== 1'b0) tb_fail($sformatf("%s: FAULT_INFO 0x%08h is valid", label, data));
+  ecc_expect_status(label, 32'd0);
+  ecc_ce_count(now);
+  if (now != ce_before) tb_fail($sformatf("%s: ECC_CE_COUNT moved from %0d to %0d", label, ce_before, now));
+endtask
+
+// An uncorrectable word in a TCM bundle delivers it with fault 6, in its own cycle
+task automatic ecc_double_tcm_case(input string label, input code_image p, input int index, input int unsigned word);
+  ecc_run      reference;
+  ecc_run      seen;
+  int          first;
+  int          second;
+  int unsigned faults_before;
+  int unsigned ce_before;
+  int unsigned ce_now;
+  ecc_timed_run(label, p.bundles[index].addr, 2, reference);
+  ecc_two_bits(first, second);
+  faults_before = u_core.faults;
+  ecc_ce_count(ce_before);
+  ecc_flip(1'b0, 0, word, first);
+  ecc_flip(1'b0, 0, word, second);
+  ecc_timed_run(label, p.bundles[index].addr, 1, seen);
+  if (seen.rel[0] != reference.rel[0]) begin
+    tb_fail($sformatf("%s: faulted bundle presented after %0d cycles, expected %0d", label, seen.rel[0],
+                      reference.rel[0]));
+  end
+  if (u_core.faults != faults_before + 1) tb_fail($sformatf("%s: no faulted bundle delivered", label));
+  ecc_expect_fault(label, p.bundles[index].addr);
+  ecc_expect_ue_addr(label, {p.bundles[index].addr[31:3], 3'b000});
+  ecc_expect_status(label, ECC_STATUS_TCM_UE);
+  ecc_ce_count(ce_now);
+  if (ce_now != ce_before) tb_fail($sformatf("%s: ECC_CE_COUNT moved for an uncorrectable word", label));
+  ecc_restore_row(p, word);
+  ecc_cover_ue_tcm++;
+  ecc_cases_run++;
+endtask
+
+// A word read with the block of a taken jump but used by no bundle
+task automatic ecc_double_unused(input string label, input int unsigned base);
+  code_image   p;
+  bundle_desc  jump;
+  bundle_desc  b;
+  int unsigned target;
+  int unsigned word;
+  int unsigned faults_before;
+  int unsigned ce_before;
+  int          first;
+  int          second;
+  ecc_run      run;
+  p = new();
+  p.base = base;
+  p.entry = base;
+  p.limit = base;
+  target = base + 32'h40;
+  jump = ecc_add_jump(p, base, target);
+  b = ecc_add_plain(p, target, 5);
+  b = ecc_add_plain(p, b.addr + 2 * b.len(), 7);
+  void'(ecc_add_jump(p, b.addr + 2 * b.len(), base));
+  p.main_count = p.bundles.size();
+  xip_load_image(p);
+
+  // trained first, so the jump is a predicted taken exit
+  ecc_timed_run(label, base, 12, run);
+  faults_before = u_core.faults;
+  ecc_ce_count(ce_before);
+  for (int n = 0; n < 3; n++) begin
+    word = (n == 0) ? base + 8 : base + 16 + 8 * (n - 1);
+    ecc_two_bits(first, second);
+    ecc_flip(1'b0, 0, word, first);
+    ecc_flip(1'b0, 0, word, second);
+    ecc_timed_run($sformatf("%s word 0x%08h", label, word), base, 12, run);
+    ecc_restore_row(p, word);
+    ecc_cover_ue_unused++;
+  end
+  ecc_expect_nothing(label, faults_before, ce_before);
+endtask
+
+// A redirect k cycles after the one into the bundle drops it before it is delivered
+task automatic ecc_double_dropped(input string label, input code_image p, input int index, input int unsigned word);
+  longint unsigned at;
+  int unsigned     faults_before;
+  int unsigned     ce_before;
+  int              first;
+  int              second;
+  ecc_two_bits(first, second);
+  ecc_flip(1'b0, 0, word, first);
+  ecc_flip(1'b0, 0, word, second);
+  faults_before = u_core.faults;
+  ecc_ce_count(ce_before);
+  for (int k = 1; k <= 4; k++) begin
+    u_core.redirect(p.bundles[index].addr);
+    at = u_core.last_redirect;
+    while (ecc_now() < at + k - 1) @(posedge clk);
+    u_core.redirect(ecc_park_addr);
+    if (u_core.last_redirect != at + k) begin
+      tb_fail($sformatf("%s: second redirect %0d cycles after the first, not %0d", label, u_core.last_redirect - at, k));
+    end
+    repeat (12) @(posedge clk);
+    ecc_cover_ue_dropped[k]++;
+  end
+  ecc_expect_nothing(label, faults_before, ce_before);
+  ecc_restore_row(p, word);
+endtask
+
+// An uncorrectable cache word invalidates its line, which is read again, and the bundle is
+// delivered clean. A line of a locked way comes back into the same way. With both bits stuck
+// the refetched line is uncorrectable again, and the bundle is delivered with fault 6.
+task automatic ecc_double_cache_case(input string label, input code_image p, input int index, input int way,
+                                     input bit locked, input bit stuck);
+  ecc_run      reference;
+  ecc_run      seen;
+  int unsigned word;
+  int unsigned line;
+  int          first;
+  int          second;
+  int unsigned faults_before;
+  int unsigned ce_before;
+  logic [63:0] data;
+  logic [7:0]  check;
+  word = ecc_word_of(p.bundles[index].addr);
+  line = xip_line(word);
+  ecc_install_in_way(label, p.bundles[index].addr, 2, way, word);
+  if (locked) u_apb.write_expect(REG_CACHE_LOCK, 32'(1 << way), 1'b0);
+  if (stuck) u_apb.write_expect(REG_CACHE_LOCK, 32'(1 << (1 - way)), 1'b0);
+  ecc_timed_run(label, p.bundles[index].addr, 2, reference);
+  if (reference.rel[0] != 4) tb_fail($sformatf("%s: line not warm", label));
+
+  faults_before = u_core.faults;
+  ecc_ce_count(ce_before);
+  ecc_two_bits(first, second);
+  if (stuck) begin
+    ecc_stick_two(way, word, first, second);
+    model.set_cache_ue(word, 1'b1);
+  end else begin
+    ecc_flip(1'b1, way, word, first);
+    ecc_flip(1'b1, way, word, second);
+  end
+  u_xmem.clear_stats();
+  ecc_timed_run(label, p.bundles[index].addr, 2, seen);
+  if (u_xmem.reads_of_line(line) != 1) begin
+    tb_fail($sformatf("%s: line 0x%08h read %0d times after its uncorrectable word, expected once", label, line,
+                      u_xmem.reads_of_line(line)));
+  end
+  if (stuck) begin
+    if (u_core.faults != faults_before + 1) tb_fail($sformatf("%s: no fault 6 after the refetched line", label));
+    ecc_expect_fault(label, p.bundles[index].addr);
+    ecc_cover_ue_refetch_fault++;
+  end else if (u_core.faults != faults_before) begin
+    tb_fail($sformatf("%s: faulted bundle delivered for a cache line that was read again", label));
+  end
+  ecc_expect_ue_addr(label, {word[31:3], 3'b001});
+  ecc_expect_status(label, ECC_STATUS_CACHE_UE);
+  ecc_ce_count(ce_before);
+
+  if (stuck) begin
+    g_ecc_cache_bd.stick(way, ecc_half(word), ecc_cache_set(word), '0, '0);
+    model.set_cache_ue(word, 1'b0);
+  end
+  if (locked || stuck) begin
+    if (ecc_cache_way(word) != way) tb_fail($sformatf("%s: line not refilled into way %0d", label, way));
+    ecc_peek(1'b1, way, word, data, check);
+    if (check !== ecc_encode(data)) tb_fail($sformatf("%s: refilled word has check bits 0x%02h", label, check));
+    if (locked) ecc_cover_ue_locked++;
+  end
+  u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
+  check_apb("cache lock");
+  xip_invalidate_line(word);
+  ecc_cover_ue_cache++;
+  ecc_cases_run++;
+endtask
+
+function automatic void ecc_stick_two(int way, int unsigned word, int first, int second);
+  ecc_bd_row_t row;
+  ecc_bd_row_t mask;
+  row = ecc_row_get(1'b1, way, word);
+  mask = '0;
+  mask[ecc_row_bit(word, first)] = 1'b1;
+  mask[ecc_row_bit(word, second)] = 1'b1;
+  g_ecc_cache_bd.stick(way, ecc_half(word), ecc_cache_set(word), mask, ~row & mask);
+endfunction
+
+task automatic test_ecc_double();
+  code_image p;
+  int        cases[$];
+  bundle_desc b;
+
+  p = ecc_sweep_program(ECC_TCM_CODE + 2 * rng_range(0, 7), cases);
+  prog = p;
+  use_core_defaults();
+  bring_up(p, 1'b0, 1'b0);
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  u_core.fault_target = ecc_park_addr;
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+
+  // every word of a bundle of each length, at a random offset
+  cases.shuffle();
+  for (int k = 0; k < cases.size() && k < 16; k++) begin
+    b = p.bundles[cases[k]];
+    for (int unsigned word = ecc_first_word(b); word <= ecc_last_word(b); word += 8) begin
+      ecc_double_tcm_case($sformatf("TCM bundle 0x%08h len %0d word 0x%08h", b.addr, b.len(), word), p, cases[k],
+                          word);
+    end
+  end
+  ecc_double_unused("TCM unused word", ECC_TCM_CODE + 32'h3000);
+  for (int k = 16; k < cases.size() && k < 20; k++) begin
+    b = p.bundles[cases[k]];
+    ecc_double_dropped($sformatf("TCM bundle 0x%08h dropped", b.addr), p, cases[k], ecc_last_word(b));
+  end
+
+  if (XIP_EN) begin
+    p = ecc_sweep_program(ECC_EXT_CODE + 2 * rng_range(0, 7), cases);
+    ecc_xip_bring_up(p);
+    u_core.fault_target = ecc_park_addr;
+    cases.shuffle();
+    for (int k = 0; k < 8; k++) begin
+      ecc_double_cache_case($sformatf("cache way %0d bundle 0x%08h", k % 2, p.bundles[cases[k]].addr), p, cases[k],
+                            k % 2, 1'b0, 1'b0);
+    end
+    for (int k = 8; k < 12; k++) begin
+      ecc_double_cache_case($sformatf("locked way %0d bundle 0x%08h", k % 2, p.bundles[cases[k]].addr), p, cases[k],
+                            k % 2, 1'b1, 1'b0);
+    end
+    for (int k = 12; k < 14; k++) begin
+      ecc_double_cache_case($sformatf("stuck pair way %0d bundle 0x%08h", k % 2, p.bundles[cases[k]].addr), p,
+                            cases[k], k % 2, 1'b0, 1'b1);
+    end
+  end
+  stop_core();
+  tb_measure("ecc_double_cases", $sformatf("%0d", ecc_cases_run));
+endtask
+
 // dispatch
 
 task automatic run_ecc_test(input string test, output bit found);
@@ -811,6 +1104,7 @@ task automatic run_ecc_test(input string test, output bit found);
   case (test)
     "ecc_single": fork test_ecc_single(); join
     "ecc_stuck":  fork test_ecc_stuck(); join
+    "ecc_double": fork test_ecc_double(); join
     default: found = 1'b0;
   endcase
 endtask
