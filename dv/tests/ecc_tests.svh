@@ -1,12 +1,5 @@
 // ECC tests of the fetch path, included in tb_top
 
-localparam logic [11:0] REG_ECC_CTRL = 12'h0B0;
-localparam logic [11:0] REG_ECC_STATUS = 12'h0B4;
-localparam logic [11:0] REG_ECC_CE_COUNT = 12'h0B8;
-localparam logic [11:0] REG_ECC_UE_ADDR = 12'h0BC;
-localparam logic [11:0] REG_ECC_INJECT = 12'h0C0;
-localparam logic [11:0] REG_IRQ_ENABLE = 12'h0C4;
-
 localparam logic [31:0] ECC_STATUS_TCM_CE = 32'h01;
 localparam logic [31:0] ECC_STATUS_TCM_UE = 32'h02;
 localparam logic [31:0] ECC_STATUS_CACHE_CE = 32'h04;
@@ -102,17 +95,6 @@ task automatic ecc_expect_status(input string label, input logic [31:0] expected
   end
   ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
 endtask
-
-// The model keeps the planted TCM errors, so the stream and the static timing model know them.
-// It keeps no cache contents.
-
-function automatic void ecc_model_flip(int unsigned addr, int bit_index);
-  if (model.in_tcm(addr)) model.tcm_flip(addr, bit_index);
-endfunction
-
-function automatic void ecc_model_stick(int unsigned addr, int bit_index, bit value);
-  if (model.in_tcm(addr)) model.tcm_stick(addr, bit_index, value);
-endfunction
 
 // programs
 
@@ -330,174 +312,50 @@ localparam logic [31:0] ECC_TCM_CODE = TCM_BASE + 32'h1000;
 localparam logic [31:0] ECC_SPIN_OFFSET = 32'h0000_0200;
 localparam logic [31:0] ECC_EXT_CODE = TCM_BASE + 32'h0010_0000 + 32'h200;
 
-// Backdoor into the RAM models: a row of 128 data and 16 check bits, check[7:0] for the low word
+// Errors through the RAM backdoor. A bit index of 0 to 63 is a data bit of the word at addr, 64
+// to 71 one of its check bits. TCM errors go into the model too.
 
-typedef logic [143:0] ecc_bd_row_t;
+task automatic ecc_flip(input bit cache, input int unsigned way, input int unsigned addr, input int bit_index);
+  if (cache) bd_cache_flip(way, addr, bit_index);
+  else bd_tcm_flip(addr, bit_index);
+endtask
 
-function automatic int ecc_row_bit(int unsigned addr, int bit_index);
-  return (bit_index < 64) ? 64 * int'((addr >> 3) & 1) + bit_index
-                          : 128 + 8 * int'((addr >> 3) & 1) + (bit_index - 64);
-endfunction
+task automatic ecc_peek(input bit cache, input int unsigned way, input int unsigned addr, output logic [63:0] data,
+                        output logic [7:0] check);
+  ecc_codeword_t word;
+  if (cache) bd_cache_peek(way, addr, word);
+  else word = bd_tcm_peek(addr);
+  data = word[63:0];
+  check = word[71:64];
+endtask
 
-function automatic ecc_bd_row_t ecc_tcm_get(int unsigned bank, int unsigned half, int unsigned row);
-  case ({bank[0], half[0]})
-    2'b00: return u_dut.u_tcm.g_bank[0].g_half[0].u_ram.g_model.mem[row];
-    2'b01: return u_dut.u_tcm.g_bank[0].g_half[1].u_ram.g_model.mem[row];
-    2'b10: return u_dut.u_tcm.g_bank[1].g_half[0].u_ram.g_model.mem[row];
-    default: return u_dut.u_tcm.g_bank[1].g_half[1].u_ram.g_model.mem[row];
-  endcase
-endfunction
+// A stuck bit reads as the inverse of what the word holds now, so it is an error at once.
+task automatic ecc_stick(input bit cache, input int unsigned way, input int unsigned addr, input int bit_index);
+  ecc_codeword_t word;
+  if (cache) begin
+    bd_cache_peek(way, addr, word);
+    bd_cache_stick(way, addr, bit_index, !word[bit_index]);
+  end else begin
+    word = bd_tcm_peek(addr);
+    bd_tcm_stick(addr, bit_index, !word[bit_index]);
+  end
+endtask
 
-function automatic void ecc_tcm_put(int unsigned bank, int unsigned half, int unsigned row, ecc_bd_row_t value);
-  case ({bank[0], half[0]})
-    2'b00: u_dut.u_tcm.g_bank[0].g_half[0].u_ram.g_model.mem[row] = value;
-    2'b01: u_dut.u_tcm.g_bank[0].g_half[1].u_ram.g_model.mem[row] = value;
-    2'b10: u_dut.u_tcm.g_bank[1].g_half[0].u_ram.g_model.mem[row] = value;
-    default: u_dut.u_tcm.g_bank[1].g_half[1].u_ram.g_model.mem[row] = value;
-  endcase
-endfunction
+task automatic ecc_unstick(input bit cache);
+  if (cache) bd_cache_unstick_all();
+  else bd_tcm_unstick_all();
+endtask
 
-function automatic void ecc_tcm_stick_row(int unsigned bank, int unsigned half, int unsigned row,
-                                          ecc_bd_row_t mask, ecc_bd_row_t value);
-  case ({bank[0], half[0]})
-    2'b00: begin
-      u_dut.u_tcm.g_bank[0].g_half[0].u_ram.g_model.stuck_mask[row] = mask;
-      u_dut.u_tcm.g_bank[0].g_half[0].u_ram.g_model.stuck_value[row] = value;
-    end
-    2'b01: begin
-      u_dut.u_tcm.g_bank[0].g_half[1].u_ram.g_model.stuck_mask[row] = mask;
-      u_dut.u_tcm.g_bank[0].g_half[1].u_ram.g_model.stuck_value[row] = value;
-    end
-    2'b10: begin
-      u_dut.u_tcm.g_bank[1].g_half[0].u_ram.g_model.stuck_mask[row] = mask;
-      u_dut.u_tcm.g_bank[1].g_half[0].u_ram.g_model.stuck_value[row] = value;
-    end
-    default: begin
-      u_dut.u_tcm.g_bank[1].g_half[1].u_ram.g_model.stuck_mask[row] = mask;
-      u_dut.u_tcm.g_bank[1].g_half[1].u_ram.g_model.stuck_value[row] = value;
-    end
-  endcase
-endfunction
-
-// The cache arrays exist only with the external path, so the same names stand for a failure
-// in the TCM-only build.
-if (XIP_EN) begin : g_ecc_cache_bd
-  function automatic ecc_bd_row_t get(int unsigned way, int unsigned half, int unsigned set);
-    case ({way[0], half[0]})
-      2'b00: return u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.mem[set];
-      2'b01: return u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.mem[set];
-      2'b10: return u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.mem[set];
-      default: return u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.mem[set];
-    endcase
-  endfunction
-
-  function automatic void put(int unsigned way, int unsigned half, int unsigned set, ecc_bd_row_t value);
-    case ({way[0], half[0]})
-      2'b00: u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.mem[set] = value;
-      2'b01: u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.mem[set] = value;
-      2'b10: u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.mem[set] = value;
-      default: u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.mem[set] = value;
-    endcase
-  endfunction
-
-  function automatic void stick(int unsigned way, int unsigned half, int unsigned set, ecc_bd_row_t mask,
-                                ecc_bd_row_t value);
-    case ({way[0], half[0]})
-      2'b00: begin
-        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.stuck_mask[set] = mask;
-        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[0].u_data.g_model.stuck_value[set] = value;
-      end
-      2'b01: begin
-        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.stuck_mask[set] = mask;
-        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[0].g_half_ram[1].u_data.g_model.stuck_value[set] = value;
-      end
-      2'b10: begin
-        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.stuck_mask[set] = mask;
-        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[0].u_data.g_model.stuck_value[set] = value;
-      end
-      default: begin
-        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.stuck_mask[set] = mask;
-        u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[1].g_half_ram[1].u_data.g_model.stuck_value[set] = value;
-      end
-    endcase
-  endfunction
-end else begin : g_ecc_cache_bd
-  function automatic ecc_bd_row_t get(int unsigned way, int unsigned half, int unsigned set);
-    tb_fail("cache backdoor used in a build without the cache");
-    return '0;
-  endfunction
-
-  function automatic void put(int unsigned way, int unsigned half, int unsigned set, ecc_bd_row_t value);
-    tb_fail("cache backdoor used in a build without the cache");
-  endfunction
-
-  function automatic void stick(int unsigned way, int unsigned half, int unsigned set, ecc_bd_row_t mask,
-                                ecc_bd_row_t value);
-    tb_fail("cache backdoor used in a build without the cache");
-  endfunction
-end
-
-// word-level access, in the TCM (cache clear) or in a cache way
-
-function automatic ecc_bd_row_t ecc_row_get(bit cache, int unsigned way, int unsigned addr);
-  if (cache) return g_ecc_cache_bd.get(way, ecc_half(addr), ecc_cache_set(addr));
-  return ecc_tcm_get(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr));
-endfunction
-
-function automatic void ecc_row_put(bit cache, int unsigned way, int unsigned addr, ecc_bd_row_t value);
-  if (cache) g_ecc_cache_bd.put(way, ecc_half(addr), ecc_cache_set(addr), value);
-  else ecc_tcm_put(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr), value);
-endfunction
-
-// bit_index 0 to 63 is a data bit of the word at addr, 64 to 71 one of its check bits
-function automatic void ecc_flip(bit cache, int unsigned way, int unsigned addr, int bit_index);
-  ecc_bd_row_t row;
-  row = ecc_row_get(cache, way, addr);
-  row[ecc_row_bit(addr, bit_index)] = ~row[ecc_row_bit(addr, bit_index)];
-  ecc_row_put(cache, way, addr, row);
-  if (!cache) ecc_model_flip(addr, bit_index);
-endfunction
-
-// A stuck bit reads as the inverse of what the row holds now, so it is an error at once.
-function automatic void ecc_stick(bit cache, int unsigned way, int unsigned addr, int bit_index);
-  ecc_bd_row_t row;
-  ecc_bd_row_t mask;
-  row = ecc_row_get(cache, way, addr);
-  mask = '0;
-  mask[ecc_row_bit(addr, bit_index)] = 1'b1;
-  if (cache) g_ecc_cache_bd.stick(way, ecc_half(addr), ecc_cache_set(addr), mask, ~row & mask);
-  else ecc_tcm_stick_row(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr), mask, ~row & mask);
-  if (!cache) ecc_model_stick(addr, bit_index, ~row[ecc_row_bit(addr, bit_index)]);
-endfunction
-
-function automatic void ecc_unstick(bit cache, int unsigned way, int unsigned addr);
-  if (cache) g_ecc_cache_bd.stick(way, ecc_half(addr), ecc_cache_set(addr), '0, '0);
-  else ecc_tcm_stick_row(ecc_tcm_bank(addr), ecc_half(addr), ecc_tcm_row(addr), '0, '0);
-  if (!cache) model.tcm_unstick_all();
-endfunction
-
-function automatic void ecc_peek(bit cache, int unsigned way, int unsigned addr, output logic [63:0] data,
-                                 output logic [7:0] check);
-  ecc_bd_row_t row;
-  row = ecc_row_get(cache, way, addr);
-  data = ((addr >> 3) & 1) ? row[127:64] : row[63:0];
-  check = ((addr >> 3) & 1) ? row[143:136] : row[135:128];
-endfunction
-
-// the way of the cache that holds the line of addr with the model's bytes, or -1
-function automatic int ecc_cache_way(int unsigned addr);
+// the way of the cache that holds the word of addr with the model's bytes, or -1
+task automatic ecc_cache_way(input int unsigned addr, output int found);
   logic [63:0] data;
   logic [7:0]  check;
-  logic [63:0] expected;
-  int          found;
   found = -1;
-  for (int unsigned b = 0; b < 8; b++) expected[8*b +: 8] = model.read_byte(ecc_word_of(addr) + b);
   for (int way = 0; way < 2; way++) begin
     ecc_peek(1'b1, way, addr, data, check);
-    if (data === expected) found = (found < 0) ? way : -2;
+    if (data === model.image_word(addr)) found = (found < 0) ? way : -2;
   end
-  return found;
-endfunction
+endtask
 
 // Reads and writes of one watched row, by cycle of the testbench's clock count. The enables are
 // the RAM wrapper's ports.
@@ -581,7 +439,7 @@ task automatic ecc_single_case(input string label, input code_image p, input bit
   way = 0;
   if (cache) begin
     ecc_timed_run(label, target, count, reference);
-    way = ecc_cache_way(word);
+    ecc_cache_way(word, way);
     if (way < 0) tb_fail($sformatf("%s: word 0x%08h not found in exactly one way", label, word));
   end
   ecc_timed_run(label, target, count, reference);
@@ -705,12 +563,14 @@ endtask
 task automatic ecc_install_in_way(input string label, input int unsigned target, input int count, input int way,
                                   input int unsigned word);
   ecc_run run;
+  int     found;
   u_apb.write_expect(REG_CACHE_LOCK, 32'(1 << (1 - way)), 1'b0);
   xip_invalidate_line(word);
   ecc_timed_run(label, target, count, run);
   u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
   check_apb("cache lock");
-  if (ecc_cache_way(word) != way) begin
+  ecc_cache_way(word, found);
+  if (found != way) begin
     tb_fail($sformatf("%s: line of 0x%08h not installed in way %0d with the other way locked", label, word, way));
   end
 endtask
@@ -754,7 +614,7 @@ task automatic ecc_stuck_case(input string label, input code_image p, input bit 
     tb_fail($sformatf("%s: ECC_CE_COUNT went from %0d to %0d for one stuck bit", label, count_before, now));
   end
   ecc_expect_status(label, cache ? ECC_STATUS_CACHE_CE : ECC_STATUS_TCM_CE);
-  ecc_unstick(cache, way, word);
+  ecc_unstick(cache);
   if (cache) begin
     ecc_cover_stuck_cache[way][ecc_half(word)][bit_index >= 64]++;
     xip_invalidate_line(word);
@@ -983,6 +843,7 @@ task automatic ecc_double_cache_case(input string label, input code_image p, inp
   int unsigned ce_before;
   logic [63:0] data;
   logic [7:0]  check;
+  int          found;
   word = ecc_word_of(p.bundles[index].addr);
   line = xip_line(word);
   ecc_install_in_way(label, p.bundles[index].addr, 2, way, word);
@@ -995,7 +856,8 @@ task automatic ecc_double_cache_case(input string label, input code_image p, inp
   ecc_ce_count(ce_before);
   ecc_two_bits(first, second);
   if (stuck) begin
-    ecc_stick_two(way, word, first, second);
+    ecc_stick(1'b1, way, word, first);
+    ecc_stick(1'b1, way, word, second);
     model.set_cache_ue(word, 1'b1);
   end else begin
     ecc_flip(1'b1, way, word, first);
@@ -1019,11 +881,12 @@ task automatic ecc_double_cache_case(input string label, input code_image p, inp
   ecc_ce_count(ce_before);
 
   if (stuck) begin
-    g_ecc_cache_bd.stick(way, ecc_half(word), ecc_cache_set(word), '0, '0);
+    bd_cache_unstick_all();
     model.set_cache_ue(word, 1'b0);
   end
   if (locked || stuck) begin
-    if (ecc_cache_way(word) != way) tb_fail($sformatf("%s: line not refilled into way %0d", label, way));
+    ecc_cache_way(word, found);
+    if (found != way) tb_fail($sformatf("%s: line not refilled into way %0d", label, way));
     ecc_peek(1'b1, way, word, data, check);
     if (check !== ecc_encode(data)) tb_fail($sformatf("%s: refilled word has check bits 0x%02h", label, check));
     if (locked) ecc_cover_ue_locked++;
@@ -1034,16 +897,6 @@ task automatic ecc_double_cache_case(input string label, input code_image p, inp
   ecc_cover_ue_cache++;
   ecc_cases_run++;
 endtask
-
-function automatic void ecc_stick_two(int way, int unsigned word, int first, int second);
-  ecc_bd_row_t row;
-  ecc_bd_row_t mask;
-  row = ecc_row_get(1'b1, way, word);
-  mask = '0;
-  mask[ecc_row_bit(word, first)] = 1'b1;
-  mask[ecc_row_bit(word, second)] = 1'b1;
-  g_ecc_cache_bd.stick(way, ecc_half(word), ecc_cache_set(word), mask, ~row & mask);
-endfunction
 
 task automatic test_ecc_double();
   code_image p;
