@@ -366,6 +366,7 @@ int unsigned     ecc_watch_half;
 int unsigned     ecc_watch_row;
 longint unsigned ecc_watch_reads[$];
 longint unsigned ecc_watch_writes[$];
+logic [143:0]    ecc_watch_data[$];  // row written, check bits above the data
 
 // The decode model's cycle number of the current clock edge, free of the order in which the
 // processes of one edge run
@@ -380,25 +381,33 @@ function automatic void ecc_watch(bit cache, int unsigned unit, int unsigned add
   ecc_watch_row = cache ? ecc_cache_set(addr) : ecc_tcm_row(addr);
   ecc_watch_reads.delete();
   ecc_watch_writes.delete();
+  ecc_watch_data.delete();
   ecc_watch_en = 1'b1;
 endfunction
 
 function automatic void ecc_note_access(bit cache, int unsigned unit, int unsigned half, int unsigned row,
-                                        logic write);
+                                        logic write, logic [143:0] data);
   if (!ecc_watch_en || cache != ecc_watch_cache || unit != ecc_watch_unit || half != ecc_watch_half
       || row != ecc_watch_row) begin
     return;
   end
-  if (write) ecc_watch_writes.push_back(ecc_now());
-  else ecc_watch_reads.push_back(ecc_now());
+  if (write) begin
+    ecc_watch_writes.push_back(ecc_now());
+    ecc_watch_data.push_back(data);
+  end else begin
+    ecc_watch_reads.push_back(ecc_now());
+  end
 endfunction
 
+// The netlist has no RAM models to watch.
+`ifndef GSI_NETLIST
 for (genvar bank = 0; bank < 2; bank++) begin : g_ecc_tcm_watch
   for (genvar half = 0; half < 2; half++) begin : g_half
     always @(posedge clk) begin
       if (rst_n && u_dut.u_tcm.g_bank[bank].g_half[half].u_ram.i_en === 1'b1) begin
         ecc_note_access(1'b0, bank, half, u_dut.u_tcm.g_bank[bank].g_half[half].u_ram.i_addr,
-                        u_dut.u_tcm.g_bank[bank].g_half[half].u_ram.i_we);
+                        u_dut.u_tcm.g_bank[bank].g_half[half].u_ram.i_we,
+                        u_dut.u_tcm.g_bank[bank].g_half[half].u_ram.i_wdata);
       end
     end
   end
@@ -410,12 +419,14 @@ if (XIP_EN) begin : g_ecc_cache_watch
       always @(posedge clk) begin
         if (rst_n && u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[way].g_half_ram[half].u_data.i_en === 1'b1) begin
           ecc_note_access(1'b1, way, half, u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[way].g_half_ram[half].u_data.i_addr,
-                          u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[way].g_half_ram[half].u_data.i_we);
+                          u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[way].g_half_ram[half].u_data.i_we,
+                          u_dut.g_xip.u_xip.u_icache.u_writer.g_way_ram[way].g_half_ram[half].u_data.i_wdata);
         end
       end
     end
   end
 end
+`endif
 
 // single-bit errors
 
@@ -950,6 +961,362 @@ task automatic test_ecc_double();
   tb_measure("ecc_double_cases", $sformatf("%0d", ecc_cases_run));
 endtask
 
+// rows under test of the other-word and stale tests: a jump at the start of a packet, with the
+// rest of its row unused
+
+// Jumps at the first parcel of packets stride bytes apart, each to the spin loop
+function automatic code_image ecc_jump_rows(input int unsigned base, input int count, input int unsigned stride,
+                                           input int unsigned target);
+  code_image p;
+  p = new();
+  p.base = base;
+  p.entry = base;
+  p.limit = base;
+  for (int i = 0; i < count; i++) void'(ecc_add_jump(p, base + stride * i, target));
+  p.main_count = p.bundles.size();
+  return p;
+endfunction
+
+// first write of the watched row at or after a cycle whose given word holds data, or 0
+function automatic longint unsigned ecc_write_with(longint unsigned after, int unsigned word, logic [63:0] data);
+  foreach (ecc_watch_writes[i]) begin
+    if (ecc_watch_writes[i] >= after && ecc_watch_data[i][64*word[3] +: 64] === data) return ecc_watch_writes[i];
+  end
+  return 0;
+endfunction
+
+// The row after the race: the written word holds the new data with its own check bits, and the
+// word with the error still decodes to the image
+task automatic ecc_check_row(input string label, input int unsigned word, input int unsigned other,
+                             input logic [63:0] other_data);
+  ecc_codeword_t stored;
+  ecc_result_t   result;
+  stored = bd_tcm_peek(other);
+  if (stored !== ecc_codeword(other_data)) begin
+    tb_fail($sformatf("%s: word 0x%08h holds 0x%018h after the loader wrote 0x%016h", label, other, stored,
+                      other_data));
+  end
+  stored = bd_tcm_peek(word);
+  result = ecc_decode(stored);
+  if (result.status == ECC_UNCORRECTABLE || result.data !== model.image_word(word)) begin
+    tb_fail($sformatf("%s: word 0x%08h holds 0x%018h, which does not decode to 0x%016h", label, word, stored,
+                      model.image_word(word)));
+  end
+endtask
+
+// One beat of the loader into the other word of the row, k cycles after start
+task automatic ecc_beat_at(input longint unsigned start, input int k, input int unsigned other,
+                           input logic [63:0] data);
+  logic [63:0] beat[$];
+  logic [7:0]  strb[$];
+  beat = {data};
+  strb = {8'hFF};
+  while (ecc_now() < start + k) @(posedge clk);
+  ecc_loader_burst("beat into the other word", other, beat, strb);
+endtask
+
+// other word of a row
+
+int unsigned ecc_cover_other_offset[int];
+
+// A correctable error in the jump's word, and a loader beat into the other word of the row, from
+// a few cycles before the entry's write-back to a few after it
+task automatic ecc_other_word_row(input string label, input code_image p, input int index);
+  int unsigned     word;
+  int unsigned     other;
+  longint unsigned start;
+  longint unsigned at;
+  longint unsigned writeback;
+  longint unsigned landed;
+  int              writeback_rel;
+  int              latency;
+  int              offset;
+  logic [63:0]     data;
+  bit              seen_offsets[int];
+  ecc_run          run;
+  word = p.bundles[index].addr;
+  other = word + 8;
+
+  // the entry's write-back with no loader traffic
+  ecc_watch(1'b0, ecc_tcm_bank(word), word);
+  ecc_flip(1'b0, 0, word, rng_range(0, 71));
+  start = ecc_now();
+  u_core.redirect(word);
+  at = u_core.last_redirect;
+  repeat (40) @(posedge clk);
+  writeback = ecc_write_with(at, other, model.image_word(other));
+  if (writeback == 0) tb_fail($sformatf("%s: no write-back of the row after its retry", label));
+  writeback_rel = int'(writeback - start);
+  ecc_restore_row(p, word);
+
+  // the loader beat alone, the spin loop in the other bank
+  ecc_watch(1'b0, ecc_tcm_bank(word), word);
+  data = {rng32(), rng32()};
+  start = ecc_now();
+  ecc_beat_at(start, 0, other, data);
+  landed = ecc_write_with(start, other, data);
+  if (landed == 0) tb_fail($sformatf("%s: loader beat not seen at the row", label));
+  latency = int'(landed - start);
+  ecc_restore_row(p, word);
+
+  for (int k = writeback_rel - latency - 6; k <= writeback_rel - latency + 6; k++) begin
+    if (k < 0) continue;
+    ecc_watch(1'b0, ecc_tcm_bank(word), word);
+    ecc_flip(1'b0, 0, word, rng_range(0, 71));
+    data = {rng32(), rng32()};
+    start = ecc_now();
+    fork
+      u_core.redirect(word);
+      ecc_beat_at(start, k, other, data);
+    join
+    repeat (30) @(posedge clk);
+    landed = ecc_write_with(start, other, data);
+    if (landed == 0) tb_fail($sformatf("%s: loader beat not seen at the row", label));
+    offset = int'(landed) - int'(start) - writeback_rel;
+    seen_offsets[offset] = 1'b1;
+    ecc_cover_other_offset[offset] = ecc_cover_other_offset.exists(offset) ? ecc_cover_other_offset[offset] + 1 : 1;
+    ecc_check_row($sformatf("%s, loader write %0d cycles from the write-back", label, offset), word, other, data);
+
+    // fetched again, the jump is delivered, with a retry or without
+    ecc_timed_run(label, word, 1, run);
+    if (run.rel[0] != 4 && run.rel[0] != 4 + ECC_RETRY_COST) begin
+      tb_fail($sformatf("%s: jump presented %0d cycles after the redirect", label, run.rel[0]));
+    end
+    ecc_restore_row(p, word);
+    ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
+  end
+  ecc_watch_en = 1'b0;
+
+  begin
+    string covered;
+    bit    before_seen;
+    bit    after_seen;
+    covered = "";
+    before_seen = 1'b0;
+    after_seen = 1'b0;
+    foreach (seen_offsets[o]) begin
+      covered = {covered, $sformatf(" %0d", o)};
+      if (o < 0 && o >= -3) before_seen = 1'b1;
+      if (o > 0 && o <= 3) after_seen = 1'b1;
+    end
+    tb_measure($sformatf("ecc_other_word_offsets_0x%08h", word), covered);
+    if (!before_seen || !after_seen) begin
+      tb_fail($sformatf("%s: loader writes landed only at%s cycles from the write-back", label, covered));
+    end
+  end
+endtask
+
+task automatic test_ecc_other_word();
+  code_image p;
+  p = ecc_jump_rows(ECC_TCM_CODE + 32'h2000, 8, 48, BANK1 + ECC_SPIN_OFFSET);
+  prog = p;
+  use_core_defaults();
+  bring_up(p, 1'b0, 1'b0);
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+
+  // trained, so each jump is a predicted taken exit
+  foreach (p.bundles[i]) begin
+    u_core.redirect(p.bundles[i].addr);
+    repeat (12) @(posedge clk);
+  end
+  for (int i = 0; i < 4; i++) ecc_other_word_row($sformatf("row of 0x%08h", p.bundles[i].addr), p, i);
+  stop_core();
+endtask
+
+// stale reads
+
+int unsigned ecc_cover_stale[2];      // right path, wrong path
+int unsigned ecc_cover_stale_hold[13];
+
+// Two plain bundles or a branch and a plain bundle fill the packet before the jump's, so both
+// packets are read in the redirect's block and the jump waits behind them
+function automatic code_image ecc_stale_rows(input int unsigned base, input int count, input bit wrong_path,
+                                             input int unsigned target);
+  code_image  p;
+  bundle_desc b;
+  p = new();
+  p.base = base;
+  p.entry = base;
+  p.limit = base;
+  for (int i = 0; i < count; i++) begin
+    if (wrong_path) begin
+      b = new();
+      b.slots = 2;
+      b.cmask = 4'b0001;
+      b.ctrl = CTRL_BRANCH;
+      b.behaviour = BEH_ALWAYS;
+      b.hint = 1'b0;
+      b.addr = base + 64 * i;
+      b.target_addr = target;
+      b.decode = 2'(rng32());
+      p.add_placed(b);
+    end else begin
+      void'(ecc_add_plain(p, base + 64 * i, 4));
+    end
+    void'(ecc_add_plain(p, base + 64 * i + 8, 4));
+    void'(ecc_add_jump(p, base + 64 * i + 16, target));
+  end
+  p.main_count = p.bundles.size();
+  return p;
+endfunction
+
+// Redirect to the first bundle of a row group, which decode holds for hold cycles once presented
+task automatic ecc_held_redirect(input int unsigned first, input int hold, output longint unsigned at);
+  int index;
+  if (hold != 0) begin
+    @(negedge clk);
+    u_core.hold_addr <= first;
+    u_core.hold_en <= 1'b1;
+  end
+  u_core.redirect(first);
+  at = u_core.last_redirect;
+  if (hold != 0) begin
+    do begin
+      @(posedge clk);
+      index = present_after(at);
+    end while (index < 0);
+    repeat (hold) @(posedge clk);
+    u_core.hold_en <= 1'b0;
+  end
+endtask
+
+// A loader write of the whole row of the jump, its own word unchanged and the other word new,
+// in every cycle from the row's read in A to the jump's first cycle in X and a little beyond
+task automatic ecc_stale_case(input string label, input code_image p, input int group, input int hold,
+                              input int latency, input bit wrong_path);
+  int unsigned     first;
+  int unsigned     word;
+  int unsigned     other;
+  longint unsigned start;
+  longint unsigned at;
+  longint unsigned landed;
+  int              read_rel;
+  int              x_rel;
+  int              landed_rel;
+  int              index;
+  int              inside;
+  logic [63:0]     data;
+  logic [63:0]     beat[$];
+  logic [7:0]      strb[$];
+  ecc_run          run;
+  string           covered;
+  first = p.bundles[3 * group].addr;
+  word = p.bundles[3 * group + 2].addr;
+  other = word + 8;
+
+  // read and X cycles without an error or a write, from the start of the run
+  ecc_watch(1'b0, ecc_tcm_bank(word), word);
+  start = ecc_now();
+  ecc_held_redirect(first, hold, at);
+  repeat (30) @(posedge clk);
+  if (ecc_watch_reads.size() == 0) tb_fail($sformatf("%s: row of 0x%08h not read", label, word));
+  read_rel = int'(ecc_watch_reads[0] - start);
+  index = -1;
+  for (int i = present_after(at); i >= 0 && i < u_core.present_log.size(); i++) begin
+    if (u_core.present_log[i].addr == word) begin
+      index = i;
+      break;
+    end
+  end
+  if (index < 0) tb_fail($sformatf("%s: jump at 0x%08h not presented", label, word));
+  x_rel = int'(u_core.present_log[index].cycle - 1 - start);
+  ecc_park();
+
+  inside = 0;
+  covered = "";
+  for (int k = read_rel - latency - 1; k <= x_rel - latency + 2; k++) begin
+    if (k < 0) continue;
+    ecc_watch(1'b0, ecc_tcm_bank(word), word);
+    ecc_flip(1'b0, 0, word, rng_range(0, 71));
+    data = {rng32(), rng32()};
+    beat = {model.image_word(word), data};
+    strb = {8'hFF, 8'hFF};
+    start = ecc_now();
+    fork
+      ecc_held_redirect(first, hold, at);
+      begin
+        while (ecc_now() < start + k) @(posedge clk);
+        ecc_loader_burst("row write", word, beat, strb);
+      end
+    join
+    repeat (30) @(posedge clk);
+    ecc_park();
+    landed = ecc_write_with(start, other, data);
+    if (landed == 0) tb_fail($sformatf("%s: loader write not seen at the row", label));
+    landed_rel = int'(landed - start);
+    covered = {covered, $sformatf(" %0d", landed_rel - read_rel)};
+    if (landed_rel > read_rel && landed_rel <= x_rel) inside++;
+    if (bd_tcm_peek(word) !== ecc_codeword(model.image_word(word)) || bd_tcm_peek(other) !== ecc_codeword(data)) begin
+      tb_fail($sformatf("%s: row holds 0x%018h 0x%018h after a loader write %0d cycles after its read, the jump in X %0d cycles after it",
+                        label, bd_tcm_peek(word), bd_tcm_peek(other), landed_rel - read_rel, x_rel - read_rel));
+    end
+
+    // the row as written, no error left and no entry
+    ecc_timed_run(label, word, 1, run);
+    if (run.rel[0] != 4) tb_fail($sformatf("%s: jump presented %0d cycles after a redirect to it", label, run.rel[0]));
+  end
+  tb_measure($sformatf("ecc_stale_%s_hold%0d_landed", wrong_path ? "wrong" : "right", hold), covered);
+  ecc_watch_en = 1'b0;
+  ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
+  tb_measure($sformatf("ecc_stale_%s_hold%0d_inside", wrong_path ? "wrong" : "right", hold), $sformatf("%0d", inside));
+  if (inside == 0) tb_fail($sformatf("%s: no loader write landed between the row's read and the jump's X cycle", label));
+  ecc_cover_stale[wrong_path] += inside;
+  ecc_cover_stale_hold[hold] += inside;
+endtask
+
+task automatic test_ecc_stale();
+  code_image       right;
+  code_image       wrong;
+  int              latency;
+  longint unsigned start;
+  logic [63:0]     beat[$];
+  logic [7:0]      strb[$];
+  int unsigned     word;
+  int              holds[$];
+
+  right = ecc_stale_rows(ECC_TCM_CODE + 32'h2000, 4, 1'b0, BANK1 + ECC_SPIN_OFFSET);
+  wrong = ecc_stale_rows(ECC_TCM_CODE + 32'h2800, 4, 1'b1, BANK1 + ECC_SPIN_OFFSET);
+  prog = right;
+  use_core_defaults();
+  bring_up(right, 1'b0, 1'b0);
+  xip_load_image(wrong);
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+
+  // the loader's own latency to the row, with the bank quiet
+  word = right.bundles[2].addr;
+  ecc_watch(1'b0, ecc_tcm_bank(word), word);
+  beat = {model.image_word(word), model.image_word(word + 8) ^ 64'h1};
+  strb = {8'hFF, 8'hFF};
+  start = ecc_now();
+  ecc_loader_burst("latency", word, beat, strb);
+  if (ecc_watch_writes.size() == 0) tb_fail("loader row write not seen");
+  latency = int'(ecc_watch_writes[0] - start);
+  tb_measure("ecc_stale_loader_latency", $sformatf("%0d", latency));
+
+  holds = {0, 2, 5, 12};
+  foreach (holds[i]) begin
+    ecc_stale_case($sformatf("right path, hold %0d", holds[i]), right, i, holds[i], latency, 1'b0);
+  end
+
+  // The branch before the jump is not trained, so it is predicted not taken, and resolved late,
+  // so the jump is decided on the wrong path.
+  u_core.prog = wrong;
+  prog = wrong;
+  u_core.train = 1'b0;
+  u_core.resolve_min = 10;
+  u_core.resolve_max = 10;
+  foreach (holds[i]) begin
+    ecc_stale_case($sformatf("wrong path, hold %0d", holds[i]), wrong, i, holds[i], latency, 1'b1);
+  end
+  stop_core();
+endtask
+
 // dispatch
 
 task automatic run_ecc_test(input string test, output bit found);
@@ -958,6 +1325,8 @@ task automatic run_ecc_test(input string test, output bit found);
     "ecc_single": fork test_ecc_single(); join
     "ecc_stuck":  fork test_ecc_stuck(); join
     "ecc_double": fork test_ecc_double(); join
+    "ecc_other_word": fork test_ecc_other_word(); join
+    "ecc_stale": fork test_ecc_stale(); join
     default: found = 1'b0;
   endcase
 endtask
