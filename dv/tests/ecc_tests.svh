@@ -1197,7 +1197,7 @@ task automatic ecc_stale_case(input string label, input code_image p, input int 
   int              x_rel;
   int              landed_rel;
   int              index;
-  int              inside;
+  int              in_window;
   logic [63:0]     data;
   logic [63:0]     beat[$];
   logic [7:0]      strb[$];
@@ -1225,7 +1225,7 @@ task automatic ecc_stale_case(input string label, input code_image p, input int 
   x_rel = int'(u_core.present_log[index].cycle - 1 - start);
   ecc_park();
 
-  inside = 0;
+  in_window = 0;
   covered = "";
   for (int k = read_rel - latency - 1; k <= x_rel - latency + 2; k++) begin
     if (k < 0) continue;
@@ -1248,7 +1248,7 @@ task automatic ecc_stale_case(input string label, input code_image p, input int 
     if (landed == 0) tb_fail($sformatf("%s: loader write not seen at the row", label));
     landed_rel = int'(landed - start);
     covered = {covered, $sformatf(" %0d", landed_rel - read_rel)};
-    if (landed_rel > read_rel && landed_rel <= x_rel) inside++;
+    if (landed_rel > read_rel && landed_rel <= x_rel) in_window++;
     if (bd_tcm_peek(word) !== ecc_codeword(model.image_word(word)) || bd_tcm_peek(other) !== ecc_codeword(data)) begin
       tb_fail($sformatf("%s: row holds 0x%018h 0x%018h after a loader write %0d cycles after its read, the jump in X %0d cycles after it",
                         label, bd_tcm_peek(word), bd_tcm_peek(other), landed_rel - read_rel, x_rel - read_rel));
@@ -1261,10 +1261,10 @@ task automatic ecc_stale_case(input string label, input code_image p, input int 
   tb_measure($sformatf("ecc_stale_%s_hold%0d_landed", wrong_path ? "wrong" : "right", hold), covered);
   ecc_watch_en = 1'b0;
   ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
-  tb_measure($sformatf("ecc_stale_%s_hold%0d_inside", wrong_path ? "wrong" : "right", hold), $sformatf("%0d", inside));
-  if (inside == 0) tb_fail($sformatf("%s: no loader write landed between the row's read and the jump's X cycle", label));
-  ecc_cover_stale[wrong_path] += inside;
-  ecc_cover_stale_hold[hold] += inside;
+  tb_measure($sformatf("ecc_stale_%s_hold%0d_inside", wrong_path ? "wrong" : "right", hold), $sformatf("%0d", in_window));
+  if (in_window == 0) tb_fail($sformatf("%s: no loader write landed between the row's read and the jump's X cycle", label));
+  ecc_cover_stale[wrong_path] += in_window;
+  ecc_cover_stale_hold[hold] += in_window;
 endtask
 
 task automatic test_ecc_stale();
