@@ -1317,6 +1317,121 @@ task automatic test_ecc_stale();
   stop_core();
 endtask
 
+// special bundles
+
+int unsigned ecc_cover_special[5];  // wait, loop setup, loop end, captured body bundle, under a redirect
+int unsigned ecc_cover_redirect_offset[7];
+
+// A correctable error in the first word of a bundle, unless its row has one already
+task automatic ecc_plant(input string label, input int unsigned addr, inout int unsigned rows[$], input int item);
+  foreach (rows[i]) if (rows[i] == (addr >> 4)) return;
+  rows.push_back(addr >> 4);
+  ecc_flip(1'b0, 0, ecc_word_of(addr), rng_range(0, 71));
+  ecc_cover_special[item]++;
+  $display("ecc_special: %s at 0x%08h", label, addr);
+endtask
+
+// Static code with a wait bundle, a buffered loop and a loop run from fetch. Errors sit on the
+// wait bundle, the buffered loop's setup, a bundle of its body, which is captured on the first
+// iteration, and the last bundle of the other loop, whose loop end is fetched on every
+// iteration. The timing model follows every bundle, retries included, and every later fetch of
+// those rows comes from the correction buffer.
+task automatic ecc_special_loops();
+  gen_cfg      cfg;
+  loop_shape   shapes[$];
+  int unsigned start;
+  int unsigned rows[$];
+  int unsigned count;
+  cfg = default_cfg();
+  shapes.push_back(make_loop(rng_range(3, 5), 5, 1'b1));
+  shapes.push_back(make_loop(rng_range(3, 5), 6, 1'b0));
+  start = ECC_TCM_CODE + 2 * rng_range(0, 7);
+  build_loop_program(cfg, shapes, start);
+  prog.bundles[1].wait_kind = WAIT_FRAME;
+  prog.place(start);
+  use_core_defaults();
+  u_core.wake_max = 6;
+  loop_bring_up(1'b1, 1'b1, 1'b0);
+  ecc_registers_quiet();
+  model.ecc_ce_count = 0;
+  ecc_plant("wait bundle", prog.bundles[1].addr, rows, 0);
+  ecc_plant("loop setup", prog.bundles[shapes[0].setup_index].addr, rows, 1);
+  ecc_plant("captured body bundle", prog.bundles[shapes[0].first_index + 2].addr, rows, 3);
+  ecc_plant("loop end from fetch", prog.bundles[shapes[1].last_index].addr, rows, 2);
+  boot_at(prog.entry);
+  run_until_checked(3 * (4 + loop_bundles(shapes[0]) + loop_bundles(shapes[1]) + 8));
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+  ecc_ce_count(count);
+  tb_measure("ecc_special_loops_retries", $sformatf("%0d", timing.retries));
+  tb_measure("ecc_special_loops_corrected", $sformatf("%0d", count));
+  if (timing.retries < rows.size()) tb_fail($sformatf("timing model counts %0d retries for %0d rows", timing.retries, rows.size()));
+  if (count != model.ecc_ce_count) begin
+    tb_fail($sformatf("ECC_CE_COUNT %0d after the loops, the model counts %0d", count, model.ecc_ce_count));
+  end
+endtask
+
+// A redirect in the cycles from the one before the bundle's first X cycle x to x+3. Before x
+// nothing is counted, from x+1 on the row was entered once. The stream follows the redirect.
+task automatic ecc_special_redirects();
+  gen_cfg          cfg;
+  int              index;
+  int unsigned     target;
+  int unsigned     count_before;
+  int unsigned     count_now;
+  longint unsigned at;
+  ecc_run          run;
+  cfg = default_cfg();
+  prog = new();
+  prog.build_straight(cfg, ECC_TCM_CODE + 2 * rng_range(0, 7), 120);
+  use_core_defaults();
+  bring_up(prog, 1'b1, 1'b0);
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  u_core.timing_check = 1'b1;
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+  for (int k = 2; k <= 6; k++) begin
+    for (int round = 0; round < 4; round++) begin
+      index = rng_range(2, 100);
+      target = prog.bundles[index].addr;
+      ecc_ce_count(count_before);
+      ecc_flip(1'b0, 0, ecc_word_of(target), rng_range(0, 71));
+      u_core.redirect(target);
+      at = u_core.last_redirect;
+      while (ecc_now() < at + k - 1) @(posedge clk);
+      u_core.redirect(ecc_park_addr);
+      if (u_core.last_redirect != at + k) tb_fail($sformatf("second redirect %0d cycles after the first, not %0d",
+                                                            u_core.last_redirect - at, k));
+      repeat (12) @(posedge clk);
+      ecc_ce_count(count_now);
+      if ((k < 3 && count_now != count_before) || (k > 3 && count_now != count_before + 1)) begin
+        tb_fail($sformatf("redirect %0d cycles after the one into 0x%08h: ECC_CE_COUNT went from %0d to %0d", k,
+                          target, count_before, count_now));
+      end
+      if (k == 3) tb_measure($sformatf("ecc_special_redirect_in_decision_cycle_counted_%0d", round),
+                             $sformatf("%0d", count_now - count_before));
+      ecc_cover_redirect_offset[k]++;
+      ecc_cover_special[4]++;
+
+      // loaded afresh, so the next fetch of the row does not depend on the entry
+      ecc_restore_row(prog, target);
+      ecc_timed_run("after the redirect", target, 1, run);
+      if (run.rel[0] != 4) tb_fail($sformatf("redirect to 0x%08h after its row was loaded again took %0d cycles",
+                                             target, run.rel[0]));
+    end
+  end
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+endtask
+
+task automatic test_ecc_special();
+  ecc_special_loops();
+  ecc_special_redirects();
+endtask
+
 // dispatch
 
 task automatic run_ecc_test(input string test, output bit found);
@@ -1327,6 +1442,7 @@ task automatic run_ecc_test(input string test, output bit found);
     "ecc_double": fork test_ecc_double(); join
     "ecc_other_word": fork test_ecc_other_word(); join
     "ecc_stale": fork test_ecc_stale(); join
+    "ecc_special": fork test_ecc_special(); join
     default: found = 1'b0;
   endcase
 endtask
