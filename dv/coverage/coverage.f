@@ -8,4 +8,5 @@ gsi_icache_cover.sv
 gsi_keystream_cover.sv
 gsi_regs_cover.sv
 gsi_scrub_port_cover.sv
+gsi_ecc_row_cover.sv
 gsi_cover_bind.sv

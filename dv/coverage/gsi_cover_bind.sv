@@ -161,3 +161,14 @@ bind gsi_regs gsi_regs_cover u_cover (
     .i_word_slot      (key_slot_r),
     .i_size           (key_size_r)
 );
+
+bind gsi_ram_ecc gsi_ecc_row_cover #(
+    .ADDR_W(ADDR_W)
+) u_ecc_cover (
+    .i_clk  (i_clk),
+    .i_en   (i_en),
+    .i_we   (i_we),
+    .i_addr (i_addr),
+    .i_wdata(i_wdata),
+    .i_rdata(o_rdata)
+);

@@ -69,6 +69,7 @@ module gsi_ifu_port_cover (
   covergroup cg_fault with function sample (logic [2:0] fault);
     cp_fault: coverpoint fault {
       bins bus = {1}; bins key = {2}; bins region = {3}; bins loop = {4}; bins illegal = {5};
+      bins ecc = {6};
     }
   endgroup
 
