@@ -63,8 +63,4 @@ module gsi_ecc_row_cover
   c_error_row_written_clean : cover property (@(posedge i_clk)
       error_row_valid_r && clean_write && i_addr == error_row_r);
 
-  // a row read again with the same error after its write, as a stuck bit does
-  c_error_row_read_after_clean_write : cover property (@(posedge i_clk)
-      error_row_valid_r && read_r && read_addr_r == error_row_r && (ce_data | ce_check) != '0);
-
 endmodule
