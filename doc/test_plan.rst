@@ -1283,7 +1283,6 @@ every APB response, every ``KEY_STATUS`` value and every decrypted beat from it.
      - written
 
 ECC initialization, loader, registers and scrubber
-==================================================
 
 These top-level tests reach the TCM and cache macros through the testbench's backdoor into the
 RAM models. They plant errors by flipping stored bits and read rows back to check what the design
@@ -1291,6 +1290,24 @@ wrote. The reference model gives the loader's responses, read data and stored wo
 tests check the register fields, cycle numbers and scrubbed rows against the specification's
 rules directly. A planted error is known to be scrubbed once two passes have completed after
 it, whatever position the walk had reached.
+=======
+ECC on the fetch path
+=====================
+
+These tests plant errors through the testbench's backdoor into the simulation models of the
+TCM and cache data arrays, so the design sees them only where it reads the rows. A planted TCM
+error goes into the model too, which then gives fault 6 for an uncorrectable word and, in the
+TCM-only static mode, the cycle of every bundle with its retries. The model keeps no cache
+contents, so the cache cases check their outcome at the external port and in the registers.
+The scrubber is switched off in these tests, because a scrub read could correct a planted error
+before fetch uses it.
+
+A retry is measured against the same run without the error. The test redirects to a bundle,
+records the cycles of the first bundles presented, plants the error, redirects again and
+expects the same bundles, each one from the first user of the word on exactly three cycles
+later. A third run with the row in the correction buffer must match the first one exactly.
+Between runs the front end waits in a spin loop in the other bank, because fetch there keeps
+the loader off the bank it spins in.
 
 .. list-table::
    :header-rows: 1
@@ -1413,3 +1430,77 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
    * - ``c_scrub_fast_replay``, ``c_scrub_reset_mid_scrub``
      - The loop buffer replays, or a reset comes after the initialization, while the scrubber
        runs at its shortest interval.
+   * - A single-bit error costs one retry of three cycles, once
+     - ``ecc_single``
+     - A program with a bundle of every length 2 to 9 at every start parcel.
+       A data bit and a check bit in every word each bundle uses, in both TCM
+       banks and in the cache. A bundle across two packets is also reached
+       from the packet before, so it crosses two fetch blocks as well. Each
+       case checks the stream, the cycle of every bundle, ``ECC_CE_COUNT``
+       (one more) and ``ECC_STATUS``, and then that the next fetch of the row
+       costs nothing and counts nothing. The row is loaded again afterwards,
+       which removes its entry, and a cache line is invalidated.
+   * - Stuck data and check bits (DR-12)
+     - ``ecc_stuck``
+     - A stuck data bit and a stuck check bit in every bank and half of the
+       TCM and in every way and half of the cache, the line placed in its way
+       by locking the other one. One retry, three later fetches at the
+       released cost, 300 cycles for the write-back, three more at that cost,
+       and one corrected word counted.
+   * - A loader write to the other word of a row around its write-back (DR-13)
+     - ``ecc_other_word``
+     - A jump at the start of a row with a correctable error, and one
+       full-strobe beat into the other word of the row. The beat is started
+       so that its row write lands from six cycles before to six after the
+       entry's write-back, measured at the RAM without the beat. The written
+       word must hold the new data with its own check bits and the jump's word
+       must still decode to the image. A run fails unless writes landed both
+       before and after the write-back.
+   * - Loader writes to a row between its read and its use (DR-14)
+     - ``ecc_stale``
+     - The jump's row is read with two bundles ahead of it, and decode holds
+       the first of them for 0, 2, 5 or 12 cycles, so the jump waits in the
+       fetch buffer. A loader write of the whole row, the jump's word unchanged
+       and the other word new, lands in every cycle from one before the row's
+       read to two after the jump's first X cycle. The same with a branch that
+       is resolved taken ten cycles late, so the jump is decided on the wrong
+       path. The row must hold exactly what the loader wrote, and the next
+       fetch costs nothing. Cache refills into a waiting row are not covered
+       here.
+   * - Double-bit errors
+     - ``ecc_double``
+     - Two bits of every word of 16 swept bundles: fault 6 in the bundle's own
+       cycle, ``FAULT_ADDR``, ``FAULT_INFO``, ``ECC_STATUS`` and
+       ``ECC_UE_ADDR``. Words read with a predicted taken jump but used by no
+       bundle, and bundles dropped by a redirect one to four cycles after the
+       one into them, raise nothing. In the cache the line is read once more
+       and the bundle is delivered clean, a line of a locked way comes back
+       into its way with valid check bits, and with both bits stuck the
+       refetched line delivers fault 6.
+   * - Errors on special bundles
+     - ``ecc_special``
+     - Static code under the timing model: a correctable error on a wait
+       bundle, on a buffered loop's setup, on a bundle of its body captured on
+       the first iteration, and on the last bundle of a loop run from fetch.
+       ``ECC_CE_COUNT`` must match the model. Then a bundle with an error under
+       a second redirect one to five cycles after the one into it, from the
+       cycle before its first X cycle to three after it.
+The tests add these cover points, in ``dv/coverage/gsi_ecc_row_cover.sv``, which is bound
+into every ECC data array, and in the port cover.
+   :widths: 34 46 20
+     - Defined in
+   * - ``c_read_ce_data_word0``, ``c_read_ce_data_word1``,
+       ``c_read_ce_check_word0``, ``c_read_ce_check_word1``
+     - A row is read with a single data-bit or check-bit error in its low or
+       its high word.
+     - ECC row cover
+   * - ``c_read_ue_word0``, ``c_read_ue_word1``
+     - A row is read with a double error in its low or its high word.
+     - ECC row cover
+   * - ``c_error_row_written_clean``
+     - A row read with an error is next written with valid check bits in both
+       words, by a write-back or by the loader.
+     - ECC row cover
+   * - ``cg_fault.cp_fault`` bin ``ecc``
+     - A bundle is delivered with fault 6.
+     - port cover
