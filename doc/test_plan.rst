@@ -884,7 +884,7 @@ design's own assertion on the same count held.
      - A bundle with 0, 1, 2, 3 and 4 compressed slots is delivered.
      - port cover
    * - ``cg_fault.cp_fault``
-     - A bundle is delivered with each fault code 1 to 5.
+     - A bundle is delivered with each fault code 1 to 6.
      - port cover
    * - ``c_straddle_tcm``, ``c_straddle_cache_hit``,
        ``c_straddle_line_buffer``, ``c_straddle_deferred_miss``
@@ -1487,6 +1487,13 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        cycle before its first X cycle to three after it.
 The tests add these cover points, in ``dv/coverage/gsi_ecc_row_cover.sv``, which is bound
 into every ECC data array, and in the port cover.
+     - written
+
+The fault cover point counts fault 6 as well. The other cover points of these tests are in
+``dv/coverage/gsi_ecc_row_cover.sv``, which is bound into every ECC data array.
+
+.. list-table::
+   :header-rows: 1
    :widths: 34 46 20
      - Defined in
    * - ``c_read_ce_data_word0``, ``c_read_ce_data_word1``,
@@ -1501,6 +1508,3 @@ into every ECC data array, and in the port cover.
      - A row read with an error is next written with valid check bits in both
        words, by a write-back or by the loader.
      - ECC row cover
-   * - ``cg_fault.cp_fault`` bin ``ecc``
-     - A bundle is delivered with fault 6.
-     - port cover
