@@ -19,20 +19,10 @@ class ecc_run;
   int unsigned rel[$];
 endclass
 
-// one case of a sweep: the redirect target, the word in error and the first bundle using it
-class ecc_case;
-  int unsigned target;
-  int unsigned word;
-  int          first_user;  // index into the run, -1 if no bundle of the run uses the word
-  int          count;       // bundles measured
-endclass
-
 int unsigned     ecc_park_addr;
-bit              ecc_cache_run;
 int unsigned     ecc_cases_run;
-int unsigned     ecc_retries_seen;
 
-// counters for the cover points of these tests
+// What the sweeps reached, checked at the end of each test, since a sweep can skip a case
 int unsigned     ecc_cover_word[3][2][2];  // word of the bundle x data/check x TCM/cache
 int unsigned     ecc_cover_straddle_row;
 int unsigned     ecc_cover_straddle_block;
@@ -474,7 +464,6 @@ task automatic ecc_single_case(input string label, input code_image p, input bit
   ecc_ce_count(now);
   if (now != count_before + 1) tb_fail($sformatf("%s: ECC_CE_COUNT moved on the second fetch of the row", label));
   ecc_expect_status({label, ", fetched again"}, 32'd0);
-  ecc_retries_seen++;
   ecc_cases_run++;
 
   if (cache) xip_invalidate_line(word);
@@ -544,6 +533,17 @@ task automatic test_ecc_single();
   end
   stop_core();
   tb_measure("ecc_single_cases", $sformatf("%0d", ecc_cases_run));
+  for (int array = 0; array < (XIP_EN ? 2 : 1); array++) begin
+    for (int word = 0; word < 3; word++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        if (ecc_cover_word[word][kind][array] == 0) begin
+          tb_fail($sformatf("no %s bit error in word %0d of a bundle in the %s", kind ? "check" : "data", word,
+                            array ? "cache" : "TCM"));
+        end
+      end
+    end
+  end
+  if (ecc_cover_straddle_row == 0 || ecc_cover_straddle_block == 0) tb_fail("no bundle across two rows or two blocks");
 endtask
 
 // external code run from the cache, the spin loop in the TCM
@@ -695,6 +695,15 @@ task automatic test_ecc_stuck();
   end
   stop_core();
   tb_measure("ecc_stuck_cases", $sformatf("%0d", ecc_cases_run));
+  for (int unit = 0; unit < 2; unit++) begin
+    for (int half = 0; half < 2; half++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        if (ecc_cover_stuck[unit][half][kind] == 0 || (XIP_EN && ecc_cover_stuck_cache[unit][half][kind] == 0)) begin
+          tb_fail($sformatf("no stuck %s bit in unit %0d half %0d", kind ? "check" : "data", unit, half));
+        end
+      end
+    end
+  end
 endtask
 
 // double-bit errors
@@ -959,6 +968,11 @@ task automatic test_ecc_double();
   end
   stop_core();
   tb_measure("ecc_double_cases", $sformatf("%0d", ecc_cases_run));
+  if (ecc_cover_ue_tcm == 0 || ecc_cover_ue_unused == 0) tb_fail("no uncorrectable TCM word used or left unused");
+  for (int k = 1; k <= 4; k++) if (ecc_cover_ue_dropped[k] == 0) tb_fail($sformatf("no redirect %0d cycles in", k));
+  if (XIP_EN && (ecc_cover_ue_cache == 0 || ecc_cover_ue_locked == 0 || ecc_cover_ue_refetch_fault == 0)) begin
+    tb_fail("a cache case of the double errors did not run");
+  end
 endtask
 
 // rows under test of the other-word and stale tests: a jump at the start of a packet, with the
@@ -1017,8 +1031,6 @@ endtask
 
 // other word of a row
 
-int unsigned ecc_cover_other_offset[int];
-
 // A correctable error in the jump's word, and a loader beat into the other word of the row, from
 // a few cycles before the entry's write-back to a few after it
 task automatic ecc_other_word_row(input string label, input code_image p, input int index);
@@ -1074,7 +1086,6 @@ task automatic ecc_other_word_row(input string label, input code_image p, input 
     if (landed == 0) tb_fail($sformatf("%s: loader beat not seen at the row", label));
     offset = int'(landed) - int'(start) - writeback_rel;
     seen_offsets[offset] = 1'b1;
-    ecc_cover_other_offset[offset] = ecc_cover_other_offset.exists(offset) ? ecc_cover_other_offset[offset] + 1 : 1;
     ecc_check_row($sformatf("%s, loader write %0d cycles from the write-back", label, offset), word, other, data);
 
     // fetched again, the jump is delivered, with a retry or without
@@ -1127,9 +1138,6 @@ task automatic test_ecc_other_word();
 endtask
 
 // stale reads
-
-int unsigned ecc_cover_stale[2];      // right path, wrong path
-int unsigned ecc_cover_stale_hold[13];
 
 // Two plain bundles or a branch and a plain bundle fill the packet before the jump's, so both
 // packets are read in the redirect's block and the jump waits behind them
@@ -1263,8 +1271,6 @@ task automatic ecc_stale_case(input string label, input code_image p, input int 
   ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
   tb_measure($sformatf("ecc_stale_%s_hold%0d_inside", wrong_path ? "wrong" : "right", hold), $sformatf("%0d", in_window));
   if (in_window == 0) tb_fail($sformatf("%s: no loader write landed between the row's read and the jump's X cycle", label));
-  ecc_cover_stale[wrong_path] += in_window;
-  ecc_cover_stale_hold[hold] += in_window;
 endtask
 
 task automatic test_ecc_stale();
@@ -1320,11 +1326,10 @@ endtask
 // special bundles
 
 int unsigned ecc_cover_special[5];  // wait, loop setup, loop end, captured body bundle, under a redirect
-int unsigned ecc_cover_redirect_offset[7];
 
-// A correctable error in the first word of a bundle, unless its row has one already
+// A correctable error in the first word of a bundle. The bundles chosen are at least four
+// bundles apart, so their first words lie in different rows.
 task automatic ecc_plant(input string label, input int unsigned addr, inout int unsigned rows[$], input int item);
-  foreach (rows[i]) if (rows[i] == (addr >> 4)) return;
   rows.push_back(addr >> 4);
   ecc_flip(1'b0, 0, ecc_word_of(addr), rng_range(0, 71));
   ecc_cover_special[item]++;
@@ -1332,8 +1337,8 @@ task automatic ecc_plant(input string label, input int unsigned addr, inout int 
 endtask
 
 // Static code with a wait bundle, a buffered loop and a loop run from fetch. Errors sit on the
-// wait bundle, the buffered loop's setup, a bundle of its body, which is captured on the first
-// iteration, and the last bundle of the other loop, whose loop end is fetched on every
+// wait bundle, the buffered loop's setup, the last bundle of its body, which is captured on the
+// first iteration, and the last bundle of the other loop, whose loop end is fetched on every
 // iteration. The timing model follows every bundle, retries included, and every later fetch of
 // those rows comes from the correction buffer.
 task automatic ecc_special_loops();
@@ -1347,16 +1352,16 @@ task automatic ecc_special_loops();
   shapes.push_back(make_loop(rng_range(3, 5), 6, 1'b0));
   start = ECC_TCM_CODE + 2 * rng_range(0, 7);
   build_loop_program(cfg, shapes, start);
-  prog.bundles[1].wait_kind = WAIT_FRAME;
+  prog.bundles[0].wait_kind = WAIT_FRAME;
   prog.place(start);
   use_core_defaults();
   u_core.wake_max = 6;
   loop_bring_up(1'b1, 1'b1, 1'b0);
   ecc_registers_quiet();
   model.ecc_ce_count = 0;
-  ecc_plant("wait bundle", prog.bundles[1].addr, rows, 0);
+  ecc_plant("wait bundle", prog.bundles[0].addr, rows, 0);
   ecc_plant("loop setup", prog.bundles[shapes[0].setup_index].addr, rows, 1);
-  ecc_plant("captured body bundle", prog.bundles[shapes[0].first_index + 2].addr, rows, 3);
+  ecc_plant("captured body bundle", prog.bundles[shapes[0].last_index].addr, rows, 3);
   ecc_plant("loop end from fetch", prog.bundles[shapes[1].last_index].addr, rows, 2);
   boot_at(prog.entry);
   run_until_checked(3 * (4 + loop_bundles(shapes[0]) + loop_bundles(shapes[1]) + 8));
@@ -1412,7 +1417,6 @@ task automatic ecc_special_redirects();
       end
       if (k == 3) tb_measure($sformatf("ecc_special_redirect_in_decision_cycle_counted_%0d", round),
                              $sformatf("%0d", count_now - count_before));
-      ecc_cover_redirect_offset[k]++;
       ecc_cover_special[4]++;
 
       // loaded afresh, so the next fetch of the row does not depend on the entry
@@ -1430,6 +1434,7 @@ endtask
 task automatic test_ecc_special();
   ecc_special_loops();
   ecc_special_redirects();
+  foreach (ecc_cover_special[i]) if (ecc_cover_special[i] == 0) tb_fail($sformatf("special bundle kind %0d not reached", i));
 endtask
 
 // dispatch
