@@ -65,9 +65,11 @@ task automatic ecc_write(input logic [11:0] offset, input logic [31:0] data);
 endtask
 
 task automatic ecc_registers_quiet();
-  ecc_write(REG_ECC_CTRL, ECC_CTRL_NO_SCRUB);
+  ecc_write_ctrl(ECC_CTRL_NO_SCRUB);
   ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
   ecc_write(REG_ECC_CE_COUNT, 32'd0);
+  model.ecc_status_clear(ECC_STATUS_STICKY);
+  model.ecc_ce_count = 0;
 endtask
 
 task automatic ecc_ce_count(output int unsigned count);
@@ -1360,7 +1362,6 @@ task automatic ecc_special_loops();
   u_core.wake_max = 6;
   loop_bring_up(1'b1, 1'b1, 1'b0);
   ecc_registers_quiet();
-  model.ecc_ce_count = 0;
   ecc_plant("wait bundle", prog.bundles[0].addr, rows, 0);
   ecc_plant("loop setup", prog.bundles[shapes[0].setup_index].addr, rows, 1);
   ecc_plant("captured body bundle", prog.bundles[shapes[0].last_index].addr, rows, 3);
