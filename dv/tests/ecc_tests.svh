@@ -1277,6 +1277,98 @@ task automatic ecc_stale_case(input string label, input code_image p, input int 
   if (in_window == 0) tb_fail($sformatf("%s: no loader write landed between the row's read and the jump's X cycle", label));
 endtask
 
+// In the cache, the jump's line is invalidated while the jump waits behind a held bundle, and
+// the prefetcher, which keeps the next lines of the held bundle's line present, fills it again
+// into the same way, the other way locked. The jump's word had a correctable error in the old
+// line, so the retry must read the refilled row.
+task automatic ecc_stale_cache_case(input string label, input code_image p, input int group, input int hold,
+                                    input int delay, inout int in_window);
+  int unsigned     first;
+  int unsigned     word;
+  int              way;
+  longint unsigned start;
+  longint unsigned at;
+  int              read_rel;
+  int              x_rel;
+  int              index;
+  int              fill_rel;
+  logic [63:0]     data;
+  logic [7:0]      check;
+  first = p.bundles[3 * group].addr;
+  word = p.bundles[3 * group + 2].addr;
+  ecc_cache_way(word, way);
+  if (way < 0) tb_fail($sformatf("%s: line of 0x%08h not in the cache", label, word));
+  u_apb.write_expect(REG_CACHE_LOCK, 32'(1 << (1 - way)), 1'b0);
+
+  // read and X cycles without an error or a refill
+  ecc_watch(1'b1, way, word);
+  start = ecc_now();
+  ecc_held_redirect(first, hold, at);
+  repeat (30) @(posedge clk);
+  if (ecc_watch_reads.size() == 0) tb_fail($sformatf("%s: row of 0x%08h not read", label, word));
+  read_rel = int'(ecc_watch_reads[0] - start);
+  index = -1;
+  for (int i = present_after(at); i >= 0 && i < u_core.present_log.size(); i++) begin
+    if (u_core.present_log[i].addr == word) begin
+      index = i;
+      break;
+    end
+  end
+  if (index < 0) tb_fail($sformatf("%s: jump at 0x%08h not presented", label, word));
+  x_rel = int'(u_core.present_log[index].cycle - 1 - start);
+  ecc_park();
+
+  ecc_watch(1'b1, way, word);
+  ecc_flip(1'b1, way, word, rng_range(0, 71));
+  start = ecc_now();
+  fork
+    ecc_held_redirect(first, hold, at);
+    begin
+      while (present_after(at) < 0 || ecc_now() < start + 2) @(posedge clk);
+      repeat (delay) @(posedge clk);
+      xip_invalidate_line(word);
+    end
+  join
+  repeat (40) @(posedge clk);
+  ecc_park();
+  xip_wait_quiet(4);
+  fill_rel = -1;
+  foreach (ecc_watch_writes[i]) begin
+    if (fill_rel < 0 && int'(ecc_watch_writes[i] - start) > read_rel) fill_rel = int'(ecc_watch_writes[i] - start);
+  end
+  tb_measure($sformatf("ecc_stale_cache_hold%0d_delay%0d", hold, delay),
+             $sformatf("read %0d x %0d fill %0d", read_rel, x_rel, fill_rel));
+  if (fill_rel > read_rel && fill_rel <= x_rel) in_window++;
+  ecc_peek(1'b1, way, word, data, check);
+  if (data !== model.image_word(word) || check !== ecc_encode(data)) begin
+    tb_fail($sformatf("%s: refilled row holds 0x%02h 0x%016h", label, check, data));
+  end
+  u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
+  check_apb("cache lock");
+endtask
+
+task automatic ecc_stale_cache();
+  code_image p;
+  int        in_window;
+  ecc_run    run;
+  p = ecc_stale_rows(ECC_EXT_CODE + 32'h400 + 32'h10, 4, 1'b0, XIP_PARK);
+  ecc_xip_bring_up(p);
+  foreach (p.bundles[i]) begin
+    if (i % 3 == 0) ecc_timed_run("warm", p.bundles[i].addr, 3, run);
+  end
+  in_window = 0;
+  for (int group = 0; group < 4; group++) begin
+    for (int delay = 0; delay <= 12; delay += 4) begin
+      ecc_stale_cache_case($sformatf("cache group %0d, invalidate %0d cycles in", group, delay), p, group, 40, delay,
+                           in_window);
+    end
+  end
+  ecc_watch_en = 1'b0;
+  ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
+  tb_measure("ecc_stale_cache_in_window", $sformatf("%0d", in_window));
+  if (in_window == 0) tb_fail("no refill of a waiting row landed between its read and the jump's X cycle");
+endtask
+
 task automatic test_ecc_stale();
   code_image       right;
   code_image       wrong;
@@ -1324,6 +1416,7 @@ task automatic test_ecc_stale();
   foreach (holds[i]) begin
     ecc_stale_case($sformatf("wrong path, hold %0d", holds[i]), wrong, i, holds[i], latency, 1'b1);
   end
+  if (XIP_EN) ecc_stale_cache();
   stop_core();
 endtask
 
