@@ -1324,7 +1324,7 @@ task automatic ecc_stale_cache_case(input string label, input code_image p, inpu
   fork
     ecc_held_redirect(first, hold, at);
     begin
-      while (present_after(at) < 0 || ecc_now() < start + 2) @(posedge clk);
+      while (u_core.last_redirect <= start || present_after(u_core.last_redirect) < 0) @(posedge clk);
       repeat (delay) @(posedge clk);
       xip_invalidate_line(word);
     end
