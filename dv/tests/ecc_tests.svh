@@ -216,12 +216,14 @@ task automatic ecc_park();
   repeat (12) @(posedge clk);
 endtask
 
-// Redirects to target and takes the first count presentations after the redirect cycle
+// Redirects to target and takes the first count presentations after the redirect cycle. The
+// decode model's logs are emptied first, because the spin loop fills them between runs.
 task automatic ecc_timed_run(input string label, input int unsigned target, input int count, output ecc_run run);
   longint unsigned at;
   int              first;
   int              waited;
   run = new();
+  u_core.clear_logs();
   u_core.redirect(target);
   at = u_core.last_redirect;
   waited = 0;
@@ -1178,6 +1180,7 @@ endfunction
 // Redirect to the first bundle of a row group, which decode holds for hold cycles once presented
 task automatic ecc_held_redirect(input int unsigned first, input int hold, output longint unsigned at);
   int index;
+  u_core.clear_logs();
   if (hold != 0) begin
     @(negedge clk);
     u_core.hold_addr <= first;
