@@ -1476,8 +1476,9 @@ task automatic ecc_special_loops();
   end
 endtask
 
-// A redirect in the cycles from the one before the bundle's first X cycle x to x+3. Before x
-// nothing is counted, from x+1 on the row was entered once. The stream follows the redirect.
+// A redirect in the cycles from the one before the bundle's first X cycle x to x+3. Up to x
+// nothing is counted, because a decision in the cycle of a redirect is dropped with the
+// bundle, and from x+1 on the row was entered once. The stream follows the redirect.
 task automatic ecc_special_redirects();
   gen_cfg          cfg;
   int              index;
@@ -1510,12 +1511,10 @@ task automatic ecc_special_redirects();
                                                             u_core.last_redirect - at, k));
       repeat (12) @(posedge clk);
       ecc_ce_count(count_now);
-      if ((k < 3 && count_now != count_before) || (k > 3 && count_now != count_before + 1)) begin
+      if ((k <= 3 && count_now != count_before) || (k > 3 && count_now != count_before + 1)) begin
         tb_fail($sformatf("redirect %0d cycles after the one into 0x%08h: ECC_CE_COUNT went from %0d to %0d", k,
                           target, count_before, count_now));
       end
-      if (k == 3) tb_measure($sformatf("ecc_special_redirect_in_decision_cycle_counted_%0d", round),
-                             $sformatf("%0d", count_now - count_before));
       ecc_cover_special[4]++;
 
       // loaded afresh, so the next fetch of the row does not depend on the entry
