@@ -470,7 +470,7 @@ task automatic ecc_single_case(input string label, input code_image p, input bit
   ecc_expect_status({label, ", fetched again"}, 32'd0);
   ecc_cases_run++;
 
-  if (cache) xip_invalidate_line(word);
+  if (cache) ecc_invalidate_line(word);
   else ecc_restore_row(p, word);
 endtask
 
@@ -580,7 +580,7 @@ task automatic ecc_install_in_way(input string label, input int unsigned target,
   ecc_run run;
   int     found;
   u_apb.write_expect(REG_CACHE_LOCK, 32'(1 << (1 - way)), 1'b0);
-  xip_invalidate_line(word);
+  ecc_invalidate_line(word);
   ecc_timed_run(label, target, count, run);
   u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
   check_apb("cache lock");
@@ -632,7 +632,7 @@ task automatic ecc_stuck_case(input string label, input code_image p, input bit 
   ecc_unstick(cache);
   if (cache) begin
     ecc_cover_stuck_cache[way][ecc_half(word)][bit_index >= 64]++;
-    xip_invalidate_line(word);
+    ecc_invalidate_line(word);
   end else begin
     ecc_cover_stuck[ecc_tcm_bank(word)][ecc_half(word)][bit_index >= 64]++;
     ecc_restore_row(p, word);
@@ -919,7 +919,7 @@ task automatic ecc_double_cache_case(input string label, input code_image p, inp
   end
   u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
   check_apb("cache lock");
-  xip_invalidate_line(word);
+  ecc_invalidate_line(word);
   ecc_cover_ue_cache++;
   ecc_cases_run++;
 endtask
@@ -1280,14 +1280,16 @@ task automatic ecc_stale_case(input string label, input code_image p, input int 
   if (in_window == 0) tb_fail($sformatf("%s: no loader write landed between the row's read and the jump's X cycle", label));
 endtask
 
-// In the cache, the jump's line is invalidated while the jump waits behind a held bundle, and
-// the prefetcher, which keeps the next lines of the held bundle's line present, fills it again
-// into the same way, the other way locked. The jump's word had a correctable error in the old
-// line, so the retry must read the refilled row.
+// In the cache the jump's target lies 4 KiB on, in the same set, and is absent, so its demand
+// miss fills the jump's way, the other way locked, while the jump waits behind the held bundle.
+// The fill evicts the jump's line, whose word had a correctable error, so the jump must be
+// retried and read again from the external memory. The row afterwards holds one of the two
+// lines with valid check bits, and both bundles are delivered as the image holds them.
 task automatic ecc_stale_cache_case(input string label, input code_image p, input int group, input int hold,
-                                    input int delay, inout int in_window);
+                                    inout int in_window);
   int unsigned     first;
   int unsigned     word;
+  int unsigned     target;
   int              way;
   longint unsigned start;
   longint unsigned at;
@@ -1297,17 +1299,23 @@ task automatic ecc_stale_cache_case(input string label, input code_image p, inpu
   int              fill_rel;
   logic [63:0]     data;
   logic [7:0]      check;
-  first = p.bundles[3 * group].addr;
-  word = p.bundles[3 * group + 2].addr;
+  ecc_run          run;
+  first = p.bundles[4 * group].addr;
+  word = p.bundles[4 * group + 2].addr;
+  target = p.bundles[4 * group + 3].addr;
+  ecc_timed_run(label, first, 3, run);
   ecc_cache_way(word, way);
-  if (way < 0) tb_fail($sformatf("%s: line of 0x%08h not in the cache", label, word));
+  if (way < 0) tb_fail($sformatf("%s: line of 0x%08h not in exactly one way", label, word));
   u_apb.write_expect(REG_CACHE_LOCK, 32'(1 << (1 - way)), 1'b0);
 
-  // read and X cycles without an error or a refill
+  // read and X cycles without an error, the target absent
+  ecc_invalidate_line(target);
+  ecc_timed_run(label, first, 3, run);
+  ecc_invalidate_line(target);
   ecc_watch(1'b1, way, word);
   start = ecc_now();
   ecc_held_redirect(first, hold, at);
-  repeat (30) @(posedge clk);
+  repeat (60) @(posedge clk);
   if (ecc_watch_reads.size() == 0) tb_fail($sformatf("%s: row of 0x%08h not read", label, word));
   read_rel = int'(ecc_watch_reads[0] - start);
   index = -1;
@@ -1320,56 +1328,85 @@ task automatic ecc_stale_cache_case(input string label, input code_image p, inpu
   if (index < 0) tb_fail($sformatf("%s: jump at 0x%08h not presented", label, word));
   x_rel = int'(u_core.present_log[index].cycle - 1 - start);
   ecc_park();
+  xip_wait_quiet(4);
 
+  // the jump's line back in its way, with an error, and the target absent
+  ecc_invalidate_line(target);
+  ecc_timed_run(label, first, 3, run);
+  ecc_cache_way(word, index);
+  if (index != way) tb_fail($sformatf("%s: line of 0x%08h not back in way %0d", label, word, way));
+  ecc_invalidate_line(target);
   ecc_watch(1'b1, way, word);
   ecc_flip(1'b1, way, word, rng_range(0, 71));
   start = ecc_now();
-  fork
-    ecc_held_redirect(first, hold, at);
-    begin
-      while (u_core.last_redirect <= start || present_after(u_core.last_redirect) < 0) @(posedge clk);
-      repeat (delay) @(posedge clk);
-      xip_invalidate_line(word);
-    end
-  join
-  repeat (40) @(posedge clk);
+  ecc_held_redirect(first, hold, at);
+  repeat (80) @(posedge clk);
   ecc_park();
   xip_wait_quiet(4);
   fill_rel = -1;
   foreach (ecc_watch_writes[i]) begin
     if (fill_rel < 0 && int'(ecc_watch_writes[i] - start) > read_rel) fill_rel = int'(ecc_watch_writes[i] - start);
   end
-  tb_measure($sformatf("ecc_stale_cache_hold%0d_delay%0d", hold, delay),
+  tb_measure($sformatf("ecc_stale_cache_group%0d_hold%0d", group, hold),
              $sformatf("read %0d x %0d fill %0d", read_rel, x_rel, fill_rel));
   if (fill_rel > read_rel && fill_rel <= x_rel) in_window++;
   ecc_peek(1'b1, way, word, data, check);
-  if (data !== model.image_word(word) || check !== ecc_encode(data)) begin
-    tb_fail($sformatf("%s: refilled row holds 0x%02h 0x%016h", label, check, data));
+  if ((data !== model.image_word(word) && data !== model.image_word(word + XIP_WAY_STRIDE))
+      || check !== ecc_encode(data)) begin
+    tb_fail($sformatf("%s: row of the refilled way holds 0x%02h 0x%016h", label, check, data));
   end
   u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
   check_apb("cache lock");
+
+  // both lines fetched again and delivered as the image holds them
+  ecc_timed_run(label, word, 2, run);
+  ecc_timed_run(label, target, 1, run);
+  ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
 endtask
+
+// A line invalidated through CACHE_INV keeps its data in the macro. A stale copy of the line's
+// word is changed there, so that the data tell which way holds the line afterwards.
+task automatic ecc_invalidate_line(input int unsigned addr);
+  logic [63:0] data;
+  logic [7:0]  check;
+  xip_invalidate_line(addr);
+  for (int way = 0; way < 2; way++) begin
+    ecc_peek(1'b1, way, addr, data, check);
+    if (data === model.image_word(addr)) bd_cache_flip(way, addr, 0);
+  end
+endtask
+
+// Rows of the cache case: two bundles in the packet before a line start, a jump at the line
+// start to the same place one way stride on, and there a jump to the spin loop
+function automatic code_image ecc_stale_cache_rows(input int unsigned base, input int count);
+  code_image p;
+  p = new();
+  p.base = base;
+  p.entry = base;
+  p.limit = base;
+  for (int i = 0; i < count; i++) begin
+    void'(ecc_add_plain(p, base + 64 * i, 4));
+    void'(ecc_add_plain(p, base + 64 * i + 8, 4));
+    void'(ecc_add_jump(p, base + 64 * i + 16, base + 64 * i + 16 + XIP_WAY_STRIDE));
+    void'(ecc_add_jump(p, base + 64 * i + 16 + XIP_WAY_STRIDE, XIP_PARK));
+  end
+  p.main_count = p.bundles.size();
+  return p;
+endfunction
 
 task automatic ecc_stale_cache();
   code_image p;
   int        in_window;
-  ecc_run    run;
-  p = ecc_stale_rows(ECC_EXT_CODE + 32'h400 + 32'h10, 4, 1'b0, XIP_PARK);
+  int        holds[$];
+  // the jump's line starts on a line boundary
+  p = ecc_stale_cache_rows(((ECC_EXT_CODE + 32'h400) & ~32'h1F) + 32'h10, 4);
   ecc_xip_bring_up(p);
-  foreach (p.bundles[i]) begin
-    if (i % 3 == 0) ecc_timed_run("warm", p.bundles[i].addr, 3, run);
-  end
   in_window = 0;
-  for (int group = 0; group < 4; group++) begin
-    for (int delay = 0; delay <= 12; delay += 4) begin
-      ecc_stale_cache_case($sformatf("cache group %0d, invalidate %0d cycles in", group, delay), p, group, 40, delay,
-                           in_window);
-    end
-  end
+  holds = {12, 20, 30, 40};
+  foreach (holds[i]) ecc_stale_cache_case($sformatf("cache, hold %0d", holds[i]), p, i, holds[i], in_window);
   ecc_watch_en = 1'b0;
-  ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
   tb_measure("ecc_stale_cache_in_window", $sformatf("%0d", in_window));
-  if (in_window == 0) tb_fail("no refill of a waiting row landed between its read and the jump's X cycle");
+  if (in_window == 0) tb_fail("no fill of a waiting cache row landed between its read and the jump's X cycle");
 endtask
 
 task automatic test_ecc_stale();
