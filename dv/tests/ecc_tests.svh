@@ -1287,6 +1287,7 @@ endtask
 // lines with valid check bits, and both bundles are delivered as the image holds them.
 task automatic ecc_stale_cache_case(input string label, input code_image p, input int group, input int hold,
                                     inout int in_window);
+  int unsigned     lead;
   int unsigned     first;
   int unsigned     word;
   int unsigned     target;
@@ -1300,18 +1301,18 @@ task automatic ecc_stale_cache_case(input string label, input code_image p, inpu
   logic [63:0]     data;
   logic [7:0]      check;
   ecc_run          run;
-  first = p.bundles[4 * group].addr;
-  word = p.bundles[4 * group + 2].addr;
-  target = p.bundles[4 * group + 3].addr;
+  lead = p.bundles[5 * group].addr;
+  first = p.bundles[5 * group + 1].addr;
+  word = p.bundles[5 * group + 3].addr;
+  target = p.bundles[5 * group + 4].addr;
+  way = group % 2;
+
+  // trained, so the jump is a predicted taken exit
   ecc_timed_run(label, first, 3, run);
-  ecc_cache_way(word, way);
-  if (way < 0) tb_fail($sformatf("%s: line of 0x%08h not in exactly one way", label, word));
   u_apb.write_expect(REG_CACHE_LOCK, 32'(1 << (1 - way)), 1'b0);
 
-  // read and X cycles without an error, the target absent
-  ecc_invalidate_line(target);
-  ecc_timed_run(label, first, 3, run);
-  ecc_invalidate_line(target);
+  // read and X cycles without an error
+  ecc_stale_cache_prepare(label, lead, word, target, way);
   ecc_watch(1'b1, way, word);
   start = ecc_now();
   ecc_held_redirect(first, hold, at);
@@ -1330,12 +1331,8 @@ task automatic ecc_stale_cache_case(input string label, input code_image p, inpu
   ecc_park();
   xip_wait_quiet(4);
 
-  // the jump's line back in its way, with an error, and the target absent
-  ecc_invalidate_line(target);
-  ecc_timed_run(label, first, 3, run);
-  ecc_cache_way(word, index);
-  if (index != way) tb_fail($sformatf("%s: line of 0x%08h not back in way %0d", label, word, way));
-  ecc_invalidate_line(target);
+  // again with an error in the jump's word
+  ecc_stale_cache_prepare(label, lead, word, target, way);
   ecc_watch(1'b1, way, word);
   ecc_flip(1'b1, way, word, rng_range(0, 71));
   start = ecc_now();
@@ -1351,8 +1348,7 @@ task automatic ecc_stale_cache_case(input string label, input code_image p, inpu
              $sformatf("read %0d x %0d fill %0d", read_rel, x_rel, fill_rel));
   if (fill_rel > read_rel && fill_rel <= x_rel) in_window++;
   ecc_peek(1'b1, way, word, data, check);
-  if ((data !== model.image_word(word) && data !== model.image_word(word + XIP_WAY_STRIDE))
-      || check !== ecc_encode(data)) begin
+  if ((data !== model.image_word(word) && data !== model.image_word(target)) || check !== ecc_encode(data)) begin
     tb_fail($sformatf("%s: row of the refilled way holds 0x%02h 0x%016h", label, check, data));
   end
   u_apb.write_expect(REG_CACHE_LOCK, 32'd0, 1'b0);
@@ -1362,6 +1358,22 @@ task automatic ecc_stale_cache_case(input string label, input code_image p, inpu
   ecc_timed_run(label, word, 2, run);
   ecc_timed_run(label, target, 1, run);
   ecc_write(REG_ECC_STATUS, ECC_STATUS_STICKY);
+endtask
+
+// The jump's line in its way and its target's line absent. A redirect to the jump at the start
+// of the line before lets the prefetcher bring the jump's line without a fetch of the target.
+task automatic ecc_stale_cache_prepare(input string label, input int unsigned lead, input int unsigned word,
+                                       input int unsigned target, input int way);
+  ecc_run run;
+  int     found;
+  ecc_invalidate_line(word);
+  ecc_invalidate_line(target);
+  ecc_timed_run(label, lead, 1, run);
+  xip_wait_quiet(4);
+  ecc_cache_way(word, found);
+  if (found != way) tb_fail($sformatf("%s: line of 0x%08h not prefetched into way %0d", label, word, way));
+  ecc_cache_way(target, found);
+  if (found >= 0) tb_fail($sformatf("%s: line of 0x%08h present", label, target));
 endtask
 
 // A line invalidated through CACHE_INV keeps its data in the macro. A stale copy of the line's
@@ -1376,8 +1388,9 @@ task automatic ecc_invalidate_line(input int unsigned addr);
   end
 endtask
 
-// Rows of the cache case: two bundles in the packet before a line start, a jump at the line
-// start to the same place one way stride on, and there a jump to the spin loop
+// Rows of the cache case: a jump to the spin loop at the start of a line, two bundles in the
+// packet before the next line, at whose start a jump goes to the same place one way stride on,
+// and there a jump to the spin loop
 function automatic code_image ecc_stale_cache_rows(input int unsigned base, input int count);
   code_image p;
   p = new();
@@ -1385,10 +1398,11 @@ function automatic code_image ecc_stale_cache_rows(input int unsigned base, inpu
   p.entry = base;
   p.limit = base;
   for (int i = 0; i < count; i++) begin
-    void'(ecc_add_plain(p, base + 64 * i, 4));
-    void'(ecc_add_plain(p, base + 64 * i + 8, 4));
-    void'(ecc_add_jump(p, base + 64 * i + 16, base + 64 * i + 16 + XIP_WAY_STRIDE));
-    void'(ecc_add_jump(p, base + 64 * i + 16 + XIP_WAY_STRIDE, XIP_PARK));
+    void'(ecc_add_jump(p, base + 128 * i, XIP_PARK));
+    void'(ecc_add_plain(p, base + 128 * i + 16, 4));
+    void'(ecc_add_plain(p, base + 128 * i + 24, 4));
+    void'(ecc_add_jump(p, base + 128 * i + 32, base + 128 * i + 32 + XIP_WAY_STRIDE));
+    void'(ecc_add_jump(p, base + 128 * i + 32 + XIP_WAY_STRIDE, XIP_PARK));
   end
   p.main_count = p.bundles.size();
   return p;
@@ -1398,8 +1412,7 @@ task automatic ecc_stale_cache();
   code_image p;
   int        in_window;
   int        holds[$];
-  // the jump's line starts on a line boundary
-  p = ecc_stale_cache_rows(((ECC_EXT_CODE + 32'h400) & ~32'h1F) + 32'h10, 4);
+  p = ecc_stale_cache_rows((ECC_EXT_CODE + 32'h400) & ~32'h1F, 4);
   ecc_xip_bring_up(p);
   in_window = 0;
   holds = {12, 20, 30, 40};
