@@ -1467,6 +1467,13 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        path. The row must hold exactly what the loader wrote, and the next
        fetch costs nothing. Cache refills into a waiting row are not covered
        here.
+       fetch costs nothing. In the cache the jump's target lies one way
+       stride on and is absent, so its demand miss fills the jump's way, the
+       other way locked, while the jump waits behind the held bundle. The fill
+       must land between the row's read and the jump's X cycle at least once,
+       the row must then hold one of the two lines with valid check bits, and
+       both bundles must be delivered as the image holds them.
+     - written
    * - Double-bit errors
      - ``ecc_double``
      - Two bits of every word of 16 swept bundles: fault 6 in the bundle's own
