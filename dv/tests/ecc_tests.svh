@@ -1050,10 +1050,15 @@ task automatic ecc_other_word_row(input string label, input code_image p, input 
   int              latency;
   int              offset;
   logic [63:0]     data;
+  logic [63:0]     old_data;
   bit              seen_offsets[int];
+  int              writeback_first;
+  int              loader_first;
   ecc_run          run;
   word = p.bundles[index].addr;
   other = word + 8;
+  writeback_first = 0;
+  loader_first = 0;
 
   // the entry's write-back with no loader traffic
   ecc_watch(1'b0, ecc_tcm_bank(word), word);
@@ -1081,6 +1086,7 @@ task automatic ecc_other_word_row(input string label, input code_image p, input 
     if (k < 0) continue;
     ecc_watch(1'b0, ecc_tcm_bank(word), word);
     ecc_flip(1'b0, 0, word, rng_range(0, 71));
+    old_data = model.image_word(other);
     data = {rng32(), rng32()};
     start = ecc_now();
     fork
@@ -1092,6 +1098,17 @@ task automatic ecc_other_word_row(input string label, input code_image p, input 
     if (landed == 0) tb_fail($sformatf("%s: loader beat not seen at the row", label));
     offset = int'(landed) - int'(start) - writeback_rel;
     seen_offsets[offset] = 1'b1;
+
+    // a write-back before the loader's write, or none because the write removed the entry
+    writeback = ecc_write_with(start, other, old_data);
+    foreach (ecc_watch_writes[i]) begin
+      if (ecc_watch_writes[i] > landed && ecc_watch_data[i][127:64] !== data) begin
+        tb_fail($sformatf("%s: row written with the old word 0x%08h in cycle %0d, after the loader's write in %0d",
+                          label, other, ecc_watch_writes[i], landed));
+      end
+    end
+    if (writeback != 0 && writeback < landed) writeback_first++;
+    else loader_first++;
     ecc_check_row($sformatf("%s, loader write %0d cycles from the write-back", label, offset), word, other, data);
 
     // fetched again, the jump is delivered, with a retry or without
@@ -1106,19 +1123,14 @@ task automatic ecc_other_word_row(input string label, input code_image p, input 
 
   begin
     string covered;
-    bit    before_seen;
-    bit    after_seen;
     covered = "";
-    before_seen = 1'b0;
-    after_seen = 1'b0;
-    foreach (seen_offsets[o]) begin
-      covered = {covered, $sformatf(" %0d", o)};
-      if (o < 0 && o >= -3) before_seen = 1'b1;
-      if (o > 0 && o <= 3) after_seen = 1'b1;
-    end
+    foreach (seen_offsets[o]) covered = {covered, $sformatf(" %0d", o)};
     tb_measure($sformatf("ecc_other_word_offsets_0x%08h", word), covered);
-    if (!before_seen || !after_seen) begin
-      tb_fail($sformatf("%s: loader writes landed only at%s cycles from the write-back", label, covered));
+    tb_measure($sformatf("ecc_other_word_writeback_first_0x%08h", word), $sformatf("%0d", writeback_first));
+    tb_measure($sformatf("ecc_other_word_loader_first_0x%08h", word), $sformatf("%0d", loader_first));
+    if (writeback_first == 0 || loader_first == 0) begin
+      tb_fail($sformatf("%s: the loader's write came %s the write-back in every run, at%s cycles from it", label,
+                        (writeback_first == 0) ? "before" : "after", covered));
     end
   end
 endtask
