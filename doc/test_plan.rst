@@ -1484,6 +1484,9 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        and the bundle is delivered clean, a line of a locked way comes back
        into its way with valid check bits, and with both bits stuck the
        refetched line delivers fault 6.
+       retried bundle, which takes its words from the line buffer, is
+       delivered clean after one read of the line.
+     - written
    * - Errors on special bundles
      - ``ecc_special``
      - Static code under the timing model: a correctable error on a wait

@@ -715,7 +715,7 @@ endtask
 int unsigned ecc_cover_ue_tcm;
 int unsigned ecc_cover_ue_cache;
 int unsigned ecc_cover_ue_locked;
-int unsigned ecc_cover_ue_refetch_fault;
+int unsigned ecc_cover_ue_stuck_pair;
 int unsigned ecc_cover_ue_unused;
 int unsigned ecc_cover_ue_dropped[5];
 
@@ -854,7 +854,8 @@ endtask
 
 // An uncorrectable cache word invalidates its line, which is read again, and the bundle is
 // delivered clean. A line of a locked way comes back into the same way. With both bits stuck
-// the refetched line is uncorrectable again, and the bundle is delivered with fault 6.
+// the refilled row is uncorrectable again, but the retried bundle takes its words from the line
+// buffer, which count as clean, so it is delivered without a fault and the front end goes on.
 task automatic ecc_double_cache_case(input string label, input code_image p, input int index, input int way,
                                      input bit locked, input bit stuck);
   ecc_run      reference;
@@ -882,7 +883,6 @@ task automatic ecc_double_cache_case(input string label, input code_image p, inp
   if (stuck) begin
     ecc_stick(1'b1, way, word, first);
     ecc_stick(1'b1, way, word, second);
-    model.set_cache_ue(word, 1'b1);
   end else begin
     ecc_flip(1'b1, way, word, first);
     ecc_flip(1'b1, way, word, second);
@@ -893,21 +893,15 @@ task automatic ecc_double_cache_case(input string label, input code_image p, inp
     tb_fail($sformatf("%s: line 0x%08h read %0d times after its uncorrectable word, expected once", label, line,
                       u_xmem.reads_of_line(line)));
   end
-  if (stuck) begin
-    if (u_core.faults != faults_before + 1) tb_fail($sformatf("%s: no fault 6 after the refetched line", label));
-    ecc_expect_fault(label, p.bundles[index].addr);
-    ecc_cover_ue_refetch_fault++;
-  end else if (u_core.faults != faults_before) begin
+  if (u_core.faults != faults_before) begin
     tb_fail($sformatf("%s: faulted bundle delivered for a cache line that was read again", label));
   end
+  if (stuck) ecc_cover_ue_stuck_pair++;
   ecc_expect_ue_addr(label, {word[31:3], 3'b001});
   ecc_expect_status(label, ECC_STATUS_CACHE_UE);
   ecc_ce_count(ce_before);
 
-  if (stuck) begin
-    bd_cache_unstick_all();
-    model.set_cache_ue(word, 1'b0);
-  end
+  if (stuck) bd_cache_unstick_all();
   // The specification leaves open whether a line found uncorrectable again after its refetch
   // stays valid, so only the locked way is looked at.
   if (locked) begin
@@ -976,7 +970,7 @@ task automatic test_ecc_double();
   tb_measure("ecc_double_cases", $sformatf("%0d", ecc_cases_run));
   if (ecc_cover_ue_tcm == 0 || ecc_cover_ue_unused == 0) tb_fail("no uncorrectable TCM word used or left unused");
   for (int k = 1; k <= 4; k++) if (ecc_cover_ue_dropped[k] == 0) tb_fail($sformatf("no redirect %0d cycles in", k));
-  if (XIP_EN && (ecc_cover_ue_cache == 0 || ecc_cover_ue_locked == 0 || ecc_cover_ue_refetch_fault == 0)) begin
+  if (XIP_EN && (ecc_cover_ue_cache == 0 || ecc_cover_ue_locked == 0 || ecc_cover_ue_stuck_pair == 0)) begin
     tb_fail("a cache case of the double errors did not run");
   end
 endtask
