@@ -135,7 +135,7 @@ function automatic code_image ecc_sweep_program(input int unsigned start, output
     addr += 2 * b.len();
   end
   for (int n = 0; n < 64; n++) order.push_back(n);
-  order.shuffle();
+  ecc_shuffle(order);
   foreach (order[i]) begin
     probe = new();
     if (!p.shape(probe, 2 + order[i] / 8, 1'b0, DECOMP_EN)) continue;
@@ -179,6 +179,18 @@ task automatic ecc_load_spin(input int unsigned addr);
   xip_load_image(ecc_spin_program(addr));
   ecc_park_addr = addr;
 endtask
+
+// Shuffled from the testbench's own random source, so every simulator builds the same program
+function automatic void ecc_shuffle(ref int items[$]);
+  int j;
+  int swap;
+  for (int i = items.size() - 1; i > 0; i--) begin
+    j = rng_range(0, i);
+    swap = items[i];
+    items[i] = items[j];
+    items[j] = swap;
+  end
+endfunction
 
 // a bundle uses the bytes from its address to its end
 function automatic bit ecc_uses(bundle_desc b, int unsigned word);
@@ -934,7 +946,7 @@ task automatic test_ecc_double();
   repeat (20) @(posedge clk);
 
   // every word of a bundle of each length, at a random offset
-  cases.shuffle();
+  ecc_shuffle(cases);
   for (int k = 0; k < cases.size() && k < 16; k++) begin
     b = p.bundles[cases[k]];
     for (int unsigned word = ecc_first_word(b); word <= ecc_last_word(b); word += 8) begin
@@ -952,7 +964,7 @@ task automatic test_ecc_double();
     p = ecc_sweep_program(ECC_EXT_CODE + 2 * rng_range(0, 7), cases);
     ecc_xip_bring_up(p);
     u_core.fault_target = ecc_park_addr;
-    cases.shuffle();
+    ecc_shuffle(cases);
     for (int k = 0; k < 8; k++) begin
       ecc_double_cache_case($sformatf("cache way %0d bundle 0x%08h", k % 2, p.bundles[cases[k]].addr), p, cases[k],
                             k % 2, 1'b0, 1'b0);
