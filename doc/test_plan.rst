@@ -1283,6 +1283,7 @@ every APB response, every ``KEY_STATUS`` value and every decrypted beat from it.
      - written
 
 ECC initialization, loader, registers and scrubber
+==================================================
 
 These top-level tests reach the TCM and cache macros through the testbench's backdoor into the
 RAM models. They plant errors by flipping stored bits and read rows back to check what the design
@@ -1290,24 +1291,6 @@ wrote. The reference model gives the loader's responses, read data and stored wo
 tests check the register fields, cycle numbers and scrubbed rows against the specification's
 rules directly. A planted error is known to be scrubbed once two passes have completed after
 it, whatever position the walk had reached.
-=======
-ECC on the fetch path
-=====================
-
-These tests plant errors through the testbench's backdoor into the simulation models of the
-TCM and cache data arrays, so the design sees them only where it reads the rows. A planted TCM
-error goes into the model too, which then gives fault 6 for an uncorrectable word and, in the
-TCM-only static mode, the cycle of every bundle with its retries. The model keeps no cache
-contents, so the cache cases check their outcome at the external port and in the registers.
-The scrubber is switched off in these tests, because a scrub read could correct a planted error
-before fetch uses it.
-
-A retry is measured against the same run without the error. The test redirects to a bundle,
-records the cycles of the first bundles presented, plants the error, redirects again and
-expects the same bundles, each one from the first user of the word on exactly three cycles
-later. A third run with the row in the correction buffer must match the first one exactly.
-Between runs the front end waits in a spin loop in the other bank, because fetch there keeps
-the loader off the bank it spins in.
 
 .. list-table::
    :header-rows: 1
@@ -1430,6 +1413,33 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
    * - ``c_scrub_fast_replay``, ``c_scrub_reset_mid_scrub``
      - The loop buffer replays, or a reset comes after the initialization, while the scrubber
        runs at its shortest interval.
+
+ECC on the fetch path
+=====================
+
+These tests plant errors through the testbench's backdoor into the simulation models of the
+TCM and cache data arrays, so the design sees them only where it reads the rows. A planted TCM
+error goes into the model too, which then gives fault 6 for an uncorrectable word and, in the
+TCM-only static mode, the cycle of every bundle with its retries. The model keeps no cache
+contents, so the cache cases check their outcome at the external port and in the registers.
+The scrubber is switched off in these tests, because a scrub read could correct a planted error
+before fetch uses it.
+
+A retry is measured against the same run without the error. The test redirects to a bundle,
+records the cycles of the first bundles presented, plants the error, redirects again and
+expects the same bundles, each one from the first user of the word on exactly three cycles
+later. A third run with the row in the correction buffer must match the first one exactly.
+Between runs the front end waits in a spin loop in the other bank, because fetch there keeps
+the loader off the bank it spins in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 40 12
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
    * - A single-bit error costs one retry of three cycles, once
      - ``ecc_single``
      - A program with a bundle of every length 2 to 9 at every start parcel.
@@ -1440,6 +1450,7 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        (one more) and ``ECC_STATUS``, and then that the next fetch of the row
        costs nothing and counts nothing. The row is loaded again afterwards,
        which removes its entry, and a cache line is invalidated.
+     - written
    * - Stuck data and check bits (DR-12)
      - ``ecc_stuck``
      - A stuck data bit and a stuck check bit in every bank and half of the
@@ -1447,6 +1458,7 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        by locking the other one. One retry, three later fetches at the
        released cost, 300 cycles for the write-back, three more at that cost,
        and one corrected word counted.
+     - written
    * - A loader write to the other word of a row around its write-back (DR-13)
      - ``ecc_other_word``
      - A jump at the start of a row with a correctable error, and one
@@ -1456,6 +1468,7 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        word must hold the new data with its own check bits and the jump's word
        must still decode to the image. A run fails unless writes landed both
        before and after the write-back.
+     - written
    * - Loader writes to a row between its read and its use (DR-14)
      - ``ecc_stale``
      - The jump's row is read with two bundles ahead of it, and decode holds
@@ -1465,8 +1478,6 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        read to two after the jump's first X cycle. The same with a branch that
        is resolved taken ten cycles late, so the jump is decided on the wrong
        path. The row must hold exactly what the loader wrote, and the next
-       fetch costs nothing. Cache refills into a waiting row are not covered
-       here.
        fetch costs nothing. In the cache the jump's target lies one way
        stride on and is absent, so its demand miss fills the jump's way, the
        other way locked, while the jump waits behind the held bundle. The fill
@@ -1483,7 +1494,6 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        one into them, raise nothing. In the cache the line is read once more
        and the bundle is delivered clean, a line of a locked way comes back
        into its way with valid check bits, and with both bits stuck the
-       refetched line delivers fault 6.
        retried bundle, which takes its words from the line buffer, is
        delivered clean after one read of the line.
      - written
@@ -1495,8 +1505,6 @@ The cover points below are bound to the ports of ``gsi_ifu`` by
        ``ECC_CE_COUNT`` must match the model. Then a bundle with an error under
        a second redirect one to five cycles after the one into it, from the
        cycle before its first X cycle to three after it.
-The tests add these cover points, in ``dv/coverage/gsi_ecc_row_cover.sv``, which is bound
-into every ECC data array, and in the port cover.
      - written
 
 The fault cover point counts fault 6 as well. The other cover points of these tests are in
@@ -1505,6 +1513,9 @@ The fault cover point counts fault 6 as well. The other cover points of these te
 .. list-table::
    :header-rows: 1
    :widths: 34 46 20
+
+   * - Cover point
+     - Hit when
      - Defined in
    * - ``c_read_ce_data_word0``, ``c_read_ce_data_word1``,
        ``c_read_ce_check_word0``, ``c_read_ce_check_word1``
