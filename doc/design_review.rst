@@ -787,3 +787,82 @@ before its fix.
        the bit to a queued read.
      - ``unit/icache/inv_next``, ``inv_busy_clears``
      - Pass.
+
+Review of the ECC and scrubbing plan
+====================================
+
+The review of the plan for the later work found five faults in its section on ECC and
+scrubbing. Each is fixed in the architecture before any of it was built, and the
+specification's section on ECC and scrubbing gives the rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-12
+     - A stuck check bit in a word. The retry took the corrected data from
+       the correction buffer but the stored check bits from the macro, so
+       the syndrome was nonzero again and the bundle was retried forever. A
+       stuck data bit looped the same way once the entry left at its own
+       write-back.
+     - hang
+     - An entry is a whole row with fresh check bits, a fetch of a row that
+       has an entry takes the entry's row and decodes clean, and an entry
+       stays after its write-back. It leaves only when it is replaced, when
+       another unit writes its row or when its line is invalidated.
+     - ``ecc_stuck`` (stuck data and check bits in every TCM bank and half
+       and every cache way and half), ``formal ecc_cbuf``
+     - Pass (``make test``, ``make formal``).
+   * - DR-13
+     - An entry held one word, but the macros have no write mask, so its
+       write-back overwrote the other word of the row. A loader write to
+       the other word between the read and the write-back was undone.
+     - data corruption
+     - Entries and write-backs are whole rows, written in one cycle, and a
+       loader write to the row removes the entry in its own cycle.
+     - ``ecc_other_word`` (the loader's write swept around the write-back;
+       a waiting loader row write holds the write-back off, so the runs are
+       told apart by which of the two wrote first)
+     - Pass (``make test``).
+   * - DR-14
+     - A wrong-path fetch read row R of the bank being loaded, the loader
+       wrote R a cycle later, and the bundle then reached X and created an
+       entry from the old word, whose write-back sealed old code over the
+       new one.
+     - data corruption
+     - Every TCM and cache row write and every line invalidation is compared
+       with the rows held in A, L, X and the fetch buffer and marks them
+       stale. A stale packet creates no entry, and its retry reads afresh.
+     - ``ecc_stale`` (loader writes in every cycle from the row's read to
+       the bundle's X cycle, right and wrong path, and a same-set fill in
+       the cache), ``unit/aligner/ecc_stale``
+     - Pass (``make test``).
+   * - DR-15
+     - After power-up the rows held random check bits and most words decoded
+       as uncorrectable, so a partial-strobe loader write was refused with
+       ``SLVERR`` and the image had holes.
+     - data corruption
+     - The TCM is initialized by hardware after every reset, 2,048 cycles
+       (256 with 8 KiB banks), while the loader and TCM fetch wait.
+       ``ECC_CTRL.INIT`` repeats it.
+     - ``ecc_init_partial`` (random macro contents, partial-strobe bursts
+       from the release cycle, in the full, TCM-only and 8 KiB-bank
+       builds), ``ecc_regs``, ``unit/tcm``
+     - Pass (``make test``).
+   * - DR-16
+     - The scrubber used the free cycles of a loop replay, when the
+       requirements keep the TCM and the cache idle.
+     - missed requirement
+     - The scrubber and the correction buffer's write-backs hold while the
+       loop buffer replays, and the scrubber goes on from the same row
+       after the loop.
+     - ``scrub_replay`` (no TCM or cache macro enabled in any replay cycle,
+       the pass completes after the loop), the assertion ``a_replay_idle``,
+       ``formal scrub_writeback``
+     - Pass (``make test``, ``make formal``).
