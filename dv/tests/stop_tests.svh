@@ -519,7 +519,10 @@ task automatic test_prefetch_stop_zeroize();
   stop_held_reads = 0;
   stop_violations = 0;
   stop_trials = 0;
-  for (int s = 0; s < 3; s++) begin
+  // A zeroized slot stays locked until reset, so a state that no trial reached is tried again
+  // from a new setup, at most three times.
+  for (int s = 0; s < 3; s++)
+  for (int round = 0; round < 3 && (round == 0 || stop_reached[s] == 0); round++) begin
     xip_clear_env();
     xip_set_region(0, XIP_BASE, XIP_BASE + XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b0, rng32());
     xip_set_region(1, XIP_BASE + XIP_PAGE, XIP_BASE + 2 * XIP_PAGE - 1, 1'b1, 1'b0, 1'b1, 1'b1, rng32());
