@@ -103,7 +103,21 @@ module keystream_slots
       .i_qstopped       (1'b0),
       .i_fault_valid    (1'b0),
       .i_fault_pc       ('0),
-      .i_fault_code     (FAULT_NONE)
+      .i_fault_code     (FAULT_NONE),
+      .o_ecc_check      (),
+      .o_scrub_en       (),
+      .o_scrub_interval (),
+      .o_init_start     (),
+      .i_init_busy      (1'b0),
+      .o_inject_valid   (),
+      .o_inject_mask    (),
+      .i_inject_taken   (1'b0),
+      .i_fetch_event    ('0),
+      .i_tcm_write_event('0),
+      .i_tcm_read_event ('0),
+      .i_scrub_event    ('0),
+      .i_scrub_pass_done(1'b0),
+      .o_irq            ()
   );
 
   // reset in the first cycle
