@@ -278,6 +278,7 @@ module tb_fetch_ecc;
 
   // second uncorrectable error of one cache line on one bundle
   bit        ue_seen;
+  bit        ue_known;  // a record was made, kept after a hand-on or flush ends it
   pc_t       ue_pc;
   bit        ue_way;
   bit [6:0]  ue_set;
@@ -385,7 +386,9 @@ module tb_fetch_ecc;
     bit         case_flush;
 
     // packets, sometimes a retried bundle again to reach the second cache rule
-    same_line = ue_seen && (!retry_pending || (retry_pc == ue_pc)) && ($urandom_range(0, 1) == 0);
+    // The same line also comes back after a hand-on or a flush has ended the record, when it must
+    // be retried again rather than faulted.
+    same_line = ue_known && (!retry_pending || (retry_pc == ue_pc)) && ($urandom_range(0, 1) == 0);
     make_packet(0, same_line);
     make_packet(1, 1'b0);
     pkt_case[0].pkt = pkt_addr_t'({$urandom(), $urandom()});
@@ -515,6 +518,7 @@ module tb_fetch_ecc;
     // record of the second cache rule
     if (expected.inv && !flush) begin
       ue_seen = 1'b1;
+      ue_known = 1'b1;
       ue_pc   = pc;
       ue_way  = pkt_case[expected.inv_packet].way;
       ue_set  = pkt_case[expected.inv_packet].pkt[7:1];
@@ -553,6 +557,7 @@ module tb_fetch_ecc;
     errors = 0;
     cases = 0;
     ue_seen = 1'b0;
+    ue_known = 1'b0;
     retry_pending = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     quiet_inputs();
