@@ -256,6 +256,16 @@ task automatic key_rule_load(input string rule, input int slot, input logic [127
     order[i] = order[pick];
     order[pick] = word;
   end
+  // Words written before the load come first, so the slot loads on the last write of the
+  // order and not on a rewrite of an earlier word.
+  for (int i = 0, front = 0; i < order.size(); i++) begin
+    if (written_before[order[i]]) begin
+      word = order[i];
+      order.delete(i);
+      order.insert(front, word);
+      front++;
+    end
+  end
   twice = rng_range(0, order.size() - 2);
   order.insert(rng_range(0, twice), -1 - order[twice]);
   foreach (order[i]) begin
