@@ -1285,9 +1285,9 @@ valid, lock and LRU bits, the loop buffer, the dictionary, the BTB and all flops
 protected. A single-bit error is corrected, and a double-bit error is detected. Every
 build has ECC, the TCM-only build in its TCM.
 
-Errors change no delivered bundle except through fault 6, no fixed cost of the
-released design holds fewer cycles without errors, and a correctable error costs one
-retry of the bundle that uses it (see `Fetch path`_).
+Errors change no delivered bundle except through fault 6. Without errors every fixed
+cost of the design holds, also while the scrubber runs, and a correctable error costs
+one retry of the bundle that uses it (see `Fetch path`_).
 
 Code
 ----
