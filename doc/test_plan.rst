@@ -435,6 +435,41 @@ Design review
      - Redirects into and out of a buffered loop, the fixed cost of the restart
        and the recapture.
      - written
+   * - DR-12
+     - ``ecc_stuck``, ``formal ecc_cbuf``
+     - A stuck data bit and a stuck check bit in every TCM bank and half and
+       every cache way and half. The bundle comes after one retry, and later
+       fetches of the row cost nothing, before and after the entry's
+       write-back. The proof holds one entry a row with the data it was made
+       from.
+     - written
+   * - DR-13
+     - ``ecc_other_word``
+     - A correctable error in one word of a row and a full-strobe loader beat
+       into the other word, landing from six cycles before to six after the
+       entry's write-back. Both words are read back afterwards.
+     - written
+   * - DR-14
+     - ``ecc_stale``, ``unit/aligner/ecc_stale``
+     - Loader writes of the row in every cycle from its read to the bundle's
+       first X cycle, on the right and the wrong path, and a same-set refill in
+       the cache. In the aligner testbench, random row writes near the fetch
+       address while single errors, some stuck, sit in the rows.
+     - written
+   * - DR-15
+     - ``ecc_init_partial``, ``ecc_regs``, ``unit/tcm``
+     - Random macro contents at reset and partial-strobe bursts from the
+       release cycle, in the full, TCM-only and 8 KiB-bank builds, and the
+       initialization again on request through ``ECC_CTRL.INIT``.
+     - written
+   * - DR-16
+     - ``scrub_replay``, ``a_replay_idle``, ``formal scrub_writeback``
+     - A 64-bundle buffered loop with the scrubber at its shortest interval.
+       No TCM or cache macro is enabled in a replay cycle but the first and
+       the last, where the fall-through fetch may start, the loop takes N x M
+       cycles and the pass completes after it. The proof shows no scrub
+       request while the replay hold is set.
+     - written
 
 Unit testbenches
 ================
@@ -519,6 +554,173 @@ Unit testbenches
        released by the loop unit) takes the latch, and the second parks until
        the next wake.
      - written
+   * - ``unit/tcm``
+     - The ECC cases of the TCM testbench, whose check bits come from its own
+       encoder built from the code's rule. Random macro contents before a
+       reset, with a partial-strobe write and a read presented from the release
+       cycle: ``init_busy`` for exactly one cycle a row, both addresses taken
+       in cycle R, and every row zero with valid check bits. Partial writes
+       over a data-bit and a check-bit error are merged and encoded, a full
+       beat copies the other word with its stored check bits, and a partial
+       write over a double error is refused with ``SLVERR`` and leaves that
+       word. With checking off the raw word is merged and nothing is
+       recorded. Loader reads correct single errors and answer ``SLVERR`` on
+       double ones, and give the raw data with checking off. The injection
+       mask goes into the next row write only. An initialization
+       on request waits for a pending row, holds the loader and every
+       maintenance grant, and ends R cycles after the last row. Correction
+       write-backs and scrub requests are granted only on halves that fetch
+       and the loader leave free, never beside a waiting loader row write,
+       and never delay the loader. Then random loader traffic with fetch on
+       both banks and background write-backs and scrub accesses, with every
+       row and every fetched byte checked.
+     - written
+   * - ``unit/icache/ecc_fill``
+     - Four lines filled into two sets. Each half of each line holds its
+       memory bytes with the check bits of ``ecc_encode_row``. A block across
+       two lines hits in both and hands on each lane's own way and check bits
+       in L, and a miss or a region fault is not marked as a macro read.
+     - written
+   * - ``unit/icache/ecc_inv``
+     - An ECC invalidate from the fetch side and from the scrubber, each
+       broadcast in its own clear slot. A lookup in the cycle of the
+       invalidate still hits, the next one misses, and the line is read
+       again from the bus.
+     - written
+   * - ``unit/icache/ecc_pin``
+     - A line of a locked way invalidated by ECC comes back into its own way,
+       also with both ways locked and from the scrubber's port, and is read
+       once. An invalidate of the line by register or an unlock ends the pin,
+       a register invalidate in the same cycle makes none, and two pins in
+       one cycle followed by a third replace the oldest.
+     - written
+   * - ``unit/icache/ecc_grant``
+     - A correction write-back and a scrub access take a data macro only in
+       cycles that the lookup and the line writer leave it, to the cycle:
+       a stream of lookups on one half holds the write-back, a scrub read
+       returns the raw row in the next cycle and waits for a write-back to
+       its macro, and a scrub write-back is a full row broadcast with its
+       set. A line that the writer holds while fetch reads both halves is
+       written in the first free cycle, so a write-back to its way waits a
+       cycle and one to the other way goes. Register writes and zeroizes are
+       broadcast as a clear of every line.
+     - written
+   * - ``unit/icache/random_ecc``
+     - The ``random`` run with ECC invalidates of valid lines, correction
+       write-backs made from hits and scrub reads and write-backs, each
+       dropped after a broadcast write to its row as the real units do. A
+       stale write-back that got through shows as wrong bytes in a later
+       hit, and every valid line must hold its bytes with matching check
+       bits at the end. The run fails unless write-backs were done and
+       dropped and scrub reads and write-backs happened.
+     - written
+   * - ``unit/icache/reset_ecc``
+     - Five resets in the middle of that traffic, each followed by a
+       write-back granted in the first cycle after it and the directed
+       lookups of ``test_basic``.
+     - written
+   * - ``unit/cbuf/random``
+     - The correction buffer against a list model of its entries, on three
+       rows of each half, bank and way so that rows meet often. Random
+       allocations in both lanes, lookups in A with the way given in L, row
+       writes from the loader, fills, the initialization, clears from three
+       ports and clear-all, holds and grants at random. Every cycle checks
+       the hit and row of each lane, the write-back offer and its row, and
+       the probe. The run fails unless each path of the model (hits in
+       both arrays, removal before and after the write-back, a dropped
+       allocation, replacement of the oldest, a freed slot) was taken at
+       least 20 times.
+     - written
+   * - ``unit/cbuf/writeback`` and ``unit/cbuf/reset``
+     - Every offer granted with no holds, and no entry may wait more than
+       10 cycles for its write-back. Twenty resets in mid-traffic, each
+       leaving no offer, hit or probe hit in the first cycle after it.
+     - written
+   * - ``unit/scrub/pass_length``
+     - A quiet pass at interval 0 over 256-byte banks and 128 sets with 60%
+       of the lines valid, which must take two cycles a TCM position, four a
+       valid line and two an invalid one, counted between two pass pulses.
+       The TCM-only scrubber beside it takes two cycles a TCM position.
+     - written
+   * - ``unit/scrub/find``
+     - Single and double errors in 30% and 10% of the words. After one pass
+       at interval 1 every correctable row is clean, a TCM row with an
+       uncorrectable word has only its correctable word fixed, and a cache
+       line with one is invalid. The testbench decodes with its own code
+       built from the specification's column rule.
+     - written
+   * - ``unit/scrub/random``
+     - Busy arrays, other units' writes and clears of the row in flight, the
+       initialization (also while a write-back waits), replay holds and
+       correction-buffer entries, at intervals 0 to 2. Every read is checked
+       for its order and spacing, every event and invalidate against the row
+       read, and every write-back for its row and its correction, with no
+       other write of the row since the read and no entry for it in the
+       correction buffer. At least six passes, each reading every TCM
+       position once and no cache position twice. The run fails unless each
+       outcome was reached five times.
+     - written
+   * - ``unit/scrub/reset``
+     - Twenty resets in mid-pass, each followed by a read of the first row in
+       the first cycle after it.
+     - written
+   * - ``unit/fetch_ecc/random``
+     - 20,000 cases of two packets of TCM or cache rows with random clean,
+       corrected and uncorrectable words, held in the fetch buffer for a
+       random number of cycles. Row writes and clears meet a packet, or only
+       come near it, in A, in L and while it waits, and one more in the first
+       X cycle must not change the decision. The cut takes a random run of
+       beats, some with a fetch fault. The retry, the fault, the entries with
+       their rows and the cache invalidate are compared with a reference
+       decision written from the specification, and the events one cycle
+       later. A retried bundle sometimes comes again, to reach the rule for a
+       second uncorrectable error of one cache line. Each outcome must be
+       reached.
+     - written
+   * - ``unit/aligner/ecc_timing``
+     - The fetch unit with its ECC decision and correction buffer on a random
+       TCM program, with single-bit errors in 3% of the words, 30% of them
+       stuck, and decode always ready. Every bundle is compared with the
+       program and its cycle with the fixed costs, retries included. The
+       retry of every bundle in X is checked against the rows and entries of
+       a model, and every entry and write-back against the row's data.
+     - written
+   * - ``unit/aligner/ecc_random``
+     - The same with single errors in 4% and double errors in 0.4% of the
+       words, backpressure, redirects and resets. Fault 6 must be delivered
+       at least once.
+     - written
+   * - ``unit/aligner/ecc_stale``
+     - Single errors in 6% of the words, 40% stuck, while rows near the fetch
+       address are written in 20% of the cycles in which fetch leaves the
+       TCM free. A written row loses its errors that are not stuck and its
+       entry. The stream and the entries are checked, and a stale packet
+       must be retried at least once.
+     - written
+   * - ``unit/aligner/init_hold``
+     - The TCM initialization raised in bursts of about ten cycles. No TCM
+       read may be issued during it, and the stream is checked.
+     - written
+   * - ``unit/predecode/ecc``
+     - Bundles of every kind with a retry or an ECC fault in the first X
+       cycle, with and without a predicted exit and a fetch fault, at every
+       start parcel of the corner addresses and then 20,000 random ones. A
+       retry drops the bundle and restarts at its own address with the loop
+       levels and history from before it, and nothing else. An ECC fault wins
+       over every other fault, stops the stream and is held.
+     - written
+   * - ``unit/regs_decomp``
+     - The ECC cases of the register testbench, against its model, in the
+       four builds side by side. ``ECC_CTRL`` fields with INIT a strobe that
+       reads zero, each sticky bit of ``ECC_STATUS`` from its own source and
+       cleared alone, an event beating the clear of its own bit, the count
+       with up to eight words a cycle and its saturation, ``ECC_UE_ADDR`` in
+       the order of its sources and kept until both UE bits are clear, the
+       one-shot ``ECC_INJECT`` mask, ``o_irq`` for each enable against each
+       flag, and ``PASSES``. A reset cuts off an INIT write without its
+       strobe, and events in the first cycle after reset are recorded. The
+       random register phase adds ECC events beside the transfers.
+     - written
 
 Gate-level simulation
 =====================
@@ -571,7 +773,9 @@ runner reads its mode and depth from the file.
 
 A harness drives the unit's ports with assumptions taken from the specification and the
 interface document, and checks the property as immediate assertions, at the ports where they
-show it. The loader proof reads the pending row inside ``gsi_tcm``, because no port shows it. The
+show it. Where no port shows the state, the harness reads it inside the unit: the loader proof
+the pending row, the halves that fetch reads and the row write enables of ``gsi_tcm``, and the ECC
+proofs the entries of the correction buffer and the scrubber's row in flight. The
 same property is also written as concurrent assertions at the end of the RTL module, so every
 simulation checks it too. The sizes are those of the shipped design unless the table says
 otherwise, and a bounded proof gives its depth in cycles from reset.
@@ -612,13 +816,19 @@ tags against the harness model, which is what makes their properties inductive.
        ``a_start_not_past_tail``
    * - A closed loader row is written by the third cycle in which fetch
        leaves its TCM half free, and a write beat waits only for the row
-       before it (``tcm_loader``)
+       before it or for the initialization. Correction write-backs and scrub
+       accesses take only halves that fetch and the loader leave free, a
+       scrub access never the half of a write-back, and outside the
+       initialization at most one row is written in a cycle (``tcm_loader``)
      - ``gsi_tcm``
      - ``TCM_BANK_BYTES`` = 64 (two rows a half), any fetch pattern inside
-       the TCM, AXI masters that hold a request until it is taken
+       the TCM and none during the initialization, AXI masters that hold a
+       request until it is taken, write-back and scrub requests to any TCM
+       row in any cycle
      - abc pdr
      - unbounded
-     - ``a_loader_progress``, ``a_w_waits_for_row``
+     - ``a_loader_progress``, ``a_w_waits_for_row``, ``a_cbuf_yields``,
+       ``a_scrub_yields``, ``a_one_write``
    * - Bundles are handed on from X in address order, the first one after a
        flush at the entry of the first packet read after it, each parcel from
        its own address and read after the last flush, and nothing after a
@@ -752,6 +962,38 @@ tags against the harness model, which is what makes their properties inductive.
      - abc bmc3
      - 40 cycles
      - ``a_deferred_miss_served``
+   * - At most one entry holds a row, a row that another unit writes or
+       clears has no entry in the next cycle, every use of an entry (the hit
+       in L, the write-back, the probe) gives the row it was made from, and
+       an entry that no write removes is replaced only when a new entry finds
+       no free slot, never while an older entry stays (``ecc_cbuf``)
+     - ``gsi_correction_buffer``
+     - 4 entries, full rows, two tracked rows picked freely
+     - smtbmc (bitwuzla)
+     - unbounded, k-induction with k = 4
+     - ``a_cbuf_one_per_row``, ``a_cbuf_write_clears``,
+       ``a_cbuf_age_order``, ``a_cbuf_idle_in_hold``, ``a_cbuf_offer``
+   * - A scrub write-back goes to the row read last, carries that row
+       corrected word by word, and is never made after another unit's write
+       or clear of the row since the read or while the correction buffer
+       holds the row. No request is made while the loop buffer replays or
+       the TCM is initialized (``scrub_writeback``)
+     - ``gsi_scrub``
+     - ``TCM_BANK_BYTES`` = 64 (two rows a half) and the cache walk, one
+       tracked row picked freely
+     - smtbmc (bitwuzla)
+     - unbounded, k-induction with k = 6
+     - ``a_scrub_no_stale_writeback``, ``a_scrub_idle_in_replay``,
+       ``a_scrub_idle_in_init``, ``a_scrub_one_side``
+   * - The first bundle retried for ECC after a reset or flush is back in X
+       exactly three cycles after its retry, with nothing handed on in
+       between, and is then handed on without a second retry (``ecc_retry``)
+     - ``gsi_aligner``, ``gsi_predecode``, ``gsi_fetch_ecc``
+     - TCM packets only with 8 KiB banks, plain headers, no row writes,
+       decode always ready, see ECC below
+     - smtbmc (bitwuzla)
+     - 12 cycles, reset in the first
+     - ``a_retry_returns`` (the return only)
 
 The loader bound is counted in free cycles of the half and not in clock cycles, because fetch
 always wins a half and the specification puts no limit on how long fetch can keep reading one
@@ -818,6 +1060,48 @@ ID, which an encrypted read holds for at least 11 cycles. With a bound of 9 cycl
 LRU and victim rules, and the data written into the macros. They also take the cache's beat hold
 as given and prove no progress. That a held read's beats are let go once the line before has left
 is checked only in simulation (``unit/icache/prefetch_next``).
+
+ECC
+---
+
+These jobs prove the ownership rules of the correction buffer, the scrubber's write-back and the
+cost of a retry. The first two harnesses count as a write of a row what the ports describe: a
+broadcast TCM row write of that row, the initialization for every TCM row, a line write into that
+cache way, half and set, an invalidate of that way and set from any of the three clear ports, and
+a clear of all lines.
+
+``ecc_cbuf`` tracks two different rows, held fixed after reset. The harness assumes only what
+fetch and the arrays guarantee: the two lanes never allocate one row in one cycle, a TCM write
+names a TCM row, and a grant comes only for an offer. Lookups, allocations, their data, holds,
+grants, writes and clears are otherwise free. A shadow register keeps the row last allocated for
+the first tracked row, and the order of the two rows' entries, which the job compares with the
+unit's age matrix.
+
+``scrub_writeback`` tracks one row. The arrays grant only a request, the initialization holds
+every TCM half, and no other unit writes a half in the cycle that the scrubber is granted it. The
+read data, the valid lines and their tags, the interval, the replay hold, the correction buffer's
+answer and all other writes and clears are free, so the proof holds at every interval and position
+of the walk. The harness corrects the read row with the package's ``ecc_correct`` and compares the
+write-back with it. The job is built with the cache walk on, so the TCM-only walk is checked only
+by its assertion ``a_scrub_cache_walk`` in simulation.
+
+``ecc_retry`` runs the aligner, predecode and the ECC decision together on a fetch stand-in that
+reads two packets from each restart address and then runs on sequentially, as fast as the credits
+allow, with the data one cycle later as from the TCM. Eight parcels are chosen freely in the reset
+cycle and repeated in every packet. Only their decode bits, slot count and compressed mask are
+free, so bundles of every length occur, illegal ones included, but no transfer, loop, hint or
+wait. One free check-bit error pattern applies to every even packet and one to every odd packet,
+so a word can be clean, correctable or uncorrectable. The harness models the correction buffer as
+four entries replaced oldest first, and a row that has an entry reads clean. There are no row
+writes, so no packet is stale. There is no initialization, cache packet, beat fault or prediction
+either, decode is always ready, and flushes are free.
+
+The proof is bounded at 12 cycles from reset, so it covers only the retries of the first few
+bundles after reset. Retries later in a stream, under backpressure and of stale packets are
+checked in simulation (``unit/aligner/ecc_timing``, ``unit/aligner/ecc_random``,
+``unit/aligner/ecc_stale`` and the top-level ECC tests). The RTL has no assertion for the
+three-cycle cost. Its ``a_retry_returns`` checks only that the next bundle in X after a retry is
+the retried one.
 
 Coverage
 ========

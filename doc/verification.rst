@@ -2,9 +2,10 @@
 Verification
 ============
 
-The test plan lists every test, cover point and proof. This page records what was run on
-the final tree, how the units are laid out and checked, and where the checks stop. The
-README gives the measured figures.
+The test plan lists every test, cover point and proof. This page records what was run,
+how the units are laid out and checked, and where the checks stop. The README gives the
+measured figures. Most runs below were made on the tree before ECC and scrubbing were
+added, and the section on ECC says what was run for them.
 
 What was run
 ============
@@ -18,7 +19,7 @@ aims at half an hour on eight and at most 90 minutes on two. The runs below were
 clean clones with an empty HOME on one eight-core machine, each held to its own cores
 with ``taskset``.
 
-- Two cores (``taskset -c 0,1``), on the final RTL and tests: passed in 92 minutes
+- Two cores (``taskset -c 0,1``), on the RTL and tests before ECC: passed in 92 minutes
   (5,542 s). Lint and ``make test`` took 25 minutes (440 tests passed and the one known
   failure, ``model/strict_walsh``), elaboration and the planted faults 3, the formal jobs
   6 (381 s), and coverage 58, of which 20 went to building the Verilator testbenches.
@@ -32,7 +33,7 @@ with ``taskset``.
 - Eight cores, on the tree before the two RTL fixes and their tests, with other runs on
   the machine at the same time: passed in 38 minutes (2,281 s), 424 tests passed, 70
   planted faults, 16 formal jobs in 230 s, coverage over 336 tests.
-- Six cores (``taskset -c 2-7``), on the final tree: ``make test`` 440 passed, the formal
+- Six cores (``taskset -c 2-7``), on the same tree: ``make test`` 440 passed, the formal
   jobs 16 of 16 in 192 s, and coverage over 352 tests with the same figures as the
   two-core run.
 - Release 1.0's ``.ci/run`` on two cores was stopped at 106 minutes, still in its coverage
@@ -43,10 +44,11 @@ with ``taskset``.
   seed, the later seeds took 31% of the coverage run's test time, and the figures over
   all builds and the cover points hit were the same without them.
 - The simulator's tests and coverage on Verilator take most of the two-core time. The
-  bring-up of every top-level test but ``smoke`` now fills the TCM with its random code
-  through the testbench's backdoor into the RAM models instead of 16,384 loader beats,
-  with the same random words, and the gate-level run still uses the loader. The two-core
-  time has not been measured since. A single seed per test and build in coverage is the
+  bring-up of every top-level test but ``smoke`` and ``ram_backdoor`` now fills the TCM
+  with its random code through the testbench's backdoor into the RAM models instead of
+  16,384 loader beats, with the same random words and check bits that the loader would
+  write, and the gate-level run still uses the loader. The two-core time has not been
+  measured since. A single seed per test and build in coverage is the
   next way to cut it, and was not tried.
 
 Seed sweep of the random tests
@@ -67,12 +69,39 @@ and the rest spread over the other builds it is listed for.
   the sleep bundle two cycles early in the model. The seed fails the same way on release
   1.0. ``wake_drop_pair`` seed 517053 (TCM-only) matched a bundle that the previous phase's
   program had left in the decode log. Both tests are fixed and both seeds are listed.
-- 540 runs, 30 further seeds a test, on the final RTL. One failed: ``wake_drop_pair`` seed
-  517221, the same stale log entry, run before the test's fix reached that tree. It passes
+- 540 runs, 30 further seeds a test, on the RTL before ECC. One failed: ``wake_drop_pair``
+  seed 517221, the same stale log entry, run before the test's fix reached that tree. It passes
   with the fix and is listed.
 - The 130 sweep seeds of ``wake_drop_pair`` were run again with the fix: 130 of 130 passed.
 
 No sweep run found a fault of the design.
+
+ECC and scrubbing
+-----------------
+
+ECC came after the runs above. For it we ran the checks that the test plan lists for the new
+and changed units:
+
+- the unit testbenches ``unit/ecc``, ``unit/cbuf``, ``unit/scrub`` and ``unit/fetch_ecc``,
+  the ECC cases of ``unit/tcm`` and ``unit/regs_decomp``, and the ECC tests of
+  ``unit/icache``, ``unit/aligner`` and ``unit/predecode``;
+- the top-level tests of the two ECC sections of the test plan, ``ram_backdoor`` and
+  ``ecc_static_random``, on the builds that the test list gives them;
+- the formal jobs ``ecc_cbuf``, ``scrub_writeback``, ``ecc_retry`` and the changed
+  ``tcm_loader``;
+- the planted-fault rows M75 to M104, drawn with the same script on the new and changed
+  lines of the TCM, the cache's lookup and line writer, the correction buffer, the
+  scrubber, the fetch-side decision, predecode and the registers. All but one are
+  killed by their tests. M103, which resets the fetch side's record of a cache line's
+  uncorrectable error to set instead of clear, survived ``unit/fetch_ecc/random.2``, so
+  ``make mutants`` fails until it gets a test that catches it or a proof;
+- ``make synth`` of the full build. Its first run with ECC failed at -238.2 ps, on paths
+  from the fetch side's ECC decision (``u_fetch.u_ecc.x_slot_r``) through the front-end
+  correction into the FTG's checkpoint (``u_ftg.t_ckpt_r``), where the text before ECC
+  had +94.5 ps. No run with ECC that meets the clock is recorded here.
+
+``make coverage``, ``make pnr``, ``make gls``, the seed sweep and a whole ``.ci/run`` were
+not run on the tree with ECC, so the layout figures below are those of the tree before it.
 
 Layout and netlist checks
 -------------------------
@@ -91,8 +120,9 @@ Layout and netlist checks
 - ``make -j3 pnr`` laid out all 13 units from these budgets on the RTL before the two
   fixes, then ran ``scripts/check_layout.py`` over them. After the fixes the fetch unit
   and the cache were laid out again (``make pnr-fetch pnr-icache``, then the same check),
-  and ``make gls`` ran on the netlist of the final synthesis (the ``make synth`` run
-  inside ``make synth-lec``). The other units' RTL did not change. Every unit has all nets
+  and ``make gls`` ran on the netlist of the synthesis after the fixes (the ``make synth``
+  run inside ``make synth-lec``). The other units' RTL did not change between their layout
+  and the fixes. None of this was run again after ECC was added. Every unit has all nets
   routed, no router DRC violation and no negative setup or hold slack at either corner,
   and each routed netlist is equal to its RTL.
 
@@ -110,7 +140,7 @@ Layout and netlist checks
   passed three poorly buffered stages of fan-out 127, 125 and 28 (+42.7 ps). The one-line
   fix of the aligner's stop flag alone gave -11.9 ps, from ``i_exe_valid`` into the return
   stack's entries (``u_ftg.u_ras.ras_r``) through the same kind of poorly buffered nets,
-  and with the fix of the cache added the final text gives +94.5 ps.
+  and with the fix of the cache added the text before ECC gives +94.5 ps.
 - The port budgets come from a synthesis that keeps each laid-out unit as its own module,
   so its netlist places its worst paths differently from the flat synthesis of the same
   build. Both are timed before layout, with ideal clocks.
@@ -263,8 +293,9 @@ Formal proofs
 -------------
 
 - The aligner proofs are bounded (8 and 7 cycles), and so are ``keystream_reuse`` (24),
-  ``xip_defer`` (40) and the cover job ``ftg_wake_pair`` (24). No proof contains the
-  PRESENT rounds, and the release of a held read's beats is checked only in simulation.
+  ``xip_defer`` (40), ``ecc_retry`` (12) and the cover job ``ftg_wake_pair`` (24). No
+  proof contains the PRESENT rounds, and the release of a held read's beats is checked
+  only in simulation.
 - ``ftg_wake`` assumes that only a wait bundle with a record completes, that the record
   queue never overflows, that the loop unit never releases a park the FTG holds after a
   restart, that the loop unit clears the wake latch only when it releases a park, and
@@ -340,6 +371,41 @@ Simulation
 - One fault in about 250 full-build ``loop_random`` runs (design review R4-19) shows that
   the listed seeds alone would be unlikely to catch a return of such a fault, which is
   why ``unit/icache/park_release`` tests it directly.
+
+ECC
+---
+
+- The cover points of the top-level ECC tests sit at the ports of ``gsi_ifu`` and in the
+  RAM wrappers (``gsi_scrub_port_cover.sv`` and ``gsi_ecc_row_cover.sv``). No cover
+  point marks a retry, a hit in the correction buffer or a stale packet. Those are
+  counted by line and branch coverage and required by the unit testbenches
+  (``unit/aligner``, ``unit/cbuf``, ``unit/fetch_ecc``), which fail when a case is never
+  reached.
+- The external-path formal jobs tie the cache's new ECC inputs to idle (no ECC
+  invalidate, write-back or scrub access), so the cache's ECC logic, its pins of locked
+  lines and its grants on the data macros have no proof. They are checked by the
+  ``unit/icache`` ECC tests and the cache's assertions in simulation.
+- ``ecc_cbuf`` and ``scrub_writeback`` take the writes and clears of other units as free
+  inputs. That the TCM and the cache broadcast every row write they make, and no
+  correction write-back, is checked in simulation only (``unit/tcm``,
+  ``unit/icache/ecc_grant``, ``unit/icache/random_ecc`` and the top-level tests).
+  ``tcm_loader`` assumes that fetch reads nothing while the TCM is initialized, which
+  ``a_no_fetch_in_init`` checks in simulation.
+- ``ecc_retry`` is bounded at 12 cycles and assumes no row writes, so it has no stale
+  packet. It also runs on TCM packets only, with plain headers and decode always
+  ready. The three-cycle cost of a retry is no RTL assertion. The timing checks of
+  ``unit/aligner/ecc_timing``, ``ecc_single``, ``ecc_stuck`` and ``ecc_static_random``
+  check it in simulation.
+- A double error stuck in a cache row is delivered clean after each refill, because the
+  retried bundle takes its words from the line buffer. Fault 6 from the cache, which
+  needs a second uncorrectable error of the same line on the same bundle, is therefore
+  reached only in ``unit/fetch_ecc``. ``ecc_double`` checks the clean
+  delivery.
+- The TCM and scrubber testbenches decode with their own code built from the
+  specification's column rule. The cache testbench takes its expected check bits from the
+  package's ``ecc_encode_row``, which ``unit/ecc`` compares with the reference model.
+- The Verilator build of ``unit/regs_decomp``, which holds the register blocks of the
+  four builds side by side, is slow. It takes about 6 minutes on two jobs.
 
 Other
 -----
