@@ -6,13 +6,13 @@
 
 # port, first bit, last bit, direction, maximum, minimum, origin
 set port_budgets {
-  i_demand_waiting - - input  555     65      timed
-  i_outstanding    - - input  940     60      timed
+  i_demand_waiting - - input  665     65      timed
+  i_outstanding    - - input  900     55      timed
   i_qreq_n         - - input  default default untimed
-  i_rst_n          - - input  900     105     timed
+  i_rst_n          - - input  875     90      timed
   o_qaccept_n      - - output 750     50      timed
   o_qactive        - - output 750     50      timed
   o_qdeny          - - output default default untimed
-  o_run            - - output 1655    35      timed
-  o_stopped        - - output 1470    85      timed
+  o_run            - - output 1725    10      timed
+  o_stopped        - - output 1695    50      timed
 }
