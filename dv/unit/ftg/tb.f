@@ -1,4 +1,5 @@
 ../../../rtl/gsi_pkg.sv
+../../../rtl/gsi_ecc_pkg.sv
 ../../../rtl/gsi_lpred_pkg.sv
 ../../../rtl/gsi_btb.sv
 ../../../rtl/gsi_gshare.sv

@@ -1,4 +1,5 @@
 ../../../rtl/gsi_pkg.sv
+../../../rtl/gsi_ecc_pkg.sv
 ../../../rtl/gsi_loop_pkg.sv
 ../../../rtl/gsi_ram_sp.sv
 ../../../rtl/gsi_decomp.sv
