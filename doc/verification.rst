@@ -79,52 +79,50 @@ No sweep run found a fault of the design.
 ECC and scrubbing
 -----------------
 
-ECC came after the runs above. For it we ran the checks that the test plan lists for the new
-and changed units:
+ECC came after the runs above. For it we ran:
 
-- the unit testbenches ``unit/ecc``, ``unit/cbuf``, ``unit/scrub`` and ``unit/fetch_ecc``,
-  the ECC cases of ``unit/tcm`` and ``unit/regs_decomp``, and the ECC tests of
-  ``unit/icache``, ``unit/aligner`` and ``unit/predecode``;
-- the top-level tests of the two ECC sections of the test plan, ``ram_backdoor`` and
-  ``ecc_static_random``, on the builds that the test list gives them;
-- the formal jobs ``ecc_cbuf``, ``scrub_writeback``, ``ecc_retry`` and the changed
-  ``tcm_loader``;
-- the planted-fault rows M75 to M104, drawn with the same script on the new and changed
-  lines of the TCM, the cache's lookup and line writer, the correction buffer, the
-  scrubber, the fetch-side decision, predecode and the registers. All but one are
-  killed by their tests. M103, which resets the fetch side's record of a cache line's
-  uncorrectable error to set instead of clear, survived ``unit/fetch_ecc/random.2``, so
-  ``make mutants`` fails until it gets a test that catches it or a proof;
+- ``make test`` on the tree with ECC, in parts while it was built and then whole. The whole run
+  found two testbench faults, both seed-dependent and both fixed: ``key_access`` seed 7032
+  rewrote a key word written before the load as the last word, after the slot had loaded,
+  and ``prefetch_stop_zeroize`` seed 5071 reached no trial with its prefetch reads presented
+  at the stop, because its two trials a setup reach each stop state only by chance. The first
+  now writes earlier words first, and the second repeats a setup, at most three times, until
+  each state is reached.
+- every formal job (19 of 19 pass), with ``ecc_cbuf``, ``scrub_writeback`` and ``ecc_retry``
+  new and ``tcm_loader`` and ``keystream_slots`` changed for the new ports;
+- ``make mutants`` over the whole table. The rows M75 to M104 are drawn with the same script
+  on the new and changed lines of the TCM, the cache's lookup and line writer, the
+  correction buffer, the scrubber, the fetch side's decision, predecode and the registers,
+  half of them in control logic. Rows whose first test did not catch them were given the
+  unit test that drives their logic (``unit/cbuf``, ``unit/scrub/reset``,
+  ``unit/icache/ecc_grant``, ``unit/predecode/ecc``). M103, which leaves the fetch side's
+  record of a cache line's uncorrectable error set after a hand-on, survived until
+  ``unit/fetch_ecc`` was made to bring such a line back after the record ended. Two older
+  rows (M08, M09) lost their lines to the ECC changes and were moved by hand to the
+  rewritten lines;
 - ``make synth`` of the full build. Its first run with ECC failed at -238.2 ps, on paths
   from the fetch side's ECC decision (``u_fetch.u_ecc.x_slot_r``) through the front-end
-  correction into the FTG's checkpoint (``u_ftg.t_ckpt_r``), where the text before ECC
-  had +94.5 ps. No run with ECC that meets the clock is recorded here.
+  correction into the FTG's checkpoint (``u_ftg.t_ckpt_r``). The decision now comes from
+  flags registered at the cut, the TCM's late fetch enable and reset reach only the macro
+  enables, and the correction buffer selects per way and works out its next state for both
+  values of its late inputs. The final run gives +30.6 ps, from the loop replay's
+  ``rep_r`` into the correction buffer's rows (``u_fetch.u_cbuf.row_r``);
+- ``make pnr-budgets``, which passed its agreement check on this tree, then ``make pnr``.
 
-``make coverage``, ``make pnr``, ``make gls``, the seed sweep and a whole ``.ci/run`` were
-not run on the tree with ECC, so the layout figures below are those of the tree before it.
+The seed sweep and ``make gls`` were not run on the tree with ECC.
 
 Layout and netlist checks
 -------------------------
 
-- ``make pnr-budgets`` was run on the RTL before the fixes of the aligner's stop flag and
-  the cache's invalidate wait, and was not run again after them, because neither changed
-  a port. Its port timing gave a worst setup slack
-  of +226.6 ps against +268.2 ps from the synthesis it times, 41.6 ps apart, where
-  ``scripts/pnr_budgets.py`` allows 25 ps, so the target failed. The worst path of the port
-  timing ends in the FTG's checkpoint (``t_ckpt_r``) behind nets of fan-out above 100,
-  where the wire load of the two timers differs most. The budget files were then written
-  by the same script with ``--tolerance 45``. The port timing is the more pessimistic of
-  the two, so the budgets are, if anything, tighter than the synthesis would give. The
-  tolerance in the script and in ``make pnr-budgets`` is unchanged, so the target fails on
-  this tree until the two timers agree again.
-- ``make -j3 pnr`` laid out all 13 units from these budgets on the RTL before the two
-  fixes, then ran ``scripts/check_layout.py`` over them. After the fixes the fetch unit
-  and the cache were laid out again (``make pnr-fetch pnr-icache``, then the same check),
-  and ``make gls`` ran on the netlist of the synthesis after the fixes (the ``make synth``
-  run inside ``make synth-lec``). The other units' RTL did not change between their layout
-  and the fixes. None of this was run again after ECC was added. Every unit has all nets
-  routed, no router DRC violation and no negative setup or hold slack at either corner,
-  and each routed netlist is equal to its RTL.
+- ``make pnr-budgets`` was run on the tree with ECC, the scrubber included as a unit of its
+  own, and passed its agreement check, so every budget file was written again. Before ECC
+  the two timers were 41.6 ps apart and the budgets were written past the check.
+- ``make -j3 pnr`` then laid out all 14 units from these budgets and ran
+  ``scripts/check_layout.py`` over them, beside other runs on the machine, in about 40
+  minutes. Every unit has all nets routed, no router DRC violation and no negative setup or
+  hold slack at either corner, and each routed netlist is equal to its RTL. The cache, with
+  four check-bit macros, is 50,377 cells in the layout build's synthesis, above the 40,000
+  that the layout runs otherwise keep a unit under. ``make gls`` was not run after ECC.
 
 - Synthesis results move by 100 to 300 ps between runs of nearly the same text. Release
   1.0 had +120.1 ps on the full build. After the module splits and the 128-bit key
@@ -140,7 +138,11 @@ Layout and netlist checks
   passed three poorly buffered stages of fan-out 127, 125 and 28 (+42.7 ps). The one-line
   fix of the aligner's stop flag alone gave -11.9 ps, from ``i_exe_valid`` into the return
   stack's entries (``u_ftg.u_ras.ras_r``) through the same kind of poorly buffered nets,
-  and with the fix of the cache added the text before ECC gives +94.5 ps.
+  and with the fix of the cache added the text before ECC gives +94.5 ps. ECC first gave
+  -238.2 ps (see above). Nine runs of the timing fixes gave -294.0 to +2.8 ps, each worst on
+  another path (the TCM's write data behind the reset input, the correction buffer's age
+  order and write-back offer, the scrubber's request), and the final text gives +30.6 ps,
+  from the loop replay's ``rep_r`` into the correction buffer's rows.
 - The port budgets come from a synthesis that keeps each laid-out unit as its own module,
   so its netlist places its worst paths differently from the flat synthesis of the same
   build. Both are timed before layout, with ideal clocks.
@@ -155,7 +157,7 @@ Layout
 
 ``make pnr`` takes the 8 KiB-bank build (``TCM_BANK_BYTES`` = 8,192) through synthesis,
 place and route on ASAP7 at 400 MHz at the slow (WC) and fast (BC) corners, and proves
-each routed netlist equal to its RTL. The full build is about 255,000 cells, so each unit
+each routed netlist equal to its RTL. The full build is about 279,000 cells, so each unit
 is laid out alone from one configuration (``syn/pnr/config.mk``) and one constraint file
 (``syn/pnr/gsi_unit.sdc``). The external path is laid out as its four units. The FTG is
 laid out with 16 BTB sets a bank instead of 64, the BTB alone with 32, and the
@@ -190,99 +192,107 @@ The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-bu
      - BC setup (ps)
      - BC hold (ps)
    * - regs
-     - 2,205
-     - 271.9
-     - +517.6
-     - +38.7
-     - +610.0
-     - +38.1
+     - 3,091
+     - 375.9
+     - +346.0
+     - +27.7
+     - +385.8
+     - +15.4
    * - ftg (BTB 16 sets a bank)
-     - 41,180
-     - 5,515.1
-     - +78.5
-     - +42.0
-     - +292.2
-     - +17.0
+     - 40,787
+     - 5,476.7
+     - +99.8
+     - +35.5
+     - +207.0
+     - +14.1
    * - btb (32 sets a bank)
-     - 30,682
-     - 4,371.6
-     - +1071.7
-     - +90.8
-     - +1236.8
-     - +42.1
+     - 30,851
+     - 4,377.0
+     - +1090.5
+     - +90.9
+     - +1427.3
+     - +42.4
    * - fetch
-     - 35,522
-     - 4,455.1
-     - +126.5
-     - +44.1
-     - +311.2
-     - +33.1
+     - 48,446
+     - 5,970.8
+     - +68.0
+     - +36.4
+     - +180.3
+     - +30.2
    * - tcm
-     - 6,732
-     - 6,401.4
-     - +583.5
-     - +55.8
-     - +758.3
-     - +34.5
+     - 10,659
+     - 8,250.9
+     - +94.8
+     - +36.5
+     - +248.5
+     - +24.9
    * - loop
-     - 17,185
-     - 3,313.7
-     - +170.6
-     - +54.3
-     - +442.4
-     - +22.6
+     - 14,915
+     - 3,129.3
+     - +134.1
+     - +28.5
+     - +323.2
+     - +12.7
    * - decomp (128 words)
-     - 31,762
-     - 4,150.6
-     - +225.3
-     - +38.0
-     - +256.0
-     - +23.3
+     - 32,349
+     - 4,173.7
+     - +445.9
+     - +35.5
+     - +511.1
+     - +27.0
    * - inflight
-     - 42,657
-     - 5,975.3
-     - +463.0
-     - +36.7
-     - +599.0
-     - +28.1
+     - 41,769
+     - 5,918.8
+     - +286.9
+     - +35.5
+     - +473.7
+     - +36.1
    * - icache
-     - 46,479
-     - 11,784.0
-     - +128.3
-     - +79.1
-     - +509.4
-     - +38.5
-   * - prefetch
-     - 1,711
-     - 203.7
-     - +578.9
-     - +13.1
-     - +606.8
-     - +27.9
-   * - xfetch
-     - 7,607
-     - 949.3
-     - +253.2
+     - 68,648
+     - 15,652.7
+     - +7.5
+     - +65.1
+     - +165.4
      - +32.5
-     - +356.7
-     - +27.1
+   * - prefetch
+     - 1,693
+     - 203.3
+     - +431.2
+     - +25.3
+     - +459.3
+     - +31.1
+   * - xfetch
+     - 7,608
+     - 949.3
+     - +176.8
+     - +30.9
+     - +283.5
+     - +25.9
    * - keystream
-     - 23,642
-     - 2,869.5
-     - +789.9
-     - +52.5
-     - +978.2
-     - +21.6
+     - 23,734
+     - 2,874.9
+     - +782.9
+     - +36.5
+     - +993.8
+     - +15.6
    * - qchannel
      - 22
      - 2.2
-     - +660.8
-     - +74.5
-     - +756.9
-     - +42.4
+     - +590.9
+     - +69.1
+     - +686.9
+     - +42.3
+   * - scrub
+     - 2,319
+     - 279.6
+     - +265.1
+     - +44.0
+     - +373.6
+     - +39.3
 
-Cells are counted after the flow's buffering, so the FTG, in-flight queue and cache end
-above 40,000 although each is under 40,000 when synthesized. The one timing exception is
+Cells are counted after the flow's buffering, so the FTG, in-flight queue and fetch unit
+end above 40,000 although each is under 40,000 when synthesized. The cache is above it
+in both. The one timing exception is
 the false path from ``i_qreq_n``, the asynchronous Q-Channel request, which enters only
 through its two-flop synchronizer.
 

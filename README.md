@@ -66,6 +66,13 @@ SystemVerilog, and the specification is in `doc/`.
   and a Q-Channel that accepts once no read is outstanding.
 - In-flight queue of 16 bundles with a one-cycle restore, an APB4 register block and a C register
   header (`sw/gsi_ifu_regs.h`).
+- SECDED ECC on every 8-byte word of the TCM and the cache data array, with check bits in macros
+  beside the data. A correctable error in fetched code retries the bundle once and enters its row
+  into a four-entry correction buffer, an uncorrectable TCM word delivers fault 6 and an
+  uncorrectable cache line is refetched. Loader merges and reads are corrected, the TCM is
+  initialized after every reset, and a scrubber (`gsi_scrub`) walks both arrays at the lowest
+  priority. `ECC_CTRL`, `ECC_STATUS`, `ECC_CE_COUNT`, `ECC_UE_ADDR`, `ECC_INJECT`, `IRQ_ENABLE`
+  and the output `o_irq`.
 - Four shipped builds (full, without keystream, without decompressor, TCM-only), and a layout
   configuration with 8 KiB banks.
 
@@ -117,30 +124,38 @@ report their own figures.
 | Fetch while the loader writes the other bank or the same bank, INCR and WRAP bursts | no fetch cycle lost | 1.0000 bundle a cycle in every case | `make test` (`loader_other_bank`, `loader_same_bank`, `loader_wrap`) |
 | Prefetch handshakes on AR after a park, a Q-Channel request or a zeroize | none from the stopped cycle that the specification gives | none in 48 trials of each stop with the prefetch reads allocated, presented and issued | `make test` (`prefetch_stop_sleep`, `prefetch_stop_wait`, `prefetch_stop_qchannel`, `prefetch_stop_zeroize`) |
 | Straight external code from a cold cache, first-beat latency 8 and 16 cycles, plaintext and encrypted | no target; the bus allows 0.769 bundles a cycle for this mix | 0.307 demand reads a line, 0.522 and 0.360 bundles a cycle (5.43 and 3.75 bytes a cycle) | `make test` (`prefetch_ahead`, `xip_straight_rate`) |
-| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | +94.5 ps, from the reset input into the keystream's kill flags (`u_keystream.killed_r`) | `make synth` |
-| Worst setup slack, 8 KiB-bank build | 0 ps or more | +73.1 ps, from the FTG's second packet (`u_ftg.t_second_r`) into the loop predictor (`u_ftg.u_lpred.loop_after_r`) | `make synth SYNTH_BUILD=full8k` |
-| Cells, area and memories of the full build | | 254,209 cells, 86,512 um2, 32 x fakeram_256x128 for the TCM, 4 x fakeram_256x128 for the cache data and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, dictionary, cache tags and BTB stay in flops | `make synth` |
-| Synthesized full design against its RTL | equal | equal, 254,209 cells with the 37 macros compared at their pins, on the netlist of the final RTL | `make synth-lec` |
+| Cost of a correctable error in a word a bundle uses, TCM and cache hit, every word, alignment and straddle | exactly 3 cycles, once | 3 cycles in each of 1,368 cases (full) and 912 (TCM-only), data and check bits, and nothing on the next fetch of the row | `make test` (`ecc_single`) |
+| Stuck data or check bit (DR-12) | one retry, later fetches of the row cost nothing | one retry, then six fetches at the released cost before and after the write-back, in every TCM bank and half and cache way and half | `make test` (`ecc_stuck`) |
+| Every bundle's cycle in the TCM-only static mode with random correctable and uncorrectable errors | the timing model's cycle, retries included | every bundle on the model's cycle, 141 to 198 retries a run | `make test` (`ecc_static_random`) |
+| TCM initialization after reset | 2,048 cycles (256 with 8 KiB banks) | first loader address in cycle 2,048 (256), first bundle of a redirect at release in cycle 2,051 (259) | `make test` (`ecc_regs`, `ecc_init_partial`) |
+| Macro enables of the TCM and cache during a loop replay, scrubber at its shortest interval (DR-16) | none | none in 35,261 sampled replay cycles | `make test` (`scrub_replay`) |
+| Released figures with the scrubber at its shortest interval | unchanged | throughput 1.0000, redirect, wake and loop figures unchanged | `make test` (`scrub_targets`, `scrub_busy`) |
+| Scrub pass at the shortest interval with no other traffic | 8R cycles in the TCM plus 4 a valid and 2 an invalid cache line, at most 17,408 with 64 KiB banks | exactly the rule's length with one corrected row: 16,897 cycles (full) and 2,561 (8 KiB banks) | `make test` (`scrub_drop`, `scrub_counts`) |
+| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | +30.6 ps, from the loop replay's `rep_r` into the correction buffer's rows (`u_fetch.u_cbuf.row_r`) | `make synth` |
+| Worst setup slack, 8 KiB-bank build | 0 ps or more | not run with ECC; +73.1 ps before it | `make synth SYNTH_BUILD=full8k` |
+| Cells, area and memories of the full build | | 278,827 cells, 101,993 um2, 32 x fakeram_256x128 for the TCM and 4 for the cache data, each with a fakeram7_256x32 for its check bits (36), and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, dictionary, cache tags and BTB stay in flops | `make synth` |
+| Synthesized full design against its RTL | equal | not run with ECC; equal before it | `make synth-lec` |
 | Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.93% of lines and 99.78% of branches over 352 tests, by build full 99.64% and 99.10%, nodecomp 98.99% and 97.64%, nokeystream 97.51% and 96.52%, tcmonly 98.57% and 97.98%, unit testbenches 98.85% and 98.31%. The layout build's tests are not run there. 31 exclusions with reasons. 58 minutes on two cores | `make coverage` |
 | Cover points of the test plan | every point hit | all 230 cover points hit, those of both key sizes included | `make coverage` |
-| Formal proofs | every job passes | 16 of 16 pass in 381 s on two cores: 11 unbounded (k-induction or PDR), 4 bounded (aligner 8 and 7 cycles, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
-| Planted faults (72 rows of `dv/mutants/mutants.tsv`) | every row killed or proved equivalent, at most two waived | 65 killed, 5 proved equivalent (M24 and M57 with eqy, M47, M67 and M68 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
-| Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | every control output known and idle from the first reset edge, and smoke passes against the reference model, on the netlist of the final RTL | `make gls` |
-| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | all 13 units pass, worst setup +78.5 ps (FTG, WC), worst hold +13.1 ps (prefetcher, WC), 14 minutes with `make -j3 pnr`; the fetch unit and the cache were laid out again after their last RTL change, the other units' RTL did not change after their layout; the port budgets were written past a failed agreement check of the two timers (`doc/verification.rst`) | `make pnr` |
+| Formal proofs | every job passes | 19 of 19 pass: 13 unbounded (k-induction or PDR, `ecc_cbuf` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
+| Planted faults (102 rows of `dv/mutants/mutants.tsv`, M75 to M104 on the ECC lines) | every row killed or proved equivalent, at most two waived | 95 killed, 5 proved equivalent (M24 and M57 with eqy, M47, M67 and M68 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
+| Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | not run with ECC; passed before it | `make gls` |
+| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | all 14 units pass (the scrubber is new), worst setup +7.5 ps (cache, WC), worst hold +12.7 ps (loop control, BC), with the port budgets of this tree, about 40 minutes with `make -j3 pnr` beside other runs | `make pnr` |
 | Protocol models | each under 5 minutes | 902,907 and 15,284 states, no error, 36 s and 12 s, run on release 1.0; the models read no RTL, did not change and were not run again | `make model` |
 
 The layout figures of each unit are in `doc/verification.rst`.
 
 ## Release status
 
-This is release 1.0 with the first of the later features, 128-bit PRESENT key slots, and with the
-cache, loop control and FTG split into modules of their own. On the final RTL lint, the tests,
-elaboration, planted faults, formal proofs, coverage, `make synth`, `make synth-lec`, `make pnr`
-with its equivalence runs and `make gls` pass, and `make pnr-budgets` fails its agreement check
-(see the known issues). No data corruption or hang is known. The other known issues are
+This is release 1.0 with two of the later features, 128-bit PRESENT key slots and ECC with
+scrubbing on the TCM and the cache, and with the cache, loop control and FTG split into modules of
+their own. On the final RTL lint, the tests, elaboration, planted faults, formal proofs, coverage,
+`make synth`, `make pnr-budgets` and `make pnr` with its equivalence runs pass. `make synth-lec`,
+`make gls` and the 8 KiB-bank synthesis were not run again after ECC was added. No data
+corruption or hang is known. The other known issues are
 performance notes and one check of the reference documents that their own S-box does not meet.
-ECC with scrubbing on the TCM and the cache, the two-bundle mode, integrity tags on encrypted
-lines, branch trace and a dictionary swap in operation are not built.
+The two-bundle mode, integrity tags on encrypted lines, branch trace and a dictionary swap in
+operation are not built.
 
 What was run, and the limits of the checks, are in `doc/verification.rst`.
 
@@ -150,14 +165,16 @@ Each line is a missed target or a performance note, with its reason. `dv/tests/k
 lists the tests that fail and do not fail CI.
 
 - Synthesis results move by 100 to 300 ps between runs of nearly the same text, before layout with
-  ideal clocks, so the +94.5 ps of the full build is no margin for the next change. The paths to
+  ideal clocks, so the +30.6 ps of the full build is no margin for the next change. The paths to
   watch and the history of the figure are in `doc/verification.rst`.
 - On two cores `.ci/run` took 92 minutes, above the aim of 90, with the simulator's tests
   (25 minutes) and coverage on Verilator (58 minutes, 20 of them building) taking most of it
   (`doc/verification.rst`).
-- `make pnr-budgets` fails on this tree, because its port timing and the synthesis it times differ
-  by 41.6 ps, past the script's 25 ps (`doc/verification.rst`). Every layout passes with the
-  committed budgets.
+- The cache unit is now 50,377 cells in the layout build's synthesis, above the 40,000 that the
+  layout runs otherwise keep a unit under. Its layout passes, with +7.5 ps of setup slack.
+- Two runs fail on the Verilator coverage build only and pass on the simulator
+  (`unit/aligner/ecc_random.2` and `interrupt_returns.nodecomp.95124`). They were not analysed, so a
+  design fault behind them is not ruled out (`dv/tests/known_issues.txt`).
 - The strict single-bit Walsh check of the S-box (`model/strict_walsh`) fails: the reference
   documents ask for plus or minus 4 for every single-bit mask pair, and the paper's own S-box gives
   0 for 8 of the 16 pairs. The bound of 4 holds and is checked.
@@ -184,5 +201,14 @@ lists the tests that fail and do not fail CI.
 - The loader slave keeps one read and one write burst open at a time (a gap of about a cycle
   between bursts), and fetch has priority on a TCM half. The loader proof (`tcm_loader`) bounds the
   wait in free cycles of the half, not in clock cycles.
+- ECC: a retry reports at most three corrected words, because the event to the registers carries
+  a two-bit count, so `ECC_CE_COUNT` can undercount a bundle with errors in all four words of two
+  rows. A `CACHE_INV` of one line removes every cache entry of the correction buffer and marks
+  every held cache packet stale, which costs retries only where errors are. A correction
+  write-back waits while any loader row write waits, because the halves share one write bus.
+- ECC: a double error stuck in a cache row is found again at every fetch of its line after the
+  refill, and each time the line is invalidated and read again from the external memory. The
+  retried bundle is served from the line buffer, which is clean, so fault 6 from the cache is
+  reached only in the unit testbench.
 - The burst registers of the loader slave (`wb_r`, `ra_r`, `op_loc_r`) have no reset, because one
   made synthesis miss. Each use is qualified by a valid that is reset.
