@@ -109,7 +109,14 @@ ECC came after the runs above. For it we ran:
   ``rep_r`` into the correction buffer's rows (``u_fetch.u_cbuf.row_r``);
 - ``make pnr-budgets``, which passed its agreement check on this tree, then ``make pnr``.
 
-The seed sweep and ``make gls`` were not run on the tree with ECC.
+- ``.ci/run`` on a clean clone with an empty home folder, on eight cores: passed in 42
+  minutes, with 515 tests passed and one known failure, the whole planted-fault table, 19 of
+  19 formal jobs, and coverage of 99.94% of lines and 99.73% of branches over 420 tests
+  with all 271 cover points hit. Two runs that fail on the Verilator build alone are listed
+  in ``dv/tests/known_issues.txt`` and were not analysed.
+
+The seed sweep, ``make gls``, ``make synth-lec`` and a two-core ``.ci/run`` were not run on
+the tree with ECC.
 
 Layout and netlist checks
 -------------------------

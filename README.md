@@ -81,10 +81,9 @@ SystemVerilog, and the specification is in `doc/`.
 The test command is `make lint test elab mutants formal coverage`, which `.ci/run` calls after
 installing what is missing. `make synth`, `make synth-lec`, `make gls`, `make pnr-budgets`,
 `make pnr` and `make model` run outside CI. The tools, their versions and the tool behind each step
-are listed in `tools/README.rst`. On the final RTL `.ci/run` passed in 92 minutes on two cores,
-with other runs on the remaining cores for its first 45 minutes, which is above the 90-minute
-aim and inside the 120 minutes that a CI run is given. On eight cores it took 38 minutes, on the
-tree before the last two RTL fixes and with other runs on the machine (`doc/verification.rst`).
+are listed in `tools/README.rst`. With ECC, `.ci/run` passed on a clean clone in 42 minutes on
+eight cores. It was not timed on two cores with ECC; before ECC it took 92 minutes there, inside
+the 120 minutes that a CI run is given (`doc/verification.rst`).
 
 | Target | What it does |
 | --- | --- |
@@ -135,9 +134,9 @@ report their own figures.
 | Worst setup slack, 8 KiB-bank build | 0 ps or more | not run with ECC; +73.1 ps before it | `make synth SYNTH_BUILD=full8k` |
 | Cells, area and memories of the full build | | 278,827 cells, 101,993 um2, 32 x fakeram_256x128 for the TCM and 4 for the cache data, each with a fakeram7_256x32 for its check bits (36), and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, dictionary, cache tags and BTB stay in flops | `make synth` |
 | Synthesized full design against its RTL | equal | not run with ECC; equal before it | `make synth-lec` |
-| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.93% of lines and 99.78% of branches over 352 tests, by build full 99.64% and 99.10%, nodecomp 98.99% and 97.64%, nokeystream 97.51% and 96.52%, tcmonly 98.57% and 97.98%, unit testbenches 98.85% and 98.31%. The layout build's tests are not run there. 31 exclusions with reasons. 58 minutes on two cores | `make coverage` |
-| Cover points of the test plan | every point hit | all 230 cover points hit, those of both key sizes included | `make coverage` |
-| Formal proofs | every job passes | 19 of 19 pass: 13 unbounded (k-induction or PDR, `ecc_cbuf` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
+| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.94% of lines and 99.73% of branches over 420 tests, by build full 99.39% and 98.28%, nodecomp 97.30% and 95.19%, nokeystream 96.01% and 94.06%, tcmonly 97.88% and 96.56%, unit testbenches 99.09% and 98.54%. The layout build's tests are not run there. 32 exclusions with reasons. 25 minutes inside the eight-core `.ci/run` | `make coverage` |
+| Cover points of the test plan | every point hit | all 271 cover points hit, the ECC port and RAM-wrapper points included | `make coverage` |
+| Formal proofs | every job passes | 19 of 19 pass in 165 s inside the eight-core `.ci/run`: 13 unbounded (k-induction or PDR, `ecc_cbuf` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
 | Planted faults (102 rows of `dv/mutants/mutants.tsv`, M75 to M104 on the ECC lines) | every row killed or proved equivalent, at most two waived | 95 killed, 5 proved equivalent (M24 and M57 with eqy, M47, M67 and M68 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
 | Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | not run with ECC; passed before it | `make gls` |
 | Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | all 14 units pass (the scrubber is new), worst setup +7.5 ps (cache, WC), worst hold +12.7 ps (loop control, BC), with the port budgets of this tree, about 40 minutes with `make -j3 pnr` beside other runs | `make pnr` |
@@ -167,9 +166,10 @@ lists the tests that fail and do not fail CI.
 - Synthesis results move by 100 to 300 ps between runs of nearly the same text, before layout with
   ideal clocks, so the +30.6 ps of the full build is no margin for the next change. The paths to
   watch and the history of the figure are in `doc/verification.rst`.
-- On two cores `.ci/run` took 92 minutes, above the aim of 90, with the simulator's tests
-  (25 minutes) and coverage on Verilator (58 minutes, 20 of them building) taking most of it
-  (`doc/verification.rst`).
+- `.ci/run` took 42 minutes on eight cores with ECC, above the aim of half an hour, and was not
+  timed on two cores, where it took 92 minutes before ECC. ECC added 43 top-level runs and four unit
+  testbenches; the bring-up now fills the TCM through a testbench backdoor instead of 16,384 loader
+  beats, which takes much of that back, but the two-core time is not known.
 - The cache unit is now 50,377 cells in the layout build's synthesis, above the 40,000 that the
   layout runs otherwise keep a unit under. Its layout passes, with +7.5 ps of setup slack.
 - Two runs fail on the Verilator coverage build only and pass on the simulator
