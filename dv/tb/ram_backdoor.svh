@@ -31,6 +31,7 @@
 //   bd_cache_peek(way, addr, word)           stored cache word {check, data}
 //   bd_enables(tcm, cache)                   enable counts summed over the TCM macros and the
 //                                            cache data macros; compare two samples
+//   bd_replaying()                           the loop buffer replays in this cycle
 //
 // In tb_top beside these: scramble_at_reset (set it before bring_up or reset_dut for random TCM
 // contents while in reset), loader_fill (bring_up fills through the loader), ecc_write_ctrl(value)
@@ -206,10 +207,20 @@ task automatic bd_cache_access(int way, bit [31:0] addr, bd_op_e op);
   wait (!bd_cache_request);
 endtask
 
+// loop buffer replaying, as the replay sequencer holds it
+function automatic bit bd_replaying();
+  return u_dut.u_loop.u_replay.rep_r === 1'b1;
+endfunction
+
 `else
 
 function automatic void bd_netlist_fail();
   tb_fail("backdoor: the gate-level run has no RAM models");
+endfunction
+
+function automatic bit bd_replaying();
+  bd_netlist_fail();
+  return 1'b0;
 endfunction
 
 function automatic void bd_tcm_access(int bank, int half, int row, int op, inout bd_row_t value,

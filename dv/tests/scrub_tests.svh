@@ -1379,11 +1379,11 @@ always @(posedge clk) begin
   int unsigned tcm_enables;
   int unsigned cache_enables;
   if (scrub_enable_log_en) begin
-    if (u_dut.u_loop.u_replay.rep_r === 1'b1 && scrub_replay_before) begin
+    if (bd_replaying() && scrub_replay_before) begin
       bd_enables(tcm_enables, cache_enables);
       scrub_enable_log[scrub_cycle] = tcm_enables + cache_enables;
     end
-    scrub_replay_before = u_dut.u_loop.u_replay.rep_r === 1'b1;
+    scrub_replay_before = bd_replaying();
   end
 end
 
@@ -1425,11 +1425,11 @@ task automatic test_scrub_replay();
     run_loop_cases("scrub_replay", shapes, 1'b0, worst, failures, spans);
     begin
       // PASSES read early and late in the replay, through APB, which uses no macro
-      while (u_dut.u_loop.u_replay.rep_r !== 1'b1) @(posedge clk);
+      while (!bd_replaying()) @(posedge clk);
       repeat (20) @(posedge clk);
       scrub_passes(passes_start);
       repeat ((count - 2) * 64 - 100) @(posedge clk);
-      if (u_dut.u_loop.u_replay.rep_r !== 1'b1) tb_fail("the replay ended before the loop count says");
+      if (!bd_replaying()) tb_fail("the replay ended before the loop count says");
       scrub_passes(passes_end);
     end
   join
