@@ -22,65 +22,17 @@ module gsi_correction_buffer
     output ecc_loc_t                 o_wb_loc,
     output ecc_row_t                 o_wb_row,
     input  logic                     i_wb_grant,
-    input  logic                     i_tcm_write_valid,
-    input  ecc_loc_t                 i_tcm_write_loc,
-    input  logic                     i_tcm_init,
-    input  logic     [1:0][1:0]      i_cache_write_en,
-    input  logic     [1:0][1:0][6:0] i_cache_write_set,
-    input  logic     [2:0]           i_cache_clear_valid,
-    input  logic     [2:0]           i_cache_clear_way,
-    input  logic     [2:0][6:0]      i_cache_clear_set,
-    input  logic                     i_cache_clear_all,
+    input  ecc_notice_t              i_notice,
     input  ecc_loc_t                 i_probe_loc,
     output logic                     o_probe_hit
 );
 
   localparam int unsigned ENTRIES = 4;
   localparam int unsigned SLOT_W = $clog2(ENTRIES);
-  localparam int unsigned SET_W = 7;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [ENTRIES-1:0] slots_t;
 
-  // row writes and line clears of other units in this cycle
-  typedef struct packed {
-    logic                       tcm_valid;
-    ecc_loc_t                   tcm_loc;
-    logic                       tcm_init;
-    logic [1:0][1:0]            cache_en;
-    logic [1:0][1:0][SET_W-1:0] cache_set;
-    logic [2:0]                 clear_valid;
-    logic [2:0]                 clear_way;
-    logic [2:0][SET_W-1:0]      clear_set;
-    logic                       clear_all;
-  } notice_t;
-
-  function automatic logic row_written(ecc_loc_t loc, notice_t writes);
-    logic written;
-    written = 1'b0;
-    if (!loc.cache) begin
-      written = writes.tcm_init || (writes.tcm_valid && (writes.tcm_loc == loc));
-    end else begin
-      written = writes.clear_all;
-      for (int way = 0; way < 2; way++) begin
-        for (int half = 0; half < 2; half++) begin
-          if (writes.cache_en[way][half] && (loc.unit == 1'(way)) && (loc.half == 1'(half)) &&
-              (loc.row[SET_W-1:0] == writes.cache_set[way][half])) begin
-            written = 1'b1;
-          end
-        end
-      end
-      for (int port = 0; port < 3; port++) begin
-        if (writes.clear_valid[port] && (loc.unit == writes.clear_way[port]) &&
-            (loc.row[SET_W-1:0] == writes.clear_set[port])) begin
-          written = 1'b1;
-        end
-      end
-    end
-    return written;
-  endfunction
-
-  notice_t                notice;
   logic     [        1:0] alloc_keep;
   slots_t                 valid_r;
   slots_t                 pending_r;
@@ -88,18 +40,6 @@ module gsi_correction_buffer
   ecc_row_t [ENTRIES-1:0] row_r;
   slot_t                  wb_slot_r;
   logic                   wb_taken;
-
-  always_comb begin
-    notice.tcm_valid   = i_tcm_write_valid;
-    notice.tcm_loc     = i_tcm_write_loc;
-    notice.tcm_init    = i_tcm_init;
-    notice.cache_en    = i_cache_write_en;
-    notice.cache_set   = i_cache_write_set;
-    notice.clear_valid = i_cache_clear_valid;
-    notice.clear_way   = i_cache_clear_way;
-    notice.clear_set   = i_cache_clear_set;
-    notice.clear_all   = i_cache_clear_all;
-  end
 
   // allocation
   // A row that another unit writes in this cycle gets no entry, because its corrected data is
@@ -157,25 +97,25 @@ module gsi_correction_buffer
   slots_t [1:0][1:0]     take_if;
 
   for (genvar tcm_write = 0; tcm_write < 2; tcm_write++) begin : g_notice
-    notice_t seen;
+    ecc_notice_t seen;
 
     always_comb begin
-      seen           = notice;
+      seen           = i_notice;
       seen.tcm_valid = 1'(tcm_write);
       for (int slot = 0; slot < ENTRIES; slot++) begin
-        stay_if[tcm_write][slot] = valid_r[slot] && !row_written(loc_r[slot], seen);
+        stay_if[tcm_write][slot] = valid_r[slot] && !ecc_row_written(loc_r[slot], seen);
       end
       for (int lane = 0; lane < 2; lane++) begin
-        keep_if[tcm_write][lane] = i_alloc_valid[lane] && !row_written(i_alloc_loc[lane], seen) &&
+        keep_if[tcm_write][lane] = i_alloc_valid[lane] && !ecc_row_written(i_alloc_loc[lane], seen) &&
                                    !(|held_match[lane]);
       end
       take_if[tcm_write] = pick_slots(stay_if[tcm_write], keep_if[tcm_write][0], older_r);
     end
   end
 
-  assign stay       = stay_if[i_tcm_write_valid];
-  assign alloc_keep = keep_if[i_tcm_write_valid];
-  assign alloc_take = take_if[i_tcm_write_valid];
+  assign stay       = stay_if[i_notice.tcm_valid];
+  assign alloc_keep = keep_if[i_notice.tcm_valid];
+  assign alloc_take = take_if[i_notice.tcm_valid];
 
   assign wb_taken = o_wb_valid && i_wb_grant;
 
@@ -328,7 +268,7 @@ module gsi_correction_buffer
     end
   end
 
-  assign wb_slot_nxt = wb_slot_next[i_tcm_write_valid][wb_taken];
+  assign wb_slot_nxt = wb_slot_next[i_notice.tcm_valid][wb_taken];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -351,11 +291,11 @@ module gsi_correction_buffer
   end
 
 `ifndef SYNTHESIS
-  notice_t notice_r;
-  logic    started_r;
+  ecc_notice_t notice_r;
+  logic        started_r;
 
   always_ff @(posedge i_clk) begin
-    notice_r  <= notice;
+    notice_r  <= i_notice;
     started_r <= i_rst_n;
   end
 
@@ -368,7 +308,7 @@ module gsi_correction_buffer
 
     a_cbuf_write_clears :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (started_r && valid_r[slot]) |-> !row_written(
+      (started_r && valid_r[slot]) |-> !ecc_row_written(
         loc_r[slot], notice_r
     ));
     for (genvar other = 0; other < ENTRIES; other++) begin : g_order
@@ -403,7 +343,7 @@ module gsi_correction_buffer
     (&i_alloc_valid) |-> (i_alloc_loc[0] != i_alloc_loc[1]));
   a_cbuf_tcm_write_loc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tcm_write_valid |-> !i_tcm_write_loc.cache);
+    i_notice.tcm_valid |-> !i_notice.tcm_loc.cache);
   a_cbuf_idle_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_wb_valid);
   a_cbuf_offer :
@@ -416,9 +356,9 @@ module gsi_correction_buffer
   // in a cycle.
   a_cbuf_wb_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wb_taken |-> !(i_tcm_write_valid && (i_tcm_write_loc == o_wb_loc)) &&
-      !(o_wb_loc.cache && i_cache_write_en[o_wb_loc.unit][o_wb_loc.half] &&
-        (i_cache_write_set[o_wb_loc.unit][o_wb_loc.half] == o_wb_loc.row[SET_W-1:0])));
+    wb_taken |-> !(i_notice.tcm_valid && (i_notice.tcm_loc == o_wb_loc)) &&
+      !(o_wb_loc.cache && i_notice.cache_en[o_wb_loc.unit][o_wb_loc.half] &&
+        (i_notice.cache_set[o_wb_loc.unit][o_wb_loc.half] == o_wb_loc.row[IC_SET_W-1:0])));
   a_cbuf_lookup_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_l_hit, o_wb_valid, o_probe_hit}

@@ -46,6 +46,23 @@ package gsi_ecc_pkg;
     logic [ECC_ROW_W-1:0] row;
   } ecc_loc_t;
 
+  localparam int unsigned ECC_CLEAR_PORTS = 3;
+
+  // Row writes and line clears of other units in one cycle: the TCM row write and TCM
+  // initialization, the line writer's writes of each way and half, the line clears and
+  // invalidate-all.
+  typedef struct packed {
+    logic                                     tcm_valid;
+    ecc_loc_t                                 tcm_loc;
+    logic                                     tcm_init;
+    logic [IC_WAYS-1:0][1:0]                  cache_en;
+    logic [IC_WAYS-1:0][1:0][IC_SET_W-1:0]    cache_set;
+    logic [ECC_CLEAR_PORTS-1:0]               clear_valid;
+    logic [ECC_CLEAR_PORTS-1:0]               clear_way;
+    logic [ECC_CLEAR_PORTS-1:0][IC_SET_W-1:0] clear_set;
+    logic                                     clear_all;
+  } ecc_notice_t;
+
   // errors seen by one source in one cycle, towards the registers
   typedef struct packed {
     logic [1:0]  ce;     // number of words corrected
@@ -118,6 +135,32 @@ package gsi_ecc_pkg;
     end
     if (syndrome == 8'd0) return 2'b00;
     return found ? 2'b10 : 2'b01;
+  endfunction
+
+  // 1 when the notice writes the row at loc or clears its line
+  function automatic logic ecc_row_written(ecc_loc_t loc, ecc_notice_t writes);
+    logic written;
+    written = 1'b0;
+    if (!loc.cache) begin
+      written = writes.tcm_init || (writes.tcm_valid && (writes.tcm_loc == loc));
+    end else begin
+      written = writes.clear_all;
+      for (int way = 0; way < IC_WAYS; way++) begin
+        for (int half = 0; half < 2; half++) begin
+          if (writes.cache_en[way][half] && (loc.unit == 1'(way)) && (loc.half == 1'(half)) &&
+              (loc.row[IC_SET_W-1:0] == writes.cache_set[way][half])) begin
+            written = 1'b1;
+          end
+        end
+      end
+      for (int port = 0; port < ECC_CLEAR_PORTS; port++) begin
+        if (writes.clear_valid[port] && (loc.unit == writes.clear_way[port]) &&
+            (loc.row[IC_SET_W-1:0] == writes.clear_set[port])) begin
+          written = 1'b1;
+        end
+      end
+    end
+    return written;
   endfunction
 
 endpackage

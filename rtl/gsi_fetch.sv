@@ -145,6 +145,7 @@ module gsi_fetch
   logic                               ecc_fault;
 
   // correction buffer
+  ecc_notice_t                        notice;
   pkt_addr_t   [      1:0]            lookup_pkt;
   ecc_loc_t    [      1:0]            lookup_loc;
   logic        [      1:0]            alloc_valid;
@@ -359,6 +360,17 @@ module gsi_fetch
       .i_ecc_fault      (ecc_fault)
   );
 
+  // row writes and line clears of other units, for the checks and the correction buffer
+  assign notice.tcm_valid   = i_tcm_write_valid;
+  assign notice.tcm_loc     = i_tcm_write_loc;
+  assign notice.tcm_init    = i_tcm_init_busy;
+  assign notice.cache_en    = i_cache_write_en;
+  assign notice.cache_set   = i_cache_write_set;
+  assign notice.clear_valid = i_cache_clear_valid;
+  assign notice.clear_way   = i_cache_clear_way;
+  assign notice.clear_set   = i_cache_clear_set;
+  assign notice.clear_all   = i_cache_clear_all;
+
   // ECC checks of the words a bundle uses
   assign hand_on = o_raw_valid && i_raw_ready;
 
@@ -397,15 +409,7 @@ module gsi_fetch
       .o_inv_valid        (o_fetch_inv_valid),
       .o_inv_way          (o_fetch_inv_way),
       .o_inv_set          (o_fetch_inv_set),
-      .i_tcm_write_valid  (i_tcm_write_valid),
-      .i_tcm_write_loc    (i_tcm_write_loc),
-      .i_tcm_init         (i_tcm_init_busy),
-      .i_cache_write_en   (i_cache_write_en),
-      .i_cache_write_set  (i_cache_write_set),
-      .i_cache_clear_valid(i_cache_clear_valid),
-      .i_cache_clear_way  (i_cache_clear_way),
-      .i_cache_clear_set  (i_cache_clear_set),
-      .i_cache_clear_all  (i_cache_clear_all),
+      .i_notice           (notice),
       .o_event            (o_event)
   );
 
@@ -426,15 +430,7 @@ module gsi_fetch
       .o_wb_loc           (o_cbuf_wb_loc),
       .o_wb_row           (o_cbuf_wb_row),
       .i_wb_grant         (i_cbuf_wb_grant),
-      .i_tcm_write_valid  (i_tcm_write_valid),
-      .i_tcm_write_loc    (i_tcm_write_loc),
-      .i_tcm_init         (i_tcm_init_busy),
-      .i_cache_write_en   (i_cache_write_en),
-      .i_cache_write_set  (i_cache_write_set),
-      .i_cache_clear_valid(i_cache_clear_valid),
-      .i_cache_clear_way  (i_cache_clear_way),
-      .i_cache_clear_set  (i_cache_clear_set),
-      .i_cache_clear_all  (i_cache_clear_all),
+      .i_notice           (notice),
       .i_probe_loc        (i_probe_loc),
       .o_probe_hit        (o_probe_hit)
   );

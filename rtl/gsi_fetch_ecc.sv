@@ -52,15 +52,7 @@ module gsi_fetch_ecc
     output logic                                 o_inv_way,
     output logic           [              6:0]   o_inv_set,
     // row writes and line clears
-    input  logic                                 i_tcm_write_valid,
-    input  ecc_loc_t                             i_tcm_write_loc,
-    input  logic                                 i_tcm_init,
-    input  logic           [              1:0][1:0] i_cache_write_en,
-    input  logic           [              1:0][1:0][6:0] i_cache_write_set,
-    input  logic           [              2:0]   i_cache_clear_valid,
-    input  logic           [              2:0]   i_cache_clear_way,
-    input  logic           [              2:0][6:0] i_cache_clear_set,
-    input  logic                                 i_cache_clear_all,
+    input  ecc_notice_t                          i_notice,
     output ecc_event_t                           o_event
 );
 
@@ -68,19 +60,6 @@ module gsi_fetch_ecc
   localparam int unsigned TCM_ROW_W = BANK_BIT - 5;
 
   typedef logic [1:0] slot_idx_t;
-
-  // row writes and line clears of one cycle
-  typedef struct packed {
-    logic                 tcm_valid;
-    ecc_loc_t             tcm_loc;
-    logic                 tcm_init;
-    logic [1:0][1:0]      write_en;
-    logic [1:0][1:0][6:0] write_set;
-    logic [2:0]           clear_valid;
-    logic [2:0]           clear_way;
-    logic [2:0][6:0]      clear_set;
-    logic                 clear_all;
-  } notice_t;
 
   // what the ring keeps of a packet
   typedef struct packed {
@@ -107,24 +86,6 @@ module gsi_fetch_ecc
     return loc;
   endfunction
 
-  function automatic logic meets(ecc_loc_t loc, notice_t seen);
-    logic hit;
-    hit = 1'b0;
-    if (!loc.cache) begin
-      hit = seen.tcm_init || (seen.tcm_valid && (seen.tcm_loc == loc));
-    end else begin
-      hit = seen.clear_all || (seen.write_en[loc.unit][loc.half] &&
-                                 (seen.write_set[loc.unit][loc.half] == loc.row[6:0]));
-      for (int clear = 0; clear < 3; clear++) begin
-        if (seen.clear_valid[clear] && (seen.clear_way[clear] == loc.unit) &&
-            (seen.clear_set[clear] == loc.row[6:0])) begin
-          hit = 1'b1;
-        end
-      end
-    end
-    return hit;
-  endfunction
-
   // A single-bit syndrome names the bit to flip, in the data or in the check bits. Any other
   // syndrome leaves the word as read.
   function automatic logic [71:0] word_correct(logic [63:0] data, ecc_check_t check,
@@ -142,8 +103,7 @@ module gsi_fetch_ecc
     return {check_fix, data_fix};
   endfunction
 
-  notice_t                         notice;
-  notice_t                         notice_r;
+  ecc_notice_t                     notice_r;
 
   // syndromes in L
   ring_entry_t [BLOCK_PACKETS-1:0] lane_entry;
@@ -205,16 +165,6 @@ module gsi_fetch_ecc
   logic unused_occ;
   assign unused_occ = i_occ[2];
 
-  assign notice.tcm_valid   = i_tcm_write_valid;
-  assign notice.tcm_loc     = i_tcm_write_loc;
-  assign notice.tcm_init    = i_tcm_init;
-  assign notice.write_en    = i_cache_write_en;
-  assign notice.write_set   = i_cache_write_set;
-  assign notice.clear_valid = i_cache_clear_valid;
-  assign notice.clear_way   = i_cache_clear_way;
-  assign notice.clear_set   = i_cache_clear_set;
-  assign notice.clear_all   = i_cache_clear_all;
-
   // The way of a cache packet is not known in A, so its lookup leaves the way at zero and the
   // buffer matches it in L.
   always_comb begin
@@ -229,7 +179,7 @@ module gsi_fetch_ecc
     if (!i_rst_n) begin
       notice_r <= '0;
     end else begin
-      notice_r <= notice;
+      notice_r <= i_notice;
     end
   end
 
@@ -248,15 +198,15 @@ module gsi_fetch_ecc
               ecc_classify(lane_entry[lane].syndrome[word]);
         end
       end
-      lane_stale[lane] = meets(lane_entry[lane].loc, notice) ||
-                         meets(lane_entry[lane].loc, notice_r);
+      lane_stale[lane] = ecc_row_written(lane_entry[lane].loc, i_notice) ||
+                         ecc_row_written(lane_entry[lane].loc, notice_r);
     end
   end
 
   // ring, loaded where the aligner lands its packets
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < BUF_PACKETS; slot++) begin
-      if (meets(ring_r[slot].loc, notice)) stale_r[slot] <= 1'b1;
+      if (ecc_row_written(ring_r[slot].loc, i_notice)) stale_r[slot] <= 1'b1;
     end
     for (int lane = 0; lane < BLOCK_PACKETS; lane++) begin
       if (lane < int'(i_live)) begin
@@ -283,7 +233,7 @@ module gsi_fetch_ecc
     for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
       cut_entry[packet] = ring_r[i_head+slot_idx_t'(packet)];
       cut_stale[packet] = stale_r[i_head+slot_idx_t'(packet)] ||
-                          meets(ring_r[i_head+slot_idx_t'(packet)].loc, notice);
+                          ecc_row_written(ring_r[i_head+slot_idx_t'(packet)].loc, i_notice);
       for (int lane = 0; lane < BLOCK_PACKETS; lane++) begin
         if ((lane < int'(i_live)) && (i_occ[1:0] + slot_idx_t'(lane) == slot_idx_t'(packet))) begin
           cut_entry[packet] = lane_entry[lane];

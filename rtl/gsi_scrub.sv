@@ -157,23 +157,23 @@ module gsi_scrub
   assign any_ue = |word_ue;
 
   // rows written or cleared by other units since the read
-  logic row_written;
+  // The scrubber has no TCM init notice of its own, so its init busy input stands in for it.
+  ecc_notice_t notice;
+  logic        row_written;
 
   always_comb begin
-    row_written = 1'b0;
-    if (!loc.cache) begin
-      row_written = i_init_busy || (i_tcm_write_valid && (i_tcm_write_loc == loc));
-    end else begin
-      row_written = i_cache_clear_all || (i_cache_write_en[loc.unit][loc.half] &&
-          (i_cache_write_set[loc.unit][loc.half] == loc.row[SET_W-1:0]));
-      for (int port = 0; port < 3; port++) begin
-        if (i_cache_clear_valid[port] && (i_cache_clear_way[port] == loc.unit) &&
-            (i_cache_clear_set[port] == loc.row[SET_W-1:0])) begin
-          row_written = 1'b1;
-        end
-      end
-    end
+    notice.tcm_valid   = i_tcm_write_valid;
+    notice.tcm_loc     = i_tcm_write_loc;
+    notice.tcm_init    = i_init_busy;
+    notice.cache_en    = i_cache_write_en;
+    notice.cache_set   = i_cache_write_set;
+    notice.clear_valid = i_cache_clear_valid;
+    notice.clear_way   = i_cache_clear_way;
+    notice.clear_set   = i_cache_clear_set;
+    notice.clear_all   = i_cache_clear_all;
   end
+
+  assign row_written = ecc_row_written(loc, notice);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

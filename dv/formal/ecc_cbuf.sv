@@ -36,6 +36,19 @@ module ecc_cbuf
   ecc_loc_t       wb_loc;
   ecc_row_t       wb_row;
   logic           probe_hit;
+  ecc_notice_t    notice;
+
+  always_comb begin
+    notice.tcm_valid   = i_tcm_write_valid;
+    notice.tcm_loc     = i_tcm_write_loc;
+    notice.tcm_init    = i_tcm_init;
+    notice.cache_en    = i_cache_write_en;
+    notice.cache_set   = i_cache_write_set;
+    notice.clear_valid = i_cache_clear_valid;
+    notice.clear_way   = i_cache_clear_way;
+    notice.clear_set   = i_cache_clear_set;
+    notice.clear_all   = i_cache_clear_all;
+  end
 
   gsi_correction_buffer u_dut (
       .i_clk              (i_clk),
@@ -53,15 +66,7 @@ module ecc_cbuf
       .o_wb_loc           (wb_loc),
       .o_wb_row           (wb_row),
       .i_wb_grant         (i_wb_grant),
-      .i_tcm_write_valid  (i_tcm_write_valid),
-      .i_tcm_write_loc    (i_tcm_write_loc),
-      .i_tcm_init         (i_tcm_init),
-      .i_cache_write_en   (i_cache_write_en),
-      .i_cache_write_set  (i_cache_write_set),
-      .i_cache_clear_valid(i_cache_clear_valid),
-      .i_cache_clear_way  (i_cache_clear_way),
-      .i_cache_clear_set  (i_cache_clear_set),
-      .i_cache_clear_all  (i_cache_clear_all),
+      .i_notice           (notice),
       .i_probe_loc        (i_probe_loc),
       .o_probe_hit        (probe_hit)
   );

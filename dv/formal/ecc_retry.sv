@@ -171,15 +171,7 @@ module ecc_retry_bound
       .o_inv_valid        (inv_valid),
       .o_inv_way          (inv_way),
       .o_inv_set          (inv_set),
-      .i_tcm_write_valid  (1'b0),
-      .i_tcm_write_loc    ('0),
-      .i_tcm_init         (1'b0),
-      .i_cache_write_en   ('0),
-      .i_cache_write_set  ('0),
-      .i_cache_clear_valid('0),
-      .i_cache_clear_way  ('0),
-      .i_cache_clear_set  ('0),
-      .i_cache_clear_all  (1'b0),
+      .i_notice           ('0),
       .o_event            (ecc_event)
   );
 

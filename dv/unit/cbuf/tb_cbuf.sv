@@ -47,6 +47,19 @@ module tb_cbuf;
   logic                     cache_clear_all;
   ecc_loc_t                 probe_loc;
   logic                     probe_hit;
+  ecc_notice_t              notice;
+
+  always_comb begin
+    notice.tcm_valid   = tcm_write_valid;
+    notice.tcm_loc     = tcm_write_loc;
+    notice.tcm_init    = tcm_init;
+    notice.cache_en    = cache_write_en;
+    notice.cache_set   = cache_write_set;
+    notice.clear_valid = cache_clear_valid;
+    notice.clear_way   = cache_clear_way;
+    notice.clear_set   = cache_clear_set;
+    notice.clear_all   = cache_clear_all;
+  end
 
   gsi_correction_buffer u_dut (
       .i_clk              (i_clk),
@@ -64,15 +77,7 @@ module tb_cbuf;
       .o_wb_loc           (wb_loc),
       .o_wb_row           (wb_row),
       .i_wb_grant         (wb_grant),
-      .i_tcm_write_valid  (tcm_write_valid),
-      .i_tcm_write_loc    (tcm_write_loc),
-      .i_tcm_init         (tcm_init),
-      .i_cache_write_en   (cache_write_en),
-      .i_cache_write_set  (cache_write_set),
-      .i_cache_clear_valid(cache_clear_valid),
-      .i_cache_clear_way  (cache_clear_way),
-      .i_cache_clear_set  (cache_clear_set),
-      .i_cache_clear_all  (cache_clear_all),
+      .i_notice           (notice),
       .i_probe_loc        (probe_loc),
       .o_probe_hit        (probe_hit)
   );

@@ -61,6 +61,19 @@ module tb_fetch_ecc;
   logic            [2:0][6:0]    cache_clear_set;
   logic                          cache_clear_all;
   ecc_event_t                    event_out;
+  ecc_notice_t                   notice;
+
+  always_comb begin
+    notice.tcm_valid   = tcm_write_valid;
+    notice.tcm_loc     = tcm_write_loc;
+    notice.tcm_init    = tcm_init;
+    notice.cache_en    = cache_write_en;
+    notice.cache_set   = cache_write_set;
+    notice.clear_valid = cache_clear_valid;
+    notice.clear_way   = cache_clear_way;
+    notice.clear_set   = cache_clear_set;
+    notice.clear_all   = cache_clear_all;
+  end
 
   gsi_fetch_ecc #(
       .TCM_BANK_BYTES(65536)
@@ -97,15 +110,7 @@ module tb_fetch_ecc;
       .o_inv_valid        (inv_valid),
       .o_inv_way          (inv_way),
       .o_inv_set          (inv_set),
-      .i_tcm_write_valid  (tcm_write_valid),
-      .i_tcm_write_loc    (tcm_write_loc),
-      .i_tcm_init         (tcm_init),
-      .i_cache_write_en   (cache_write_en),
-      .i_cache_write_set  (cache_write_set),
-      .i_cache_clear_valid(cache_clear_valid),
-      .i_cache_clear_way  (cache_clear_way),
-      .i_cache_clear_set  (cache_clear_set),
-      .i_cache_clear_all  (cache_clear_all),
+      .i_notice           (notice),
       .o_event            (event_out)
   );
 
