@@ -89,40 +89,6 @@ package gsi_ecc_pkg;
     return ecc_encode(data) ^ check;
   endfunction
 
-  // A syndrome equal to a column names the flipped bit. Any other nonzero syndrome is an
-  // uncorrectable error. Because the code is linear, the corrected word's check bits are
-  // those of a fresh encode.
-  function automatic ecc_word_t ecc_correct(logic [63:0] data, ecc_check_t check);
-    ecc_word_t  word;
-    logic [7:0] syndrome;
-    logic       found;
-    syndrome = ecc_syndrome(data, check);
-    word.data = data;
-    word.check = check;
-    word.ce = 1'b0;
-    word.ue = 1'b0;
-    found = 1'b0;
-
-    for (int bit_idx = 0; bit_idx < 64; bit_idx++) begin
-      if (syndrome == ECC_COLUMNS[bit_idx]) begin
-        word.data[bit_idx] = ~data[bit_idx];
-        found = 1'b1;
-      end
-    end
-    for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
-      if (syndrome == 8'(1 << bit_idx)) begin
-        word.check[bit_idx] = ~check[bit_idx];
-        found = 1'b1;
-      end
-    end
-
-    if (syndrome != 8'd0) begin
-      word.ce = found;
-      word.ue = !found;
-    end
-    return word;
-  endfunction
-
   // classification of a syndrome alone, {ce, ue}
   function automatic logic [1:0] ecc_classify(logic [7:0] syndrome);
     logic found;
@@ -135,6 +101,33 @@ package gsi_ecc_pkg;
     end
     if (syndrome == 8'd0) return 2'b00;
     return found ? 2'b10 : 2'b01;
+  endfunction
+
+  // A syndrome equal to a column names the flipped bit, in the data or in the check bits, which
+  // are returned as {check, data}. Any other syndrome leaves the word as read. Because the code is
+  // linear, the corrected word's check bits are those of a fresh encode.
+  function automatic logic [71:0] ecc_correct_syndrome(logic [63:0] data, ecc_check_t check,
+                                                       logic [7:0] syndrome);
+    logic [63:0] data_fix;
+    ecc_check_t  check_fix;
+    data_fix  = data;
+    check_fix = check;
+    for (int bit_idx = 0; bit_idx < 64; bit_idx++) begin
+      if (syndrome == ECC_COLUMNS[bit_idx]) data_fix[bit_idx] = !data[bit_idx];
+    end
+    for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
+      if (syndrome == 8'(1 << bit_idx)) check_fix[bit_idx] = !check[bit_idx];
+    end
+    return {check_fix, data_fix};
+  endfunction
+
+  function automatic ecc_word_t ecc_correct(logic [63:0] data, ecc_check_t check);
+    ecc_word_t  word;
+    logic [7:0] syndrome;
+    syndrome = ecc_syndrome(data, check);
+    {word.check, word.data} = ecc_correct_syndrome(data, check, syndrome);
+    {word.ce, word.ue} = ecc_classify(syndrome);
+    return word;
   endfunction
 
   // 1 when the notice writes the row at loc or clears its line

@@ -86,23 +86,6 @@ module gsi_fetch_ecc
     return loc;
   endfunction
 
-  // A single-bit syndrome names the bit to flip, in the data or in the check bits. Any other
-  // syndrome leaves the word as read.
-  function automatic logic [71:0] word_correct(logic [63:0] data, ecc_check_t check,
-                                               logic [7:0] syndrome);
-    logic [63:0] data_fix;
-    ecc_check_t  check_fix;
-    data_fix  = data;
-    check_fix = check;
-    for (int bit_idx = 0; bit_idx < 64; bit_idx++) begin
-      if (syndrome == ECC_COLUMNS[bit_idx]) data_fix[bit_idx] = !data[bit_idx];
-    end
-    for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
-      if (syndrome == 8'(1 << bit_idx)) check_fix[bit_idx] = !check[bit_idx];
-    end
-    return {check_fix, data_fix};
-  endfunction
-
   ecc_notice_t                     notice_r;
 
   // syndromes in L
@@ -328,9 +311,9 @@ module gsi_fetch_ecc
       o_alloc_loc[packet] = x_loc_r[packet];
       for (int word = 0; word < 2; word++) begin
         {o_alloc_row[packet].check[8*word+:8], o_alloc_row[packet].data[64*word+:64]} =
-            word_correct(i_slot_data[x_slot_r+slot_idx_t'(packet)][64*word+:64],
-                         ring_r[x_slot_r+slot_idx_t'(packet)].check[8*word+:8],
-                         ring_r[x_slot_r+slot_idx_t'(packet)].syndrome[word]);
+            ecc_correct_syndrome(i_slot_data[x_slot_r+slot_idx_t'(packet)][64*word+:64],
+                                 ring_r[x_slot_r+slot_idx_t'(packet)].check[8*word+:8],
+                                 ring_r[x_slot_r+slot_idx_t'(packet)].syndrome[word]);
       end
     end
   end
