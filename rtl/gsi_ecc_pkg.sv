@@ -63,13 +63,17 @@ package gsi_ecc_pkg;
     logic                                     clear_all;
   } ecc_notice_t;
 
+  // A fetch retry enters at most two rows, so a source corrects at most four words in a cycle.
+  localparam int unsigned ECC_EVENT_WORDS = 4;
+  localparam int unsigned ECC_CE_W = $clog2(ECC_EVENT_WORDS + 1);
+
   // errors seen by one source in one cycle, towards the registers
   typedef struct packed {
-    logic [1:0]  ce;     // number of words corrected
-    logic        ue;
-    logic        cache;
-    logic        scrub;
-    logic [28:0] word;   // byte address bits 31:3 of the first uncorrectable word
+    logic [ECC_CE_W-1:0] ce;     // number of words corrected
+    logic                ue;
+    logic                cache;
+    logic                scrub;
+    logic [28:0]         word;   // byte address bits 31:3 of the first uncorrectable word
   } ecc_event_t;
 
   function automatic ecc_check_t ecc_encode(logic [63:0] data);

@@ -142,7 +142,7 @@ module gsi_fetch_ecc
   logic                            ue_way_r;
   logic        [              6:0] ue_set_r;
 
-  logic        [              2:0] ce_words;
+  logic        [ ECC_CE_W-1:0]     ce_words;
   ecc_event_t                      event_nxt;
 
   logic unused_occ;
@@ -339,11 +339,11 @@ module gsi_fetch_ecc
     ce_words = '0;
     for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
       if (o_alloc_valid[packet]) begin
-        ce_words = ce_words + 3'(x_ce_r[2*packet]) + 3'(x_ce_r[2*packet+1]);
+        ce_words = ce_words + ECC_CE_W'(x_ce_r[2*packet]) + ECC_CE_W'(x_ce_r[2*packet+1]);
       end
     end
     event_nxt       = '0;
-    event_nxt.ce    = (ce_words > 3'd3) ? 2'd3 : ce_words[1:0];
+    event_nxt.ce    = ce_words;
     event_nxt.ue    = o_inv_valid;
     event_nxt.cache = o_inv_valid || (o_alloc_valid[0] && o_alloc_loc[0].cache) ||
                       (o_alloc_valid[1] && o_alloc_loc[1].cache);

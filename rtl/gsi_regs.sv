@@ -146,7 +146,7 @@ module gsi_regs
   // event sources in the order in which they load ECC_UE_ADDR
   localparam int unsigned ECC_SOURCES = 5;
   localparam int unsigned ECC_COUNT_W = 32;
-  localparam int unsigned ECC_WORDS_W = 4;
+  localparam int unsigned ECC_WORDS_W = $clog2(ECC_SOURCES * ECC_EVENT_WORDS + 1);
   localparam int unsigned TCM_LSB = $clog2(2 * TCM_BANK_BYTES);
 
   typedef enum logic [1:0] {
@@ -579,7 +579,7 @@ module gsi_regs
   // loader write, loader read and scrub events.
   assign fault_in_tcm = (i_fault_pc[PC_W-1:TCM_LSB-1] == TCM_BASE[31:TCM_LSB]);
   assign ecc_event[0] = '{
-          ce: 2'd0,
+          ce: '0,
           ue: i_fault_valid && (i_fault_code == FAULT_ECC),
           cache: !fault_in_tcm,
           scrub: 1'b0,
@@ -597,7 +597,7 @@ module gsi_regs
     ue_first = '0;
     for (int source = ECC_SOURCES - 1; source >= 0; source--) begin
       ce_words = ce_words + ECC_WORDS_W'(ecc_event[source].ce);
-      if (ecc_event[source].ce != 2'd0) begin
+      if (ecc_event[source].ce != '0) begin
         if (ecc_event[source].cache) ecc_flags_set[FLAG_CACHE_CE] = 1'b1;
         else ecc_flags_set[FLAG_TCM_CE] = 1'b1;
       end

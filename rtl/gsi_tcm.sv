@@ -625,7 +625,7 @@ module gsi_tcm
 
   always_comb begin
     event_read_nxt = '0;
-    event_read_nxt.ce = {1'b0, rq_ce};
+    event_read_nxt.ce = ECC_CE_W'(rq_ce);
     event_read_nxt.ue = rq_ue;
     event_read_nxt.word = rq_word_r;
   end

@@ -12,6 +12,7 @@ module tb_fetch_ecc;
   int    errors;
   int    cases;
   int    reached[string];
+  int    four_words;  // retries that report all four words, too rare for the bound of 20
 
   logic  clk;
   logic  rst_n;
@@ -341,7 +342,6 @@ module tb_fetch_ecc;
         end
       end
     end
-    if (result.ce_words > 3) result.ce_words = 3;
     return result;
   endfunction
 
@@ -518,6 +518,7 @@ module tb_fetch_ecc;
     if (expected.fault && pkt_case[expected.ue_beat/2].cache) count("second cache error fault");
     if (expected.fault && !pkt_case[expected.ue_beat/2].cache) count("TCM fault");
     if (expected.alloc == 2'b11) count("two entries");
+    if (expected.ce_words == 4) four_words++;
     if (!expected.retry && !expected.fault && (faulted & beats) != 0) count("error past a fetch fault ignored");
 
     // record of the second cache rule
@@ -539,7 +540,7 @@ module tb_fetch_ecc;
     flush = 1'b0;
     quiet_notices();
     #1;
-    if (event_out.ce !== 2'(case_flush ? 0 : expected.ce_words))
+    if (event_out.ce !== ECC_CE_W'(case_flush ? 0 : expected.ce_words))
       report("corrected words", event_out.ce, case_flush ? 0 : expected.ce_words);
     if (event_out.ue !== (expected.inv && !case_flush))
       report("cache error event", event_out.ue, expected.inv && !case_flush);
@@ -561,6 +562,7 @@ module tb_fetch_ecc;
   initial begin
     errors = 0;
     cases = 0;
+    four_words = 0;
     ue_seen = 1'b0;
     ue_known = 1'b0;
     retry_pending = 1'b0;
@@ -574,6 +576,11 @@ module tb_fetch_ecc;
     foreach (reached[path]) $display("%s: %0d", path, reached[path]);
     foreach (reached[path]) if (reached[path] < 20) begin
       $error("%s reached only %0d times", path, reached[path]);
+      errors++;
+    end
+    $display("four corrected words: %0d", four_words);
+    if (four_words == 0) begin
+      $error("no retry reported four corrected words");
       errors++;
     end
     if (reached.num() < 7) begin

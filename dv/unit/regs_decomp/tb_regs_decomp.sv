@@ -533,12 +533,12 @@ module tb_regs_decomp;
         $fatal(1, "fault address %h is in the TCM of only some builds", {stim.fault_pc, 1'b0});
       end
     end
-    ordered[0] = '{ce: 2'd0, ue: stim.fault && (stim.fault_code == FAULT_ECC),
+    ordered[0] = '{ce: '0, ue: stim.fault && (stim.fault_code == FAULT_ECC),
                    cache: !in_tcm(0, stim.fault_pc), scrub: 1'b0, word: stim.fault_pc[30:2]};
     for (int i = 0; i < 4; i++) ordered[i+1] = stim.source[i];
     foreach (ordered[i]) begin
       m_ce_count += ordered[i].ce;
-      if (ordered[i].ce != 2'd0) set[ordered[i].cache ? 2 : 0] = 1'b1;
+      if (ordered[i].ce != '0) set[ordered[i].cache ? 2 : 0] = 1'b1;
       if (ordered[i].ue) begin
         set[ordered[i].cache ? 3 : 1] = 1'b1;
         if (record) begin
@@ -802,7 +802,7 @@ module tb_regs_decomp;
     ecc_event_t e;
     e = '0;
     if ($urandom_range(0, 99) >= percent) return e;
-    e.ce    = 2'($urandom);
+    e.ce    = ECC_CE_W'($urandom_range(0, ECC_EVENT_WORDS));
     e.ue    = ($urandom_range(0, 3) == 0);
     e.cache = (source == 0 || source == 3) ? 1'($urandom) : 1'b0;
     e.scrub = (source == 3);
@@ -827,7 +827,7 @@ module tb_regs_decomp;
   function automatic ecc_event_t ce_event(int words, bit cache);
     ecc_event_t e;
     e = '0;
-    e.ce = 2'(words);
+    e.ce = ECC_CE_W'(words);
     e.cache = cache;
     return e;
   endfunction
@@ -1351,10 +1351,13 @@ module tb_regs_decomp;
     apb_write(ECC_STATUS, 32'h0000_001F);
     apb_read(ECC_STATUS);
 
-    // count: up to eight words a cycle, a clear followed by its own cycle's words
+    // count: the most words of every source in one cycle, a clear followed by its own cycle's words
     apb_write(ECC_CE_COUNT, 32'h0);
     stim = no_ecc();
-    for (int i = 0; i < 4; i++) stim.source[i] = ce_event(2, i[0]);
+    stim.source[0] = ce_event(ECC_EVENT_WORDS, 1'b0);
+    stim.source[1] = ce_event(2, 1'b1);
+    stim.source[2] = ce_event(1, 1'b0);
+    stim.source[3] = ce_event(2, 1'b1);
     ecc_pulse(stim);
     ecc_pulse(stim);
     apb_read(ECC_CE_COUNT);
