@@ -701,12 +701,12 @@ package gsi_model_pkg;
     endfunction
 
     // Entries for the rows of a retried bundle, made in its first X cycle. The correctable
-    // words of those rows are counted, used or not, at most three a retry.
+    // words of those rows are counted, used or not, up to four for two rows.
     function void tcm_retry_enter(bit [31:0] rows[$]);
       int unsigned corrected;
       corrected = 0;
       foreach (rows[i]) corrected += cbuf_enter(rows[i]);
-      count_ce((corrected > 3) ? 3 : corrected, 0);
+      count_ce(corrected, 0);
     endfunction
 
     // Loader

@@ -1603,6 +1603,61 @@ task automatic test_ecc_special();
   foreach (ecc_cover_special[i]) if (ecc_cover_special[i] == 0) tb_fail($sformatf("special bundle kind %0d not reached", i));
 endtask
 
+// two rows entered by one retry
+
+// A bundle that runs from one row into the next, with a correctable error in both words of each
+// row. The retry enters both rows and counts all four words, the unused ones included, and the
+// timing model follows the retry.
+task automatic test_ecc_two_rows();
+  gen_cfg      cfg;
+  int          index;
+  int unsigned target;
+  int unsigned first_row;
+  int unsigned count;
+  cfg = default_cfg();
+  prog = new();
+  prog.build_straight(cfg, ECC_TCM_CODE + 2 * rng_range(0, 7), 120);
+  index = -1;
+  for (int i = 2; i < 100 && index < 0; i++) begin
+    target = prog.bundles[i].addr;
+    if ((target >> 4) != ((target + 2 * prog.bundles[i].len() - 1) >> 4)) index = i;
+  end
+  if (index < 0) tb_fail("no bundle of the program runs into a second row");
+  first_row = target & ~32'hF;
+
+  use_core_defaults();
+  bring_up(prog, 1'b1, 1'b0);
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  u_core.timing_check = 1'b1;
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+
+  for (int unsigned word = first_row; word < first_row + 32; word += 8) begin
+    ecc_flip(1'b0, 0, word, rng_range(0, 71));
+  end
+  $display("ecc_two_rows: bundle 0x%08h len %0d, rows 0x%08h and 0x%08h", target, prog.bundles[index].len(),
+           first_row, first_row + 16);
+  u_core.redirect(target);
+  repeat (40) @(posedge clk);
+  ecc_park();
+  repeat (12) @(posedge clk);
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+
+  ecc_ce_count(count);
+  tb_measure("ecc_two_rows_retries", $sformatf("%0d", timing.retries));
+  tb_measure("ecc_two_rows_corrected", $sformatf("%0d", count));
+  if (timing.retries != 1) tb_fail($sformatf("timing model counts %0d retries, not one", timing.retries));
+  if (model.ecc_ce_count != 4) tb_fail($sformatf("the model counts %0d corrected words, not 4", model.ecc_ce_count));
+  if (count != model.ecc_ce_count) begin
+    tb_fail($sformatf("ECC_CE_COUNT %0d after one retry over two rows, the model counts %0d", count,
+                      model.ecc_ce_count));
+  end
+  ecc_expect_status("two rows", ECC_STATUS_TCM_CE);
+endtask
+
 // dispatch
 
 task automatic run_ecc_test(input string test, output bit found);
@@ -1614,6 +1669,7 @@ task automatic run_ecc_test(input string test, output bit found);
     "ecc_other_word": fork test_ecc_other_word(); join
     "ecc_stale": fork test_ecc_stale(); join
     "ecc_special": fork test_ecc_special(); join
+    "ecc_two_rows": fork test_ecc_two_rows(); join
     default: found = 1'b0;
   endcase
 endtask
