@@ -1332,7 +1332,7 @@ ECC_CE_COUNT
      - 0
      - Corrected words, saturating at 0xFFFF_FFFF. A write of any value clears it.
 
-Up to eight words can be counted in one cycle. A write clears the count at the end of
+Up to nine words can be counted in one cycle. A write clears the count at the end of
 its access phase, and the words counted in that cycle are added after the clear, so the
 next read returns them.
 

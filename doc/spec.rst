@@ -1500,10 +1500,10 @@ bundle invalidates that line and retries again.
 Counting
 ~~~~~~~~
 
-A retry that enters rows reports the correctable words of those rows, used or not, at
-most three a retry. A retry on a path that a later redirect drops is counted as well,
-because the decision comes first. A retry that enters no row adds nothing to the
-count.
+A retry that enters rows reports the correctable words of those rows, used or not, so a
+retry that enters two rows reports up to four. A retry on a path that a later redirect
+drops is counted as well, because the decision comes first. A retry that enters no row
+adds nothing to the count.
 
 Stale reads
 ~~~~~~~~~~~
@@ -1768,14 +1768,15 @@ the bundle's address, so a bundle outside the TCM records a cache error.
 
 The registers take five sources of events: the bundle port (a delivered bundle with
 fault 6), the fetch side, loader writes, loader reads and the scrubber. Each source
-reports at most one event a cycle, with up to two corrected words, whether it found an
-uncorrectable word, its array and that word's address. An event that reaches the
+reports at most one event a cycle, with its corrected words (up to four from the fetch
+side, two from a loader write or the scrubber and one from a loader read), whether it
+found an uncorrectable word, its array and that word's address. An event that reaches the
 registers in cycle c acts at the end of c:
 
 * ``TCM_CE`` or ``CACHE_CE`` is set for corrected words, ``TCM_UE`` or ``CACHE_UE``
   for an uncorrectable word, and ``SCRUB_PASS`` for a completed pass, which also
   increments ``PASSES``.
-* ``ECC_CE_COUNT`` adds the corrected words of every source, up to eight a cycle, and
+* ``ECC_CE_COUNT`` adds the corrected words of every source, up to nine a cycle, and
   stops at 0xFFFF_FFFF.
 * ``ECC_UE_ADDR`` is loaded by the first uncorrectable word in the order of the
   sources above, if ``TCM_UE`` and ``CACHE_UE`` are both clear at the end of c apart

@@ -714,7 +714,7 @@ Unit testbenches
        four builds side by side. ``ECC_CTRL`` fields with INIT a strobe that
        reads zero, each sticky bit of ``ECC_STATUS`` from its own source and
        cleared alone, an event beating the clear of its own bit, the count
-       with up to eight words a cycle and its saturation, ``ECC_UE_ADDR`` in
+       with up to nine words a cycle and its saturation, ``ECC_UE_ADDR`` in
        the order of its sources and kept until both UE bits are clear, the
        one-shot ``ECC_INJECT`` mask, ``o_irq`` for each enable against each
        flag, and ``PASSES``. A reset cuts off an INIT write without its
@@ -1789,6 +1789,13 @@ the loader off the bank it spins in.
        ``ECC_CE_COUNT`` must match the model. Then a bundle with an error under
        a second redirect one to five cycles after the one into it, from the
        cycle before its first X cycle to three after it.
+     - written
+   * - Corrected words of two rows
+     - ``ecc_two_rows``
+     - Static code under the timing model: a bundle that runs from one row
+       into the next, with a flipped bit in both words of each row. The one
+       retry enters both rows, and ``ECC_CE_COUNT`` must read the model's
+       count, which is 4.
      - written
 
 The fault cover point counts fault 6 as well. The other cover points of these tests are in

@@ -201,9 +201,7 @@ lists the tests that fail and do not fail CI.
 - The loader slave keeps one read and one write burst open at a time (a gap of about a cycle
   between bursts), and fetch has priority on a TCM half. The loader proof (`tcm_loader`) bounds the
   wait in free cycles of the half, not in clock cycles.
-- ECC: a retry reports at most three corrected words, because the event to the registers carries
-  a two-bit count, so `ECC_CE_COUNT` can undercount a bundle with errors in all four words of two
-  rows. A `CACHE_INV` of one line removes every cache entry of the correction buffer and marks
+- ECC: a `CACHE_INV` of one line removes every cache entry of the correction buffer and marks
   every held cache packet stale, which costs retries only where errors are. A correction
   write-back waits while any loader row write waits, because the halves share one write bus.
 - ECC: a double error stuck in a cache row is found again at every fetch of its line after the
