@@ -46,13 +46,34 @@ package gsi_ecc_pkg;
     logic [ECC_ROW_W-1:0] row;
   } ecc_loc_t;
 
+  localparam int unsigned ECC_CLEAR_PORTS = 3;
+
+  // Row writes and line clears of other units in one cycle: the TCM row write and TCM
+  // initialization, the line writer's writes of each way and half, the line clears and
+  // invalidate-all.
+  typedef struct packed {
+    logic                                     tcm_valid;
+    ecc_loc_t                                 tcm_loc;
+    logic                                     tcm_init;
+    logic [IC_WAYS-1:0][1:0]                  cache_en;
+    logic [IC_WAYS-1:0][1:0][IC_SET_W-1:0]    cache_set;
+    logic [ECC_CLEAR_PORTS-1:0]               clear_valid;
+    logic [ECC_CLEAR_PORTS-1:0]               clear_way;
+    logic [ECC_CLEAR_PORTS-1:0][IC_SET_W-1:0] clear_set;
+    logic                                     clear_all;
+  } ecc_notice_t;
+
+  // A fetch retry enters at most two rows, so a source corrects at most four words in a cycle.
+  localparam int unsigned ECC_EVENT_WORDS = 4;
+  localparam int unsigned ECC_CE_W = $clog2(ECC_EVENT_WORDS + 1);
+
   // errors seen by one source in one cycle, towards the registers
   typedef struct packed {
-    logic [1:0]  ce;     // number of words corrected
-    logic        ue;
-    logic        cache;
-    logic        scrub;
-    logic [28:0] word;   // byte address bits 31:3 of the first uncorrectable word
+    logic [ECC_CE_W-1:0] ce;     // number of words corrected
+    logic                ue;
+    logic                cache;
+    logic                scrub;
+    logic [28:0]         word;   // byte address bits 31:3 of the first uncorrectable word
   } ecc_event_t;
 
   function automatic ecc_check_t ecc_encode(logic [63:0] data);
@@ -72,40 +93,6 @@ package gsi_ecc_pkg;
     return ecc_encode(data) ^ check;
   endfunction
 
-  // A syndrome equal to a column names the flipped bit. Any other nonzero syndrome is an
-  // uncorrectable error. Because the code is linear, the corrected word's check bits are
-  // those of a fresh encode.
-  function automatic ecc_word_t ecc_correct(logic [63:0] data, ecc_check_t check);
-    ecc_word_t  word;
-    logic [7:0] syndrome;
-    logic       found;
-    syndrome = ecc_syndrome(data, check);
-    word.data = data;
-    word.check = check;
-    word.ce = 1'b0;
-    word.ue = 1'b0;
-    found = 1'b0;
-
-    for (int bit_idx = 0; bit_idx < 64; bit_idx++) begin
-      if (syndrome == ECC_COLUMNS[bit_idx]) begin
-        word.data[bit_idx] = ~data[bit_idx];
-        found = 1'b1;
-      end
-    end
-    for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
-      if (syndrome == 8'(1 << bit_idx)) begin
-        word.check[bit_idx] = ~check[bit_idx];
-        found = 1'b1;
-      end
-    end
-
-    if (syndrome != 8'd0) begin
-      word.ce = found;
-      word.ue = !found;
-    end
-    return word;
-  endfunction
-
   // classification of a syndrome alone, {ce, ue}
   function automatic logic [1:0] ecc_classify(logic [7:0] syndrome);
     logic found;
@@ -118,6 +105,59 @@ package gsi_ecc_pkg;
     end
     if (syndrome == 8'd0) return 2'b00;
     return found ? 2'b10 : 2'b01;
+  endfunction
+
+  // A syndrome equal to a column names the flipped bit, in the data or in the check bits, which
+  // are returned as {check, data}. Any other syndrome leaves the word as read. Because the code is
+  // linear, the corrected word's check bits are those of a fresh encode.
+  function automatic logic [71:0] ecc_correct_syndrome(logic [63:0] data, ecc_check_t check,
+                                                       logic [7:0] syndrome);
+    logic [63:0] data_fix;
+    ecc_check_t  check_fix;
+    data_fix  = data;
+    check_fix = check;
+    for (int bit_idx = 0; bit_idx < 64; bit_idx++) begin
+      if (syndrome == ECC_COLUMNS[bit_idx]) data_fix[bit_idx] = !data[bit_idx];
+    end
+    for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
+      if (syndrome == 8'(1 << bit_idx)) check_fix[bit_idx] = !check[bit_idx];
+    end
+    return {check_fix, data_fix};
+  endfunction
+
+  function automatic ecc_word_t ecc_correct(logic [63:0] data, ecc_check_t check);
+    ecc_word_t  word;
+    logic [7:0] syndrome;
+    syndrome = ecc_syndrome(data, check);
+    {word.check, word.data} = ecc_correct_syndrome(data, check, syndrome);
+    {word.ce, word.ue} = ecc_classify(syndrome);
+    return word;
+  endfunction
+
+  // 1 when the notice writes the row at loc or clears its line
+  function automatic logic ecc_row_written(ecc_loc_t loc, ecc_notice_t writes);
+    logic written;
+    written = 1'b0;
+    if (!loc.cache) begin
+      written = writes.tcm_init || (writes.tcm_valid && (writes.tcm_loc == loc));
+    end else begin
+      written = writes.clear_all;
+      for (int way = 0; way < IC_WAYS; way++) begin
+        for (int half = 0; half < 2; half++) begin
+          if (writes.cache_en[way][half] && (loc.unit == 1'(way)) && (loc.half == 1'(half)) &&
+              (loc.row[IC_SET_W-1:0] == writes.cache_set[way][half])) begin
+            written = 1'b1;
+          end
+        end
+      end
+      for (int port = 0; port < ECC_CLEAR_PORTS; port++) begin
+        if (writes.clear_valid[port] && (loc.unit == writes.clear_way[port]) &&
+            (loc.row[IC_SET_W-1:0] == writes.clear_set[port])) begin
+          written = 1'b1;
+        end
+      end
+    end
+    return written;
   endfunction
 
 endpackage

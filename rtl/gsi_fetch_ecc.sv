@@ -52,15 +52,7 @@ module gsi_fetch_ecc
     output logic                                 o_inv_way,
     output logic           [              6:0]   o_inv_set,
     // row writes and line clears
-    input  logic                                 i_tcm_write_valid,
-    input  ecc_loc_t                             i_tcm_write_loc,
-    input  logic                                 i_tcm_init,
-    input  logic           [              1:0][1:0] i_cache_write_en,
-    input  logic           [              1:0][1:0][6:0] i_cache_write_set,
-    input  logic           [              2:0]   i_cache_clear_valid,
-    input  logic           [              2:0]   i_cache_clear_way,
-    input  logic           [              2:0][6:0] i_cache_clear_set,
-    input  logic                                 i_cache_clear_all,
+    input  ecc_notice_t                          i_notice,
     output ecc_event_t                           o_event
 );
 
@@ -68,19 +60,6 @@ module gsi_fetch_ecc
   localparam int unsigned TCM_ROW_W = BANK_BIT - 5;
 
   typedef logic [1:0] slot_idx_t;
-
-  // row writes and line clears of one cycle
-  typedef struct packed {
-    logic                 tcm_valid;
-    ecc_loc_t             tcm_loc;
-    logic                 tcm_init;
-    logic [1:0][1:0]      write_en;
-    logic [1:0][1:0][6:0] write_set;
-    logic [2:0]           clear_valid;
-    logic [2:0]           clear_way;
-    logic [2:0][6:0]      clear_set;
-    logic                 clear_all;
-  } notice_t;
 
   // what the ring keeps of a packet
   typedef struct packed {
@@ -107,43 +86,7 @@ module gsi_fetch_ecc
     return loc;
   endfunction
 
-  function automatic logic meets(ecc_loc_t loc, notice_t seen);
-    logic hit;
-    hit = 1'b0;
-    if (!loc.cache) begin
-      hit = seen.tcm_init || (seen.tcm_valid && (seen.tcm_loc == loc));
-    end else begin
-      hit = seen.clear_all || (seen.write_en[loc.unit][loc.half] &&
-                                 (seen.write_set[loc.unit][loc.half] == loc.row[6:0]));
-      for (int clear = 0; clear < 3; clear++) begin
-        if (seen.clear_valid[clear] && (seen.clear_way[clear] == loc.unit) &&
-            (seen.clear_set[clear] == loc.row[6:0])) begin
-          hit = 1'b1;
-        end
-      end
-    end
-    return hit;
-  endfunction
-
-  // A single-bit syndrome names the bit to flip, in the data or in the check bits. Any other
-  // syndrome leaves the word as read.
-  function automatic logic [71:0] word_correct(logic [63:0] data, ecc_check_t check,
-                                               logic [7:0] syndrome);
-    logic [63:0] data_fix;
-    ecc_check_t  check_fix;
-    data_fix  = data;
-    check_fix = check;
-    for (int bit_idx = 0; bit_idx < 64; bit_idx++) begin
-      if (syndrome == ECC_COLUMNS[bit_idx]) data_fix[bit_idx] = !data[bit_idx];
-    end
-    for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
-      if (syndrome == 8'(1 << bit_idx)) check_fix[bit_idx] = !check[bit_idx];
-    end
-    return {check_fix, data_fix};
-  endfunction
-
-  notice_t                         notice;
-  notice_t                         notice_r;
+  ecc_notice_t                     notice_r;
 
   // syndromes in L
   ring_entry_t [BLOCK_PACKETS-1:0] lane_entry;
@@ -199,21 +142,11 @@ module gsi_fetch_ecc
   logic                            ue_way_r;
   logic        [              6:0] ue_set_r;
 
-  logic        [              2:0] ce_words;
+  logic        [ ECC_CE_W-1:0]     ce_words;
   ecc_event_t                      event_nxt;
 
   logic unused_occ;
   assign unused_occ = i_occ[2];
-
-  assign notice.tcm_valid   = i_tcm_write_valid;
-  assign notice.tcm_loc     = i_tcm_write_loc;
-  assign notice.tcm_init    = i_tcm_init;
-  assign notice.write_en    = i_cache_write_en;
-  assign notice.write_set   = i_cache_write_set;
-  assign notice.clear_valid = i_cache_clear_valid;
-  assign notice.clear_way   = i_cache_clear_way;
-  assign notice.clear_set   = i_cache_clear_set;
-  assign notice.clear_all   = i_cache_clear_all;
 
   // The way of a cache packet is not known in A, so its lookup leaves the way at zero and the
   // buffer matches it in L.
@@ -229,7 +162,7 @@ module gsi_fetch_ecc
     if (!i_rst_n) begin
       notice_r <= '0;
     end else begin
-      notice_r <= notice;
+      notice_r <= i_notice;
     end
   end
 
@@ -248,15 +181,15 @@ module gsi_fetch_ecc
               ecc_classify(lane_entry[lane].syndrome[word]);
         end
       end
-      lane_stale[lane] = meets(lane_entry[lane].loc, notice) ||
-                         meets(lane_entry[lane].loc, notice_r);
+      lane_stale[lane] = ecc_row_written(lane_entry[lane].loc, i_notice) ||
+                         ecc_row_written(lane_entry[lane].loc, notice_r);
     end
   end
 
   // ring, loaded where the aligner lands its packets
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < BUF_PACKETS; slot++) begin
-      if (meets(ring_r[slot].loc, notice)) stale_r[slot] <= 1'b1;
+      if (ecc_row_written(ring_r[slot].loc, i_notice)) stale_r[slot] <= 1'b1;
     end
     for (int lane = 0; lane < BLOCK_PACKETS; lane++) begin
       if (lane < int'(i_live)) begin
@@ -283,7 +216,7 @@ module gsi_fetch_ecc
     for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
       cut_entry[packet] = ring_r[i_head+slot_idx_t'(packet)];
       cut_stale[packet] = stale_r[i_head+slot_idx_t'(packet)] ||
-                          meets(ring_r[i_head+slot_idx_t'(packet)].loc, notice);
+                          ecc_row_written(ring_r[i_head+slot_idx_t'(packet)].loc, i_notice);
       for (int lane = 0; lane < BLOCK_PACKETS; lane++) begin
         if ((lane < int'(i_live)) && (i_occ[1:0] + slot_idx_t'(lane) == slot_idx_t'(packet))) begin
           cut_entry[packet] = lane_entry[lane];
@@ -378,9 +311,9 @@ module gsi_fetch_ecc
       o_alloc_loc[packet] = x_loc_r[packet];
       for (int word = 0; word < 2; word++) begin
         {o_alloc_row[packet].check[8*word+:8], o_alloc_row[packet].data[64*word+:64]} =
-            word_correct(i_slot_data[x_slot_r+slot_idx_t'(packet)][64*word+:64],
-                         ring_r[x_slot_r+slot_idx_t'(packet)].check[8*word+:8],
-                         ring_r[x_slot_r+slot_idx_t'(packet)].syndrome[word]);
+            ecc_correct_syndrome(i_slot_data[x_slot_r+slot_idx_t'(packet)][64*word+:64],
+                                 ring_r[x_slot_r+slot_idx_t'(packet)].check[8*word+:8],
+                                 ring_r[x_slot_r+slot_idx_t'(packet)].syndrome[word]);
       end
     end
   end
@@ -406,11 +339,11 @@ module gsi_fetch_ecc
     ce_words = '0;
     for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
       if (o_alloc_valid[packet]) begin
-        ce_words = ce_words + 3'(x_ce_r[2*packet]) + 3'(x_ce_r[2*packet+1]);
+        ce_words = ce_words + ECC_CE_W'(x_ce_r[2*packet]) + ECC_CE_W'(x_ce_r[2*packet+1]);
       end
     end
     event_nxt       = '0;
-    event_nxt.ce    = (ce_words > 3'd3) ? 2'd3 : ce_words[1:0];
+    event_nxt.ce    = ce_words;
     event_nxt.ue    = o_inv_valid;
     event_nxt.cache = o_inv_valid || (o_alloc_valid[0] && o_alloc_loc[0].cache) ||
                       (o_alloc_valid[1] && o_alloc_loc[1].cache);

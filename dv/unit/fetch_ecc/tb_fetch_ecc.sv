@@ -12,6 +12,7 @@ module tb_fetch_ecc;
   int    errors;
   int    cases;
   int    reached[string];
+  int    four_words;  // retries that report all four words, too rare for the bound of 20
 
   logic  clk;
   logic  rst_n;
@@ -61,6 +62,19 @@ module tb_fetch_ecc;
   logic            [2:0][6:0]    cache_clear_set;
   logic                          cache_clear_all;
   ecc_event_t                    event_out;
+  ecc_notice_t                   notice;
+
+  always_comb begin
+    notice.tcm_valid   = tcm_write_valid;
+    notice.tcm_loc     = tcm_write_loc;
+    notice.tcm_init    = tcm_init;
+    notice.cache_en    = cache_write_en;
+    notice.cache_set   = cache_write_set;
+    notice.clear_valid = cache_clear_valid;
+    notice.clear_way   = cache_clear_way;
+    notice.clear_set   = cache_clear_set;
+    notice.clear_all   = cache_clear_all;
+  end
 
   gsi_fetch_ecc #(
       .TCM_BANK_BYTES(65536)
@@ -97,15 +111,7 @@ module tb_fetch_ecc;
       .o_inv_valid        (inv_valid),
       .o_inv_way          (inv_way),
       .o_inv_set          (inv_set),
-      .i_tcm_write_valid  (tcm_write_valid),
-      .i_tcm_write_loc    (tcm_write_loc),
-      .i_tcm_init         (tcm_init),
-      .i_cache_write_en   (cache_write_en),
-      .i_cache_write_set  (cache_write_set),
-      .i_cache_clear_valid(cache_clear_valid),
-      .i_cache_clear_way  (cache_clear_way),
-      .i_cache_clear_set  (cache_clear_set),
-      .i_cache_clear_all  (cache_clear_all),
+      .i_notice           (notice),
       .o_event            (event_out)
   );
 
@@ -336,7 +342,6 @@ module tb_fetch_ecc;
         end
       end
     end
-    if (result.ce_words > 3) result.ce_words = 3;
     return result;
   endfunction
 
@@ -513,6 +518,7 @@ module tb_fetch_ecc;
     if (expected.fault && pkt_case[expected.ue_beat/2].cache) count("second cache error fault");
     if (expected.fault && !pkt_case[expected.ue_beat/2].cache) count("TCM fault");
     if (expected.alloc == 2'b11) count("two entries");
+    if (expected.ce_words == 4) four_words++;
     if (!expected.retry && !expected.fault && (faulted & beats) != 0) count("error past a fetch fault ignored");
 
     // record of the second cache rule
@@ -534,7 +540,7 @@ module tb_fetch_ecc;
     flush = 1'b0;
     quiet_notices();
     #1;
-    if (event_out.ce !== 2'(case_flush ? 0 : expected.ce_words))
+    if (event_out.ce !== ECC_CE_W'(case_flush ? 0 : expected.ce_words))
       report("corrected words", event_out.ce, case_flush ? 0 : expected.ce_words);
     if (event_out.ue !== (expected.inv && !case_flush))
       report("cache error event", event_out.ue, expected.inv && !case_flush);
@@ -556,6 +562,7 @@ module tb_fetch_ecc;
   initial begin
     errors = 0;
     cases = 0;
+    four_words = 0;
     ue_seen = 1'b0;
     ue_known = 1'b0;
     retry_pending = 1'b0;
@@ -569,6 +576,11 @@ module tb_fetch_ecc;
     foreach (reached[path]) $display("%s: %0d", path, reached[path]);
     foreach (reached[path]) if (reached[path] < 20) begin
       $error("%s reached only %0d times", path, reached[path]);
+      errors++;
+    end
+    $display("four corrected words: %0d", four_words);
+    if (four_words == 0) begin
+      $error("no retry reported four corrected words");
       errors++;
     end
     if (reached.num() < 7) begin
