@@ -1501,9 +1501,11 @@ Counting
 ~~~~~~~~
 
 A retry that enters rows reports the correctable words of those rows, used or not, so a
-retry that enters two rows reports up to four. A retry on a path that a later redirect
-drops is counted as well, because the decision comes first. A retry that enters no row
-adds nothing to the count.
+retry that enters two rows reports up to four. The count follows the retry's decision, so
+a row is counted also when the correction buffer keeps no entry for it, because another
+unit writes the row in the decision cycle or the row already has an entry. A retry on a
+path that a later redirect drops is counted as well, because the decision comes first. A
+retry for stale words alone enters no row and adds nothing to the count.
 
 Stale reads
 ~~~~~~~~~~~
@@ -1758,8 +1760,8 @@ first uncorrectable error after both uncorrectable status bits were clear.
 ``ECC_INJECT`` holds the one-shot check-bit mask, and ``IRQ_ENABLE`` selects status
 bits for ``o_irq``. The interface document gives the fields.
 
-A corrected word is counted once where it is corrected: by a fetch retry when its row
-is entered into the correction buffer, by a loader merge or read, and by the scrubber.
+A corrected word is counted once where it is corrected: by a fetch retry when it asks
+for its row's correction-buffer entry, by a loader merge or read, and by the scrubber.
 An uncorrectable TCM word found by fetch is recorded when its bundle is delivered with
 fault 6, with the bundle's address rounded down to eight bytes. An uncorrectable cache
 word found by fetch is recorded when its line is invalidated, and again, as for the TCM,
