@@ -44,7 +44,8 @@ Units
        metadata, full and partial flush.
    * - TCM controller
      - ``gsi_tcm``
-     - Two banks of SRAM macros and the 64-bit AXI4 loader slave.
+     - Two banks of SRAM macros, their arbitration and initialization. The
+       64-bit AXI4 loader slave (``gsi_tcm_loader``) is a module of its own.
    * - Fetch buffer and aligner
      - ``gsi_fetch``
      - Four 128-bit packets, cuts one bundle a cycle at any parcel, runs

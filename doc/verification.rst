@@ -171,7 +171,8 @@ laid out with 16 BTB sets a bank instead of 64, the BTB alone with 32, and the
 decompressor with a 128-word dictionary instead of 256, to stay near 40,000 cells a
 unit. These sizes are layout parameters whose defaults are the full sizes. Full-size
 timing is the ``make synth`` figure. A unit that is split into modules of its own (the
-cache, loop control and the FTG) is laid out whole, with its submodules.
+cache, loop control, the FTG and the TCM controller) is laid out whole, with its
+submodules.
 
 A unit laid out alone must meet the timing it has inside the whole design, so every port
 bit has its own budget: the latest and earliest arrival at an input pin, and the longest
