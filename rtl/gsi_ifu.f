@@ -20,6 +20,7 @@ gsi_aligner.sv
 gsi_fetch_ecc.sv
 gsi_correction_buffer.sv
 gsi_fetch.sv
+gsi_tcm_loader.sv
 gsi_tcm.sv
 gsi_scrub.sv
 gsi_decomp.sv

@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top tcm_loader -D SYNTHESIS gsi_pkg.sv gsi_ecc_pkg.sv gsi_ram_ecc.sv gsi_ram_1r1w.sv gsi_tcm.sv tcm_loader.sv
+read_slang --top tcm_loader -D SYNTHESIS gsi_pkg.sv gsi_ecc_pkg.sv gsi_ram_ecc.sv gsi_ram_1r1w.sv gsi_tcm_loader.sv gsi_tcm.sv tcm_loader.sv
 prep -top tcm_loader
 memory_map
 opt -full
@@ -19,5 +19,6 @@ opt_clean
 ../../rtl/gsi_ecc_pkg.sv
 ../../rtl/gsi_ram_ecc.sv
 ../../rtl/gsi_ram_1r1w.sv
+../../rtl/gsi_tcm_loader.sv
 ../../rtl/gsi_tcm.sv
 tcm_loader.sv

@@ -171,9 +171,10 @@ module tcm_loader
   logic       half_free;
   logic [1:0] free_seen_r;
 
-  assign pending   = u_dut.op_valid_r;
-  assign half_free = !u_dut.fetch_use[u_dut.op_loc_r.bank][u_dut.op_loc_r.half] &&
-      (!u_dut.op_last_r || !bvalid);
+  assign pending   = u_dut.u_loader.op_valid_r;
+  assign half_free =
+      !u_dut.fetch_use[u_dut.u_loader.op_loc_r.bank][u_dut.u_loader.op_loc_r.half] &&
+      (!u_dut.u_loader.op_last_r || !bvalid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !pending) begin
@@ -190,9 +191,10 @@ module tcm_loader
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar half = 0; half < 2; half++) begin : g_half
       assign loader_use[bank][half] =
-          (u_dut.op_grant && (u_dut.op_loc_r.bank == 1'(bank)) &&
-           (u_dut.op_loc_r.half == 1'(half))) ||
-          (u_dut.r_grant && (u_dut.r_loc.bank == 1'(bank)) && (u_dut.r_loc.half == 1'(half)));
+          (u_dut.u_loader.op_grant && (u_dut.u_loader.op_loc_r.bank == 1'(bank)) &&
+           (u_dut.u_loader.op_loc_r.half == 1'(half))) ||
+          (u_dut.u_loader.r_grant && (u_dut.u_loader.r_loc.bank == 1'(bank)) &&
+           (u_dut.u_loader.r_loc.half == 1'(half)));
     end
   end
 
@@ -216,7 +218,7 @@ module tcm_loader
       // the row is gone by its third free cycle
       assert (!pending || (free_seen_r <= 2'd2));
       // a write beat waits only for the row before it or for the initialization
-      if (i_wvalid && u_dut.wb_active_r && !wready) assert (pending || init_busy);
+      if (i_wvalid && u_dut.u_loader.wb_active_r && !wready) assert (pending || init_busy);
     end
   end
 
