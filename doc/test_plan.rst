@@ -774,8 +774,8 @@ runner reads its mode and depth from the file.
 A harness drives the unit's ports with assumptions taken from the specification and the
 interface document, and checks the property as immediate assertions, at the ports where they
 show it. Where no port shows the state, the harness reads it inside the unit: the loader proof
-the pending row, the halves that fetch reads and the row write enables of ``gsi_tcm``, and the ECC
-proofs the entries of the correction buffer and the scrubber's row in flight. The
+the pending row and the grants of ``gsi_tcm_loader`` and the halves that fetch reads and the row
+write enables of ``gsi_tcm``, and the ECC proofs the entries of the correction buffer and the scrubber's row in flight. The
 same property is also written as concurrent assertions at the end of the RTL module, so every
 simulation checks it too. The sizes are those of the shipped design unless the table says
 otherwise, and a bounded proof gives its depth in cycles from reset.
@@ -820,7 +820,7 @@ tags against the harness model, which is what makes their properties inductive.
        accesses take only halves that fetch and the loader leave free, a
        scrub access never the half of a write-back, and outside the
        initialization at most one row is written in a cycle (``tcm_loader``)
-     - ``gsi_tcm``
+     - ``gsi_tcm``, ``gsi_tcm_loader``
      - ``TCM_BANK_BYTES`` = 64 (two rows a half), any fetch pattern inside
        the TCM and none during the initialization, AXI masters that hold a
        request until it is taken, write-back and scrub requests to any TCM
