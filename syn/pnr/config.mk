@@ -49,11 +49,13 @@ export MACRO_PLACE_HALO = 2 2
 
 # floorplan
 # The fetch side, loop control and the external port have about 1,600 to 3,900 port bits for few
-# cells, so their cores are left sparse to give every pin a place on the edge.
+# cells, so their cores are left sparse to give every pin a place on the edge. The TCM is mostly its
+# eight macros, and at 30% its cells sat so thinly between them that the clock tree took eight
+# levels and a register-to-port path of the loader's events missed setup, so its core is denser.
 UTILIZATION_fetch  := 35
 UTILIZATION_loop   := 20
 UTILIZATION_xfetch := 35
-UTILIZATION_tcm    := 30
+UTILIZATION_tcm    := 35
 UTILIZATION_icache := 40
 UTILIZATION_scrub  := 30
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
