@@ -228,12 +228,12 @@ The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-bu
      - +180.3
      - +30.2
    * - tcm
-     - 10,659
-     - 8,250.9
-     - +94.8
-     - +36.5
-     - +248.5
-     - +24.9
+     - 11,119
+     - 8,294.2
+     - +68.4
+     - +70.0
+     - +241.4
+     - +36.8
    * - loop
      - 14,915
      - 3,129.3
