@@ -82,9 +82,12 @@ report_design_area > $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
 report_checks -path_delay max -path_count 10 -as_given > $out_dir/timing.rpt
 report_worst_slack -max -as_given > $out_dir/slack.rpt
+# every endpoint that the execute redirect reaches, one a line
+report_checks -from [get_ports i_exe_redirect] -path_count 1000000 -format end -as_given \
+  > $out_dir/redirect.rpt
 write_netlist $out_dir/$top.v
 
-foreach report {results cells area timing slack} {
+foreach report {results cells area timing slack redirect} {
   if {[file size $out_dir/$report.rpt] == 0} { fail "empty report $report.rpt" }
 }
 
@@ -107,6 +110,18 @@ foreach line $cell_lines {
 }
 if {$cells eq ""} { fail "no cell count in cells.rpt" }
 
+# The execute redirect must reach no dictionary flop, so a swap's exchange is loaded from registers
+# alone.
+set handle [open $out_dir/redirect.rpt]
+set redirect_lines [split [read $handle] "\n"]
+close $handle
+set redirect_ends [llength [lsearch -all -regexp $redirect_lines {^Endpoint }]]
+if {$redirect_ends == 0} { fail "no endpoint of i_exe_redirect in redirect.rpt" }
+set dictionary_ends [lsearch -all -inline -regexp $redirect_lines {^Endpoint u_decomp\.g_dict\.}]
+if {[llength $dictionary_ends] > 0} {
+  fail "i_exe_redirect reaches the dictionary: [lindex $dictionary_ends 0]"
+}
+
 set handle [open $out_dir/memories.rpt]
 set flop_arrays [llength [lsearch -all -inline -regexp [split [read $handle] "\n"] {^[^#\s]}]]
 close $handle
@@ -118,7 +133,8 @@ set summary [join [list \
   "area          [format %.1f $area] um2" \
   "macros        [expr {[llength $macros] ? [join $macros ", "] : "none"}]" \
   "flop memories $flop_arrays (memories.rpt)" \
-  "worst setup   [format %.1f $slack] ps"] "\n"]
+  "worst setup   [format %.1f $slack] ps" \
+  "redirect      $redirect_ends endpoints, none in the dictionary"] "\n"]
 set handle [open $out_dir/summary.txt w]
 puts $handle $summary
 close $handle
