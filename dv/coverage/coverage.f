@@ -9,4 +9,7 @@ gsi_keystream_cover.sv
 gsi_regs_cover.sv
 gsi_scrub_port_cover.sv
 gsi_ecc_row_cover.sv
+gsi_fetch_ecc_cover.sv
+gsi_correction_buffer_cover.sv
+gsi_scrub_cover.sv
 gsi_cover_bind.sv

@@ -129,7 +129,8 @@ bind gsi_icache gsi_icache_cover u_cover (
     .i_inv_line          (inv_r.inv_line),
     .i_inv_all           (inv_r.inv_all),
     .i_lock              (i_lock),
-    .i_install           (wr_start && victim_ok)
+    .i_install           (wr_start && victim_ok),
+    .i_victim_way        (victim_way)
 );
 
 bind gsi_keystream gsi_keystream_cover u_cover (
@@ -171,4 +172,53 @@ bind gsi_ram_ecc gsi_ecc_row_cover #(
     .i_addr (i_addr),
     .i_wdata(i_wdata),
     .i_rdata(o_rdata)
+);
+
+bind gsi_fetch_ecc gsi_fetch_ecc_cover u_cover (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_flush            (i_flush),
+    .i_tcm_write_valid  (i_tcm_write_valid),
+    .i_tcm_write_loc    (i_tcm_write_loc),
+    .i_tcm_init         (i_tcm_init),
+    .i_cache_write_en   (i_cache_write_en),
+    .i_cache_write_set  (i_cache_write_set),
+    .i_cache_clear_valid(i_cache_clear_valid),
+    .i_cache_clear_way  (i_cache_clear_way),
+    .i_cache_clear_set  (i_cache_clear_set),
+    .i_cache_clear_all  (i_cache_clear_all),
+    .i_live             (i_live),
+    .i_lane_loc         ({lane_entry[1].loc, lane_entry[0].loc}),
+    .i_head             (i_head),
+    .i_occ              (i_occ),
+    .i_ring_loc         ({ring_r[3].loc, ring_r[2].loc, ring_r[1].loc, ring_r[0].loc}),
+    .i_x_first          (i_x_first),
+    .i_x_loc            (x_loc_r),
+    .i_x_used           (x_used_r),
+    .i_retry            (o_retry),
+    .i_beat_ce          (beat_ce),
+    .i_beat_ue          (beat_ue),
+    .i_beat_stale       (beat_stale)
+);
+
+bind gsi_correction_buffer gsi_correction_buffer_cover u_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_alloc_valid (i_alloc_valid),
+    .i_lookup_valid(i_lookup_valid),
+    .i_lookup_loc  (i_lookup_loc),
+    .i_valid       (valid_r),
+    .i_loc         (loc_r),
+    .i_stay        (stay),
+    .i_pending     (pending_r),
+    .i_replaced    ((alloc_keep[0] ? alloc_take[0] : '0) | (alloc_keep[1] ? alloc_take[1] : '0)),
+    .i_wb_taken    (wb_taken),
+    .i_wb_slot     (wb_slot_r)
+);
+
+bind gsi_scrub gsi_scrub_cover u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_write_due (state_r == S_WRITE),
+    .i_write_drop(write_drop)
 );

@@ -18,7 +18,8 @@ module gsi_icache_cover (
     input logic       i_inv_line,
     input logic       i_inv_all,
     input logic [1:0] i_lock,
-    input logic       i_install
+    input logic       i_install,
+    input logic       i_victim_way
 );
 
   logic [1:0] looked_up;
@@ -62,5 +63,9 @@ module gsi_icache_cover (
       i_install && (i_lock == 2'b10));
   c_miss_both_ways_locked : cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ((i_lane_new & i_lane_alloc) != '0) && (i_lock == 2'b11));
+
+  // Only a line pinned by an ECC invalidate is written into a locked way.
+  c_refill_locked_way : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_install && i_lock[i_victim_way]);
 
 endmodule
