@@ -449,6 +449,138 @@ module gsi_fetch
   a_cache_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_xip_lookup != 2'b00) |-> i_xip_ok);
+
+  // Row versions. Every row write or line clear moves the version of its row, and the TCM
+  // initialization and a clear of all lines move an epoch of the whole array. Each packet carries
+  // the version its row had in A, or that of the entry it was read from, through L, the fetch
+  // buffer and X. An entry must be made, and written back, only with the current version of its
+  // row.
+  localparam int unsigned LOC_W = $bits(ecc_loc_t);
+
+  typedef logic [31:0] version_t;
+  typedef logic [15:0] count_t;
+
+  count_t                     tcm_epoch_r;
+  count_t                     cache_epoch_r;
+  count_t                     row_count_r     [2**LOC_W];
+  version_t                   entry_version_r [2**LOC_W];
+  version_t [1:0][1:0]        a_version_r;
+  ecc_loc_t [1:0]             l_loc_r;
+  ecc_loc_t [1:0]             l_loc;
+  version_t [1:0]             l_version;
+  version_t [BUF_PACKETS-1:0] slot_version_r;
+  version_t [1:0]             cut_version;
+  version_t [1:0]             x_version_r;
+  logic     [1:0]             alloc_fresh;
+
+  function automatic version_t row_version(ecc_loc_t loc);
+    return {loc.cache ? cache_epoch_r : tcm_epoch_r, row_count_r[loc]};
+  endfunction
+
+  function automatic ecc_loc_t cache_loc(logic way, logic half, logic [6:0] set);
+    ecc_loc_t loc;
+    loc = '0;
+    loc.cache = 1'b1;
+    loc.unit = way;
+    loc.half = half;
+    loc.row[6:0] = set;
+    return loc;
+  endfunction
+
+  function automatic logic row_hit(ecc_loc_t loc);
+    logic hit;
+    if (!loc.cache) return i_tcm_init_busy || (i_tcm_write_valid && (i_tcm_write_loc == loc));
+    hit = i_cache_clear_all || (i_cache_write_en[loc.unit][loc.half] &&
+                                (i_cache_write_set[loc.unit][loc.half] == loc.row[6:0]));
+    for (int port = 0; port < 3; port++) begin
+      if (i_cache_clear_valid[port] && (i_cache_clear_way[port] == loc.unit) &&
+          (i_cache_clear_set[port] == loc.row[6:0])) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // versions of the rows
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tcm_epoch_r   <= '0;
+      cache_epoch_r <= '0;
+      for (int row = 0; row < 2 ** LOC_W; row++) row_count_r[row] <= '0;
+    end else begin
+      if (i_tcm_init_busy) tcm_epoch_r <= tcm_epoch_r + 1'b1;
+      if (i_cache_clear_all) cache_epoch_r <= cache_epoch_r + 1'b1;
+      if (i_tcm_write_valid) row_count_r[i_tcm_write_loc] <= row_count_r[i_tcm_write_loc] + 1'b1;
+      for (int way = 0; way < 2; way++) begin
+        for (int half = 0; half < 2; half++) begin
+          if (i_cache_write_en[way][half]) begin
+            row_count_r[cache_loc(1'(way), 1'(half), i_cache_write_set[way][half])] <=
+                row_count_r[cache_loc(1'(way), 1'(half), i_cache_write_set[way][half])] + 1'b1;
+          end
+        end
+      end
+      for (int port = 0; port < 3; port++) begin
+        for (int half = 0; half < 2; half++) begin
+          if (i_cache_clear_valid[port]) begin
+            row_count_r[cache_loc(i_cache_clear_way[port], 1'(half), i_cache_clear_set[port])] <=
+                row_count_r[cache_loc(i_cache_clear_way[port], 1'(half), i_cache_clear_set[port])] +
+                1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // versions beside the packets
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      l_loc_r[lane] <= lookup_loc[lane];
+      for (int way = 0; way < 2; way++) begin
+        ecc_loc_t loc;
+        loc = lookup_loc[lane];
+        if (loc.cache) loc.unit = 1'(way);
+        a_version_r[lane][way] <= row_version(loc);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      l_loc[lane] = l_loc_r[lane];
+      if (l_cache[lane]) l_loc[lane].unit = i_l_way[lane];
+      l_version[lane] = lane_fixed[lane] ? entry_version_r[l_loc[lane]] :
+                                           a_version_r[lane][l_cache[lane] && i_l_way[lane]];
+    end
+    for (int packet = 0; packet < 2; packet++) begin
+      cut_version[packet] = slot_version_r[ring_head+2'(packet)];
+      for (int lane = 0; lane < 2; lane++) begin
+        if ((lane < int'(ring_live)) && (ring_occ[1:0] + 2'(lane) == 2'(packet))) begin
+          cut_version[packet] = l_version[lane];
+        end
+      end
+      alloc_fresh[packet] = alloc_valid[packet] && !row_hit(alloc_loc[packet]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane < int'(ring_live)) slot_version_r[ring_head+ring_occ[1:0]+2'(lane)] <= l_version[lane];
+    end
+    if (x_free) x_version_r <= cut_version;
+    for (int packet = 0; packet < 2; packet++) begin
+      if (alloc_fresh[packet]) entry_version_r[alloc_loc[packet]] <= x_version_r[packet];
+    end
+  end
+
+  for (genvar packet = 0; packet < 2; packet++) begin : g_version
+    a_entry_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_fresh[packet] |-> (x_version_r[packet] == row_version(alloc_loc[packet])));
+  end
+
+  a_writeback_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cbuf_wb_valid |-> (entry_version_r[o_cbuf_wb_loc] == row_version(o_cbuf_wb_loc)));
 `endif
 
 endmodule
