@@ -1098,10 +1098,11 @@ CACHE_LOCK, CACHE_INV, CACHE_STATUS
 An invalidate clears its lines at the end of the cycle after the write, so a lookup in
 that cycle can still hit. ``INV_BUSY`` is set from the cycle after the write until
 the last beat of every covered fill that had been issued on the bus by then has
-reached the cache. A prefetch read that waits behind a full line buffer keeps its beats
-in the external port until the line before it is installed, so its beats reach the
-cache later than the bus delivers them. A covered fill that has not been issued yet
-(for example while the Q-Channel is not in its run state) does not hold ``INV_BUSY``.
+reached the cache, and the specification gives the exact cycles under Invalidate and
+zeroize. A prefetch read that waits behind a full line buffer keeps its beats in the
+external port until the line before it is installed, so its beats reach the cache later
+than the bus delivers them. A covered fill that has not been issued yet (for example
+while the Q-Channel is not in its run state) does not hold ``INV_BUSY``.
 A write to ``CACHE_INV`` while ``INV_BUSY`` is set is accepted and applied in the same
 way. Locked lines still hit and are still invalidated.
 

@@ -891,8 +891,17 @@ clears every line, locked ways included. The cache registers the request, so the
 are cleared at the end of the cycle after the register write, and a lookup in that
 cycle can still hit. A fill in flight that the invalidate covers completes on the bus,
 keeps serving the bundles waiting for it, and is not installed.
-``CACHE_STATUS.INV_BUSY`` is set from the cycle after the write until the last beat of
-every covered read that had issued on the bus by then has reached the cache. A covered
+``CACHE_STATUS.INV_BUSY`` waits for the covered reads that had issued on the bus by the
+cycle after the write. With the write's access phase in cycle w, and c the cycle in which
+the last of these reads hands its last beat to the cache, ``INV_BUSY`` is set in every
+cycle from w+1 to c and is clear from cycle c+1, or from w+2 if that is later. A covered
+line whose beats are all in by then but which is not yet installed holds it in w+1 only.
+The external port hands a beat to the cache in the cycle after its R handshake, so
+normally ``INV_BUSY`` clears two cycles after the last R beat. For example, a write in
+cycle 100 that covers a read whose last beat is accepted in cycle 110 reads as set from
+cycle 101 to 111 and as clear from 112. A beat is handed over later when the port sends
+a beat of a lower read ID in that cycle, and a prefetch read queued behind a full line
+buffer hands over no beat before the line ahead of it has left the buffer. A covered
 read that still waits to issue, for example for the Q-Channel, does not hold
 ``INV_BUSY``. A lookup from the second cycle after the write misses and issues a new
 read. An invalidate covers every read allocated up to

@@ -20,7 +20,26 @@ typedef struct {
 longint unsigned stop_cycle;
 stop_ar_t        stop_ar_log[$];
 stop_rlast_t     stop_rlast_log[$];
+stop_rlast_t     stop_cache_last_log[$];
 bit              stop_ar_open;
+
+// The last beat of each read as the external port hands it to the cache, which the invalidate
+// status waits for. The netlist has no such point to watch.
+logic        stop_cache_last;
+int unsigned stop_cache_id;
+
+`ifndef GSI_NETLIST
+if (XIP_EN) begin : g_stop_cache_beat
+  assign stop_cache_last = u_dut.g_xip.u_xip.beat_valid && u_dut.g_xip.u_xip.beat.last;
+  assign stop_cache_id   = 32'(u_dut.g_xip.u_xip.beat.id);
+end else begin : g_stop_no_cache_beat
+  assign stop_cache_last = 1'b0;
+  assign stop_cache_id   = 0;
+end
+`else
+assign stop_cache_last = 1'b0;
+assign stop_cache_id   = 0;
+`endif
 
 // CACHE_STATUS reads by the cycle of their setup phase, which is the cycle whose value a read
 // returns, and the access cycle of the last CACHE_INV write
@@ -54,6 +73,7 @@ always @(posedge clk) begin
     if (m_rvalid === 1'b1 && m_rready === 1'b1 && m_rlast === 1'b1) begin
       stop_rlast_log.push_back('{id: 32'(m_rid), cycle: stop_cycle});
     end
+    if (stop_cache_last === 1'b1) stop_cache_last_log.push_back('{id: stop_cache_id, cycle: stop_cycle});
 
     // APB status reads and invalidate writes
     if (psel === 1'b1 && pwrite === 1'b0 && paddr == REG_CACHE_STATUS) begin
@@ -1181,11 +1201,9 @@ localparam int INV_LEAD = 40;
 localparam int INV_OFFSETS = 64;
 localparam int INV_POLL_CYCLES = 100;
 
-// INV_BUSY must read low from INV_SLACK cycles after the last R beat of every covered read that
-// had issued by the cycle after the write. A beat reaches the cache a cycle after it is accepted,
-// later when its read waits behind the line before it in its buffer or its beats lose to a lower
-// ID, and the status bit falls a cycle after that.
-localparam int INV_SLACK = 16;
+// With the write in cycle w and c the cycle in which the last of the covered reads issued by w+1
+// hands its last beat to the cache, INV_BUSY must be set in every cycle from w+1 to c and clear
+// from c+1, or from w+2 when there is no such read.
 
 typedef enum int {
   INV_ALLOCATED,  // presented in the cycle after the write, so allocated by the write
@@ -1205,6 +1223,7 @@ int unsigned inv_violations[2];
 int unsigned inv_reached[2][4];
 int unsigned inv_queued_at_write[2];
 int          inv_latest_fall[2];
+int          inv_latest_hand_over[2];
 string       inv_first_case;
 bit          inv_parked;
 
@@ -1237,6 +1256,19 @@ function automatic longint unsigned inv_last_beat(input int i, input int from_r)
   return 0;
 endfunction
 
+// Cycle in which read i hands its last beat to the cache, or zero while it has not. A prefetch read
+// queued behind a full line buffer is issued only once the line before it is complete in the
+// cache, so the first last beat of the ID after the handshake is again this read's.
+function automatic longint unsigned inv_cache_beat(input int i, input int from_c);
+  if (stop_ar_log[i].issued == 0) return 0;
+  for (int k = from_c; k < stop_cache_last_log.size(); k++) begin
+    if (stop_cache_last_log[k].id == stop_ar_log[i].id && stop_cache_last_log[k].cycle > stop_ar_log[i].issued) begin
+      return stop_cache_last_log[k].cycle;
+    end
+  end
+  return 0;
+endfunction
+
 // last beat of the read before read i on its ID in this pass, or zero
 function automatic longint unsigned inv_previous_beat(input int i, input int from, input int from_r);
   for (int k = i - 1; k >= from; k--) begin
@@ -1255,23 +1287,28 @@ function automatic bit inv_issued_full(input int i, input int from, input int fr
   return previous != 0 && stop_ar_log[i].issued <= previous + 3;
 endfunction
 
-// Bound for a write in cycle w over the covered reads issued by w+1, their latest last beat (zero
-// for none), and whether any of them still waits for its last beat
+// Bound for a write in cycle w over the covered reads issued by w+1: the latest cycle in which one
+// of them hands its last beat to the cache (zero for none), the first cycle INV_BUSY must be clear,
+// whether any of them has still not handed it over, and the latest last beat on R
 function automatic void inv_bound(input bit all, input logic [31:0] line, input longint unsigned write,
-                                  input int from, input int from_r, output longint unsigned deadline,
-                                  output longint unsigned latest, output bit pending);
+                                  input int from, input int from_r, input int from_c,
+                                  output longint unsigned deadline, output longint unsigned cache_last,
+                                  output bit pending, output longint unsigned latest);
   longint unsigned last;
+  cache_last = 0;
   latest = 0;
   pending = 1'b0;
   for (int i = from; i < stop_ar_log.size(); i++) begin
     if (!inv_covers(all, line, stop_ar_log[i])) continue;
     if (stop_ar_log[i].issued == 0 || stop_ar_log[i].issued > write + 1) continue;
-    last = inv_last_beat(i, from_r);
+    last = inv_cache_beat(i, from_c);
     if (last == 0) pending = 1'b1;
-    else if (last > latest) latest = last;
+    else if (last > cache_last) cache_last = last;
+    last = inv_last_beat(i, from_r);
+    if (last > latest) latest = last;
   end
   deadline = write + 2;
-  if (latest + INV_SLACK > deadline) deadline = latest + INV_SLACK;
+  if (cache_last + 1 > deadline) deadline = cache_last + 1;
 endfunction
 
 // states of the covered reads at the write
@@ -1338,6 +1375,7 @@ task automatic inv_trial(input bit all, input int offset, input inv_setting_t se
   string           label;
   int              from;
   int              from_r;
+  int              from_c;
   int              from_poll;
   int              polls;
   longint unsigned write;
@@ -1346,6 +1384,7 @@ task automatic inv_trial(input bit all, input int offset, input inv_setting_t se
   longint unsigned newest;
   longint unsigned fall;
   longint unsigned latest;
+  longint unsigned cache_last;
   logic [31:0]     line;
   logic [31:0]     data;
   bit              slverr;
@@ -1364,6 +1403,7 @@ task automatic inv_trial(input bit all, input int offset, input inv_setting_t se
   u_core.prog = xip_ext_images[0];
   from = stop_ar_log.size();
   from_r = stop_rlast_log.size();
+  from_c = stop_cache_last_log.size();
   xip_redirect(xip_ext_images[0].entry);
   do @(negedge clk); while (stop_ar_log.size() == from);
   write = stop_ar_log[from].presented + INV_LEAD + offset;
@@ -1393,7 +1433,7 @@ task automatic inv_trial(input bit all, input int offset, input inv_setting_t se
   do begin
     u_apb.read(REG_CACHE_STATUS, data, slverr);
     polls++;
-    inv_bound(all, line, write, from, from_r, deadline, latest, pending);
+    inv_bound(all, line, write, from, from_r, from_c, deadline, cache_last, pending, latest);
   end while (data[0] === 1'b1 && (pending || stop_cycle < deadline + INV_POLL_CYCLES) && polls < 1000);
   if (inv_write_cycle != write) begin
     tb_fail($sformatf("%s: CACHE_INV written in cycle %0d, not %0d", label, inv_write_cycle, write));
@@ -1410,11 +1450,11 @@ task automatic inv_trial(input bit all, input int offset, input inv_setting_t se
   end
   xip_run(24);
   xip_park();
-  inv_bound(all, line, write, from, from_r, deadline, latest, pending);
-  if (pending) tb_fail({label, ": a covered read has no last beat after the park"});
+  inv_bound(all, line, write, from, from_r, from_c, deadline, cache_last, pending, latest);
+  if (pending) tb_fail({label, ": a covered read has not handed its last beat to the cache after the park"});
 
-  // INV_BUSY is set while a covered read issued before the write still waits for its last beat,
-  // and low from the bound on
+  // INV_BUSY is set until every covered read issued by w+1 has handed its last beat to the cache,
+  // and clear from the bound on
   problem = "";
   fall = 0;
   for (int k = from_poll; k < inv_polls.size(); k++) begin
@@ -1425,12 +1465,12 @@ task automatic inv_trial(input bit all, input int offset, input inv_setting_t se
     end
     if (inv_polls[k].busy) continue;
     for (int i = from; i < stop_ar_log.size(); i++) begin
-      if (!inv_covers(all, line, stop_ar_log[i]) || stop_ar_log[i].issued == 0 || stop_ar_log[i].issued >= write) begin
+      if (!inv_covers(all, line, stop_ar_log[i]) || stop_ar_log[i].issued == 0 || stop_ar_log[i].issued > write + 1) begin
         continue;
       end
-      last = inv_last_beat(i, from_r);
-      if (last > inv_polls[k].setup && problem == "") begin
-        problem = $sformatf("INV_BUSY low in cycle %0d before the last beat of the read at 0x%08h in cycle %0d",
+      last = inv_cache_beat(i, from_c);
+      if (last >= inv_polls[k].setup && problem == "") begin
+        problem = $sformatf("INV_BUSY low in cycle %0d, before the read at 0x%08h hands its last beat to the cache in cycle %0d",
                             inv_polls[k].setup, stop_ar_log[i].addr, last);
       end
     end
@@ -1443,6 +1483,9 @@ task automatic inv_trial(input bit all, input int offset, input inv_setting_t se
   if (queued_at_write) inv_queued_at_write[all]++;
   if (problem == "" && latest != 0 && int'(fall) - int'(latest) > inv_latest_fall[all]) begin
     inv_latest_fall[all] = int'(fall) - int'(latest);
+  end
+  if (cache_last != 0 && latest != 0 && int'(cache_last) - int'(latest) > inv_latest_hand_over[all]) begin
+    inv_latest_hand_over[all] = int'(cache_last) - int'(latest);
   end
 
   if (problem != "") begin
@@ -1489,6 +1532,7 @@ task automatic test_inv_busy_clears();
   inv_violations = '{0, 0};
   inv_queued_at_write = '{0, 0};
   inv_latest_fall = '{-1000, -1000};
+  inv_latest_hand_over = '{-1000, -1000};
   inv_first_case = "";
   foreach (inv_reached[k, s]) inv_reached[k][s] = 0;
   settings = '{'{latency: 16, ready: 100, park: 1'b0}, '{latency: 16, ready: 100, park: 1'b1},
@@ -1512,6 +1556,8 @@ task automatic test_inv_busy_clears();
                $sformatf("%0d", inv_queued_at_write[all]));
     tb_measure($sformatf("inv_busy_clears_%s_latest_low_after_last_beat", inv_kind_name(all[0])),
                $sformatf("%0d", inv_latest_fall[all]));
+    tb_measure($sformatf("inv_busy_clears_%s_latest_hand_over_after_last_beat", inv_kind_name(all[0])),
+               $sformatf("%0d", inv_latest_hand_over[all]));
     tb_measure($sformatf("inv_busy_clears_%s_violations", inv_kind_name(all[0])),
                $sformatf("%0d", inv_violations[all]));
     foreach (reached[s]) reached[s] += inv_reached[all][s];
