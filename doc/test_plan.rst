@@ -1325,17 +1325,20 @@ Prefetch stops, wake after replay and live loop buffer enable
        measured beside the rate that the bus limit of 8 bytes a cycle allows.
      - written
    * - ``CACHE_STATUS.INV_BUSY`` falls once the covered reads that had issued
-       have their last beats
+       have handed their last beats to the cache
      - ``inv_busy_clears``
      - Cold passes through straight plaintext code with prefetch on, at a
        first-beat latency of 16 cycles with ``ARREADY`` always high and high in
-       40% of the cycles, and at 8 cycles. A ``CACHE_INV`` write by line, for
-       the newest line on AR or one or two lines after it, or all, at 64
+       40% of the cycles, at 8 and 2 cycles, and at 3 cycles with the memory
+       reordering and interleaving its replies. A ``CACHE_INV`` write by line,
+       for the newest line on AR or one or two lines after it, or all, at 64
        offsets into each pass, while the fetch runs on or is sent to the TCM at
-       the write. ``CACHE_STATUS`` is polled from the cycle after the write. It
-       must be set while a covered read issued before the write still waits for
-       its last beat, and low from 16 cycles after the last beat of every
-       covered read issued by the cycle after the write. The write meets
+       the write. ``CACHE_STATUS`` is polled from the cycle after the write.
+       The testbench watches the last beat of each read where the external port
+       hands it to the cache. With the write in cycle w and c the cycle in which
+       the last covered read issued by w+1 hands over its last beat,
+       ``INV_BUSY`` must be set in every poll from w+1 to c and clear from
+       c+1, or from w+2 if that is later. The write meets
        covered reads allocated, presented, issued with beats to come, and
        issued while their prefetch buffer still held the line before them (a
        prefetch read issued by three cycles after the last beat of its ID's

@@ -348,12 +348,13 @@ Simulation
   earliest cycle of the bundle after the second wait bundle. Decode holding the first
   wait bundle so that the second parks behind it before delivery happens only by chance,
   and a first wait bundle released by a wake latched before its park is not a variant.
-- ``inv_busy_clears`` requires ``INV_BUSY`` low 16 cycles after the last beat of every
-  covered read, an allowance that the specification does not give, because a queued
-  read's beats reach the cache only after the line before it is installed. On the RTL
-  before the fix, memories with first-beat latencies of 2 to 4 cycles or that reorder and
-  interleave replies were seen to leave ``INV_BUSY`` set up to about 30 cycles after the
-  last beat. Those settings are not in the test and were not run after the fix.
+- ``inv_busy_clears`` takes the cycle in which a covered read's last beat reaches the
+  cache from a probe of the beats that the external port hands to the cache, not from a
+  port, because a queued read's beats wait inside the design until the line before it is
+  installed and a beat of a higher ID waits for the lower ones. Measured on the R channel
+  alone, ``INV_BUSY`` fell up to 19 cycles after the last beat, at the 2- and 3-cycle
+  latencies (``make test``, seed 5081). The gate-level build has no such probe, and the
+  test fails there.
 - ``false_hit_fault``, ``false_hit_region`` and ``false_hit_key`` check the cycle of the
   refetched bundle only when its target packet missed in the cache. For TCM and
   cache-hit targets the cycle is measured, not checked.

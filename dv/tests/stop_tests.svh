@@ -1216,6 +1216,7 @@ typedef struct {
   int unsigned latency;  // first-beat latency
   int unsigned ready;    // chance of ARREADY high in a cycle, in percent
   bit          park;     // send the fetch to the TCM at the write
+  bit          reorder;  // answer any ready read, and pick again after every beat
 } inv_setting_t;
 
 int unsigned inv_trials[2];
@@ -1394,11 +1395,14 @@ task automatic inv_trial(input bit all, input int offset, input inv_setting_t se
   string           problem;
   int              resume;
 
-  label = $sformatf("inv_busy_clears %s offset %0d latency %0d ARREADY %0d%%%s", inv_kind_name(all), offset,
-                    setting.latency, setting.ready, setting.park ? " parked" : "");
+  label = $sformatf("inv_busy_clears %s offset %0d latency %0d ARREADY %0d%%%s%s", inv_kind_name(all), offset,
+                    setting.latency, setting.ready, setting.park ? " parked" : "",
+                    setting.reorder ? " reordered" : "");
   u_xmem.latency_min = setting.latency;
   u_xmem.latency_max = setting.latency;
   u_xmem.arready_percent = setting.ready;
+  u_xmem.reorder = setting.reorder;
+  u_xmem.interleave = setting.reorder;
   xip_invalidate_all();
   u_core.prog = xip_ext_images[0];
   from = stop_ar_log.size();
@@ -1514,10 +1518,13 @@ endtask
 task automatic test_inv_busy_clears();
   gen_cfg       cfg;
   code_image    p;
-  inv_setting_t settings[4];
+  inv_setting_t settings[6];
   int unsigned  reached[4];
 
   if (!XIP_EN) tb_fail("inv_busy_clears needs the external path");
+`ifdef GSI_NETLIST
+  tb_fail("inv_busy_clears needs the beats handed to the cache, which the netlist does not show");
+`endif
   cfg = default_cfg();
   p = new();
   p.build_straight(cfg, XIP_BASE + 32'h100 + 2 * rng_range(0, 15), 400);
@@ -1535,14 +1542,20 @@ task automatic test_inv_busy_clears();
   inv_latest_hand_over = '{-1000, -1000};
   inv_first_case = "";
   foreach (inv_reached[k, s]) inv_reached[k][s] = 0;
-  settings = '{'{latency: 16, ready: 100, park: 1'b0}, '{latency: 16, ready: 100, park: 1'b1},
-               '{latency: 16, ready: 40, park: 1'b1}, '{latency: 8, ready: 100, park: 1'b1}};
+  settings = '{'{latency: 16, ready: 100, park: 1'b0, reorder: 1'b0},
+               '{latency: 16, ready: 100, park: 1'b1, reorder: 1'b0},
+               '{latency: 16, ready: 40, park: 1'b1, reorder: 1'b0},
+               '{latency: 8, ready: 100, park: 1'b1, reorder: 1'b0},
+               '{latency: 2, ready: 100, park: 1'b1, reorder: 1'b0},
+               '{latency: 3, ready: 100, park: 1'b0, reorder: 1'b1}};
   for (int all = 0; all < 2; all++) begin
     foreach (settings[k]) begin
       for (int offset = 0; offset < INV_OFFSETS; offset++) inv_trial(all[0], offset, settings[k]);
     end
   end
   u_xmem.arready_percent = 100;
+  u_xmem.reorder = 1'b0;
+  u_xmem.interleave = 1'b0;
   stop_core();
 
   reached = '{0, 0, 0, 0};
