@@ -841,8 +841,10 @@ specification's section on ECC and scrubbing gives the rules.
        stale. A stale packet creates no entry, and its retry reads afresh.
      - ``ecc_stale`` (loader writes in every cycle from the row's read to
        the bundle's X cycle, right and wrong path, and a same-set fill in
-       the cache), ``unit/aligner/ecc_stale``
-     - Pass (``make test``).
+       the cache), ``unit/aligner/ecc_stale``, ``formal ecc_version`` (row
+       versions against any writes and clears), the assertions
+       ``a_entry_current`` and ``a_writeback_current``
+     - Pass (``make test``, ``make formal``).
    * - DR-15
      - After power-up the rows held random check bits and most words decoded
        as uncorrectable, so a partial-strobe loader write was refused with

@@ -450,11 +450,12 @@ Design review
        entry's write-back. Both words are read back afterwards.
      - written
    * - DR-14
-     - ``ecc_stale``, ``unit/aligner/ecc_stale``
+     - ``ecc_stale``, ``unit/aligner/ecc_stale``, ``formal ecc_version``
      - Loader writes of the row in every cycle from its read to the bundle's
        first X cycle, on the right and the wrong path, and a same-set refill in
        the cache. In the aligner testbench, random row writes near the fetch
-       address while single errors, some stuck, sit in the rows.
+       address while single errors, some stuck, sit in the rows. The proof
+       takes any row writes and line clears in any cycle.
      - written
    * - DR-15
      - ``ecc_init_partial``, ``ecc_regs``, ``unit/tcm``
@@ -775,7 +776,8 @@ A harness drives the unit's ports with assumptions taken from the specification 
 interface document, and checks the property as immediate assertions, at the ports where they
 show it. Where no port shows the state, the harness reads it inside the unit: the loader proof
 the pending row, the halves that fetch reads and the row write enables of ``gsi_tcm``, and the ECC
-proofs the entries of the correction buffer and the scrubber's row in flight. The
+proofs the entries of the correction buffer, the scrubber's row in flight and the location and
+stale mark of each packet on the fetch side. The
 same property is also written as concurrent assertions at the end of the RTL module, so every
 simulation checks it too. The sizes are those of the shipped design unless the table says
 otherwise, and a bounded proof gives its depth in cycles from reset.
@@ -985,6 +987,15 @@ tags against the harness model, which is what makes their properties inductive.
      - unbounded, k-induction with k = 6
      - ``a_scrub_no_stale_writeback``, ``a_scrub_idle_in_replay``,
        ``a_scrub_idle_in_init``, ``a_scrub_one_side``
+   * - An entry is made only from a packet whose row nobody wrote or cleared
+       since its read, every entry holds the current version of its row, and a
+       write-back is offered only with that version (``ecc_version``)
+     - ``gsi_fetch_ecc``, ``gsi_correction_buffer``
+     - ``TCM_BANK_BYTES`` = 64 and cache sets 0 and 1, 16 rows in all; fetch
+       buffer and X played by the harness; versions of 2 bits
+     - smtbmc (bitwuzla)
+     - unbounded, k-induction with k = 4
+     - ``a_entry_current``, ``a_writeback_current`` (``gsi_fetch``)
    * - The first bundle retried for ECC after a reset or flush is back in X
        exactly three cycles after its retry, with nothing handed on in
        between, and is then handed on without a second retry (``ecc_retry``)
@@ -1064,8 +1075,9 @@ is checked only in simulation (``unit/icache/prefetch_next``).
 ECC
 ---
 
-These jobs prove the ownership rules of the correction buffer, the scrubber's write-back and the
-cost of a retry. The first two harnesses count as a write of a row what the ports describe: a
+These jobs prove the ownership rules of the correction buffer, the scrubber's write-back, the cost
+of a retry and the row versions of entries and write-backs. The harnesses of ``ecc_cbuf``,
+``scrub_writeback`` and ``ecc_version`` count as a write of a row what the ports describe: a
 broadcast TCM row write of that row, the initialization for every TCM row, a line write into that
 cache way, half and set, an invalidate of that way and set from any of the three clear ports, and
 a clear of all lines.
@@ -1102,6 +1114,30 @@ checked in simulation (``unit/aligner/ecc_timing``, ``unit/aligner/ecc_random``,
 ``unit/aligner/ecc_stale`` and the top-level ECC tests). The RTL has no assertion for the
 three-cycle cost. Its ``a_retry_returns`` checks only that the next bundle in X after a retry is
 the retried one.
+
+``ecc_version`` runs the fetch side's ECC checks and the correction buffer together, as the fetch
+unit wires them, with every row write and line clear free, the TCM initialization and a clear of
+all lines included. The harness keeps a version for each of the 16 rows, which every write or clear
+of the row increments, and a version beside each packet where the design holds it: the two lanes
+in A and L, the four slots of the fetch buffer and the two packets of the bundle in X. A packet
+takes its row's version in A, or the version of the entry it hits. Entries keep their version by
+row, because a row has one entry at most. An entry made in a bundle's first X cycle must carry the
+current version of its row, every entry must keep it, and a write-back must be offered only with
+it. A correction write-back moves no version, because the property makes it write the row's own
+contents back. The versions are two bits wide and count from a cycle that the solver picks, all
+being zero before it. A count that wraps can therefore hide no missed write, because the count can
+start just before that write.
+
+The harness plays the aligner as the unit's ports see it. Packets land behind the held ones, a cut
+takes the bundle's one or two packets from the head as a run of beats from the header's beat, X
+holds while decode is not ready, and a flush, a retry or any other front-end correction empties the
+buffer and drops the packets in flight. The cut, its length, taken exits, beat faults and decode
+are free within these rules. Data and check bits in L are free, so any word can be clean,
+correctable or not, and a lane that hits an entry takes the entry's row. The two lanes never
+enter one row in one cycle, because a bundle's two packets are consecutive. To make the induction
+close, the job also asserts that a packet in the fetch buffer or in X that is not marked stale
+holds the current version of its row. It checks versions only. That an entry holds the data it
+was made from is ``ecc_cbuf``'s property.
 
 Coverage
 ========

@@ -409,6 +409,11 @@ ECC
   ``unit/icache/ecc_grant``, ``unit/icache/random_ecc`` and the top-level tests).
   ``tcm_loader`` assumes that fetch reads nothing while the TCM is initialized, which
   ``a_no_fetch_in_init`` checks in simulation.
+- ``ecc_version`` plays the aligner's fetch buffer and X register in its harness, so it
+  proves the stale marks and the correction buffer against the aligner's interface and
+  not against the aligner itself. It checks row versions, not data, and assumes that the
+  two packets of a bundle never enter one row in one cycle, which the correction buffer's
+  ``a_cbuf_alloc_rows_differ`` checks in simulation.
 - ``ecc_retry`` is bounded at 12 cycles and assumes no row writes, so it has no stale
   packet. It also runs on TCM packets only, with plain headers and decode always
   ready. The three-cycle cost of a retry is no RTL assertion. The timing checks of
