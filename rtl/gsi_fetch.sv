@@ -472,6 +472,9 @@ module gsi_fetch
   version_t [1:0]             cut_version;
   version_t [1:0]             x_version_r;
   logic     [1:0]             alloc_fresh;
+  version_t [1:0]             alloc_row_version;
+  version_t                   wb_row_version;
+  version_t                   wb_entry_version;
 
   function automatic version_t row_version(ecc_loc_t loc);
     return {loc.cache ? cache_epoch_r : tcm_epoch_r, row_count_r[loc]};
@@ -559,7 +562,10 @@ module gsi_fetch
         end
       end
       alloc_fresh[packet] = alloc_valid[packet] && !row_hit(alloc_loc[packet]);
+      alloc_row_version[packet] = row_version(alloc_loc[packet]);
     end
+    wb_row_version   = row_version(o_cbuf_wb_loc);
+    wb_entry_version = entry_version_r[o_cbuf_wb_loc];
   end
 
   always_ff @(posedge i_clk) begin
@@ -572,15 +578,17 @@ module gsi_fetch
     end
   end
 
+  // The versions are compared as signals, because a function in a property would read the arrays
+  // after the clock edge.
   for (genvar packet = 0; packet < 2; packet++) begin : g_version
     a_entry_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_fresh[packet] |-> (x_version_r[packet] == row_version(alloc_loc[packet])));
+      alloc_fresh[packet] |-> (x_version_r[packet] == alloc_row_version[packet]));
   end
 
   a_writeback_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cbuf_wb_valid |-> (entry_version_r[o_cbuf_wb_loc] == row_version(o_cbuf_wb_loc)));
+    o_cbuf_wb_valid |-> (wb_entry_version == wb_row_version));
 `endif
 
 endmodule
