@@ -1852,3 +1852,58 @@ The fault cover point counts fault 6 as well. The other cover points of these te
      - A row read with an error is next written with valid check bits in both
        words, by a write-back or by the loader.
      - ECC row cover
+
+The events inside the units have cover points bound into the units as the aligner's are:
+``dv/coverage/gsi_fetch_ecc_cover.sv`` into ``gsi_fetch_ecc``,
+``gsi_correction_buffer_cover.sv`` into ``gsi_correction_buffer``, ``gsi_scrub_cover.sv`` into
+``gsi_scrub``, and one point in the cache cover. The last column names a test that hit the point
+in a coverage run of the ECC, scrubber and stop tests of the full build and of the unit
+testbenches ``unit/cbuf``, ``unit/fetch_ecc``, ``unit/aligner/ecc_stale`` and
+``unit/icache/ecc_pin``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Cover point
+     - Hit when
+     - Hit by
+   * - ``c_retry_correctable``
+     - A bundle is retried for a correctable word of a packet that is not
+       stale.
+     - ``ecc_single``
+   * - ``c_retry_stale``
+     - A bundle is retried for a word with an error in a stale packet.
+     - ``ecc_stale``
+   * - ``c_stale_in_a``
+     - A row write or line clear meets a packet in its A cycle. Only a line
+       clear can, because fetch wins the half in A.
+     - ``inv_busy_clears``
+   * - ``c_stale_in_l``, ``c_stale_in_fetch_buffer``
+     - A row write or line clear meets a packet landing in L, or one held in
+       the fetch buffer.
+     - ``inv_busy_clears``, ``unit/aligner/ecc_stale``
+   * - ``c_stale_in_x``
+     - A row write or line clear meets the row of a packet that a bundle uses,
+       in the bundle's first X cycle, so an entry made then is void.
+     - ``inv_busy_clears``, ``unit/aligner/ecc_stale``
+   * - ``c_cbuf_hit_lane0_tcm``, ``c_cbuf_hit_lane1_tcm``
+     - The compare in A of lane 0 or lane 1 finds an entry of a TCM row.
+     - ``ecc_single``
+   * - ``c_cbuf_hit_lane0_way0``, ``c_cbuf_hit_lane0_way1``,
+       ``c_cbuf_hit_lane1_way0``, ``c_cbuf_hit_lane1_way1``
+     - The compare in A of lane 0 or lane 1 finds an entry of cache way 0 or
+       way 1.
+     - ``ecc_stuck`` (lane 0, both ways), ``ecc_single`` (lane 1, way 0),
+       ``unit/cbuf/random`` (all four)
+   * - ``c_cbuf_writeback_dropped``
+     - An entry leaves before its write-back, because another unit wrote or
+       cleared its row or a new entry replaced it.
+     - ``ecc_other_word``, ``ecc_stale``
+   * - ``c_scrub_writeback_dropped``
+     - A scrub write-back is dropped for a write or clear of its row since the
+       read, or for an entry of the row.
+     - ``scrub_drop``, ``scrub_drop_fill``
+   * - ``c_refill_locked_way``
+     - A line is installed into a locked way, which only a pinned line is.
+     - ``ecc_double``, ``unit/icache/ecc_pin``
