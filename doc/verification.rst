@@ -118,6 +118,17 @@ ECC came after the runs above. For it we ran:
 The seed sweep, ``make gls``, ``make synth-lec`` and a two-core ``.ci/run`` were not run on
 the tree with ECC.
 
+The row-version proof ``ecc_version``, its assertions in ``gsi_fetch``, the cover points of the
+units' ECC events and the exact ``INV_BUSY`` bound came after that run. For them we ran the new
+proof alone (``scripts/formal.py ecc_version``, passed), the top-level tests ``ecc_single``,
+``ecc_stuck``, ``ecc_double``, ``ecc_other_word``, ``ecc_stale``, ``ecc_special``, ``scrub_drop``,
+``scrub_drop_fill``, the four ``prefetch_stop`` tests and ``inv_busy_clears`` on the full build
+in the simulator and in the coverage build, and the unit testbenches ``unit/cbuf``,
+``unit/fetch_ecc``, ``unit/aligner/ecc_stale`` and ``unit/icache/ecc_pin`` in the coverage build.
+Every one passed, and every new cover point was hit. The whole of ``make test``,
+``make coverage``, ``make formal`` and ``make mutants`` was not run again, so the counts above
+(19 formal jobs, 271 cover points) leave these out.
+
 Layout and netlist checks
 -------------------------
 
