@@ -450,11 +450,12 @@ Design review
        entry's write-back. Both words are read back afterwards.
      - written
    * - DR-14
-     - ``ecc_stale``, ``unit/aligner/ecc_stale``
+     - ``ecc_stale``, ``unit/aligner/ecc_stale``, ``formal ecc_version``
      - Loader writes of the row in every cycle from its read to the bundle's
        first X cycle, on the right and the wrong path, and a same-set refill in
        the cache. In the aligner testbench, random row writes near the fetch
-       address while single errors, some stuck, sit in the rows.
+       address while single errors, some stuck, sit in the rows. The proof
+       takes any row writes and line clears in any cycle.
      - written
    * - DR-15
      - ``ecc_init_partial``, ``ecc_regs``, ``unit/tcm``
@@ -775,7 +776,8 @@ A harness drives the unit's ports with assumptions taken from the specification 
 interface document, and checks the property as immediate assertions, at the ports where they
 show it. Where no port shows the state, the harness reads it inside the unit: the loader proof
 the pending row and the grants of ``gsi_tcm_loader`` and the halves that fetch reads and the row
-write enables of ``gsi_tcm``, and the ECC proofs the entries of the correction buffer and the scrubber's row in flight. The
+write enables of ``gsi_tcm``, and the ECC proofs the entries of the correction buffer, the
+scrubber's row in flight and the location and stale mark of each packet on the fetch side. The
 same property is also written as concurrent assertions at the end of the RTL module, so every
 simulation checks it too. The sizes are those of the shipped design unless the table says
 otherwise, and a bounded proof gives its depth in cycles from reset.
@@ -985,6 +987,15 @@ tags against the harness model, which is what makes their properties inductive.
      - unbounded, k-induction with k = 6
      - ``a_scrub_no_stale_writeback``, ``a_scrub_idle_in_replay``,
        ``a_scrub_idle_in_init``, ``a_scrub_one_side``
+   * - An entry is made only from a packet whose row nobody wrote or cleared
+       since its read, every entry holds the current version of its row, and a
+       write-back is offered only with that version (``ecc_version``)
+     - ``gsi_fetch_ecc``, ``gsi_correction_buffer``
+     - ``TCM_BANK_BYTES`` = 64 and cache sets 0 and 1, 16 rows in all; fetch
+       buffer and X played by the harness; versions of 2 bits
+     - smtbmc (bitwuzla)
+     - unbounded, k-induction with k = 4
+     - ``a_entry_current``, ``a_writeback_current`` (``gsi_fetch``)
    * - The first bundle retried for ECC after a reset or flush is back in X
        exactly three cycles after its retry, with nothing handed on in
        between, and is then handed on without a second retry (``ecc_retry``)
@@ -1064,8 +1075,9 @@ is checked only in simulation (``unit/icache/prefetch_next``).
 ECC
 ---
 
-These jobs prove the ownership rules of the correction buffer, the scrubber's write-back and the
-cost of a retry. The first two harnesses count as a write of a row what the ports describe: a
+These jobs prove the ownership rules of the correction buffer, the scrubber's write-back, the cost
+of a retry and the row versions of entries and write-backs. The harnesses of ``ecc_cbuf``,
+``scrub_writeback`` and ``ecc_version`` count as a write of a row what the ports describe: a
 broadcast TCM row write of that row, the initialization for every TCM row, a line write into that
 cache way, half and set, an invalidate of that way and set from any of the three clear ports, and
 a clear of all lines.
@@ -1102,6 +1114,30 @@ checked in simulation (``unit/aligner/ecc_timing``, ``unit/aligner/ecc_random``,
 ``unit/aligner/ecc_stale`` and the top-level ECC tests). The RTL has no assertion for the
 three-cycle cost. Its ``a_retry_returns`` checks only that the next bundle in X after a retry is
 the retried one.
+
+``ecc_version`` runs the fetch side's ECC checks and the correction buffer together, as the fetch
+unit wires them, with every row write and line clear free, the TCM initialization and a clear of
+all lines included. The harness keeps a version for each of the 16 rows, which every write or clear
+of the row increments, and a version beside each packet where the design holds it: the two lanes
+in A and L, the four slots of the fetch buffer and the two packets of the bundle in X. A packet
+takes its row's version in A, or the version of the entry it hits. Entries keep their version by
+row, because a row has one entry at most. An entry made in a bundle's first X cycle must carry the
+current version of its row, every entry must keep it, and a write-back must be offered only with
+it. A correction write-back moves no version, because the property makes it write the row's own
+contents back. The versions are two bits wide and count from a cycle that the solver picks, all
+being zero before it. A count that wraps can therefore hide no missed write, because the count can
+start just before that write.
+
+The harness plays the aligner as the unit's ports see it. Packets land behind the held ones, a cut
+takes the bundle's one or two packets from the head as a run of beats from the header's beat, X
+holds while decode is not ready, and a flush, a retry or any other front-end correction empties the
+buffer and drops the packets in flight. The cut, its length, taken exits, beat faults and decode
+are free within these rules. Data and check bits in L are free, so any word can be clean,
+correctable or not, and a lane that hits an entry takes the entry's row. The two lanes never
+enter one row in one cycle, because a bundle's two packets are consecutive. To make the induction
+close, the job also asserts that a packet in the fetch buffer or in X that is not marked stale
+holds the current version of its row. It checks versions only. That an entry holds the data it
+was made from is ``ecc_cbuf``'s property.
 
 Coverage
 ========
@@ -1325,17 +1361,20 @@ Prefetch stops, wake after replay and live loop buffer enable
        measured beside the rate that the bus limit of 8 bytes a cycle allows.
      - written
    * - ``CACHE_STATUS.INV_BUSY`` falls once the covered reads that had issued
-       have their last beats
+       have handed their last beats to the cache
      - ``inv_busy_clears``
      - Cold passes through straight plaintext code with prefetch on, at a
        first-beat latency of 16 cycles with ``ARREADY`` always high and high in
-       40% of the cycles, and at 8 cycles. A ``CACHE_INV`` write by line, for
-       the newest line on AR or one or two lines after it, or all, at 64
+       40% of the cycles, at 8 and 2 cycles, and at 3 cycles with the memory
+       reordering and interleaving its replies. A ``CACHE_INV`` write by line,
+       for the newest line on AR or one or two lines after it, or all, at 64
        offsets into each pass, while the fetch runs on or is sent to the TCM at
-       the write. ``CACHE_STATUS`` is polled from the cycle after the write. It
-       must be set while a covered read issued before the write still waits for
-       its last beat, and low from 16 cycles after the last beat of every
-       covered read issued by the cycle after the write. The write meets
+       the write. ``CACHE_STATUS`` is polled from the cycle after the write.
+       The testbench watches the last beat of each read where the external port
+       hands it to the cache. With the write in cycle w and c the cycle in which
+       the last covered read issued by w+1 hands over its last beat,
+       ``INV_BUSY`` must be set in every poll from w+1 to c and clear from
+       c+1, or from w+2 if that is later. The write meets
        covered reads allocated, presented, issued with beats to come, and
        issued while their prefetch buffer still held the line before them (a
        prefetch read issued by three cycles after the last beat of its ID's
@@ -1820,3 +1859,58 @@ The fault cover point counts fault 6 as well. The other cover points of these te
      - A row read with an error is next written with valid check bits in both
        words, by a write-back or by the loader.
      - ECC row cover
+
+The events inside the units have cover points bound into the units as the aligner's are:
+``dv/coverage/gsi_fetch_ecc_cover.sv`` into ``gsi_fetch_ecc``,
+``gsi_correction_buffer_cover.sv`` into ``gsi_correction_buffer``, ``gsi_scrub_cover.sv`` into
+``gsi_scrub``, and one point in the cache cover. The last column names a test that hit the point
+in a coverage run of the ECC, scrubber and stop tests of the full build and of the unit
+testbenches ``unit/cbuf``, ``unit/fetch_ecc``, ``unit/aligner/ecc_stale`` and
+``unit/icache/ecc_pin``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Cover point
+     - Hit when
+     - Hit by
+   * - ``c_retry_correctable``
+     - A bundle is retried for a correctable word of a packet that is not
+       stale.
+     - ``ecc_single``
+   * - ``c_retry_stale``
+     - A bundle is retried for a word with an error in a stale packet.
+     - ``ecc_stale``
+   * - ``c_stale_in_a``
+     - A row write or line clear meets a packet in its A cycle. Only a line
+       clear can, because fetch wins the half in A.
+     - ``inv_busy_clears``
+   * - ``c_stale_in_l``, ``c_stale_in_fetch_buffer``
+     - A row write or line clear meets a packet landing in L, or one held in
+       the fetch buffer.
+     - ``inv_busy_clears``, ``unit/aligner/ecc_stale``
+   * - ``c_stale_in_x``
+     - A row write or line clear meets the row of a packet that a bundle uses,
+       in the bundle's first X cycle, so an entry made then is void.
+     - ``inv_busy_clears``, ``unit/aligner/ecc_stale``
+   * - ``c_cbuf_hit_lane0_tcm``, ``c_cbuf_hit_lane1_tcm``
+     - The compare in A of lane 0 or lane 1 finds an entry of a TCM row.
+     - ``ecc_single``
+   * - ``c_cbuf_hit_lane0_way0``, ``c_cbuf_hit_lane0_way1``,
+       ``c_cbuf_hit_lane1_way0``, ``c_cbuf_hit_lane1_way1``
+     - The compare in A of lane 0 or lane 1 finds an entry of cache way 0 or
+       way 1.
+     - ``ecc_stuck`` (lane 0, both ways), ``ecc_single`` (lane 1, way 0),
+       ``unit/cbuf/random`` (all four)
+   * - ``c_cbuf_writeback_dropped``
+     - An entry leaves before its write-back, because another unit wrote or
+       cleared its row or a new entry replaced it.
+     - ``ecc_other_word``, ``ecc_stale``
+   * - ``c_scrub_writeback_dropped``
+     - A scrub write-back is dropped for a write or clear of its row since the
+       read, or for an entry of the row.
+     - ``scrub_drop``, ``scrub_drop_fill``
+   * - ``c_refill_locked_way``
+     - A line is installed into a locked way, which only a pinned line is.
+     - ``ecc_double``, ``unit/icache/ecc_pin``

@@ -118,6 +118,17 @@ ECC came after the runs above. For it we ran:
 The seed sweep, ``make gls``, ``make synth-lec`` and a two-core ``.ci/run`` were not run on
 the tree with ECC.
 
+The row-version proof ``ecc_version``, its assertions in ``gsi_fetch``, the cover points of the
+units' ECC events and the exact ``INV_BUSY`` bound came after that run. For them we ran the new
+proof alone (``scripts/formal.py ecc_version``, passed), the top-level tests ``ecc_single``,
+``ecc_stuck``, ``ecc_double``, ``ecc_other_word``, ``ecc_stale``, ``ecc_special``, ``scrub_drop``,
+``scrub_drop_fill``, the four ``prefetch_stop`` tests and ``inv_busy_clears`` on the full build
+in the simulator and in the coverage build, and the unit testbenches ``unit/cbuf``,
+``unit/fetch_ecc``, ``unit/aligner/ecc_stale`` and ``unit/icache/ecc_pin`` in the coverage build.
+Every one passed, and every new cover point was hit. The whole of ``make test``,
+``make coverage``, ``make formal`` and ``make mutants`` was not run again, so the counts above
+(19 formal jobs, 271 cover points) leave these out.
+
 Layout and netlist checks
 -------------------------
 
@@ -349,12 +360,13 @@ Simulation
   earliest cycle of the bundle after the second wait bundle. Decode holding the first
   wait bundle so that the second parks behind it before delivery happens only by chance,
   and a first wait bundle released by a wake latched before its park is not a variant.
-- ``inv_busy_clears`` requires ``INV_BUSY`` low 16 cycles after the last beat of every
-  covered read, an allowance that the specification does not give, because a queued
-  read's beats reach the cache only after the line before it is installed. On the RTL
-  before the fix, memories with first-beat latencies of 2 to 4 cycles or that reorder and
-  interleave replies were seen to leave ``INV_BUSY`` set up to about 30 cycles after the
-  last beat. Those settings are not in the test and were not run after the fix.
+- ``inv_busy_clears`` takes the cycle in which a covered read's last beat reaches the
+  cache from a probe of the beats that the external port hands to the cache, not from a
+  port, because a queued read's beats wait inside the design until the line before it is
+  installed and a beat of a higher ID waits for the lower ones. Measured on the R channel
+  alone, ``INV_BUSY`` fell up to 19 cycles after the last beat, at the 2- and 3-cycle
+  latencies (``make test``, seed 5081). The gate-level build has no such probe, and the
+  test fails there.
 - ``false_hit_fault``, ``false_hit_region`` and ``false_hit_key`` check the cycle of the
   refetched bundle only when its target packet missed in the cache. For TCM and
   cache-hit targets the cycle is measured, not checked.
@@ -409,6 +421,11 @@ ECC
   ``unit/icache/ecc_grant``, ``unit/icache/random_ecc`` and the top-level tests).
   ``tcm_loader`` assumes that fetch reads nothing while the TCM is initialized, which
   ``a_no_fetch_in_init`` checks in simulation.
+- ``ecc_version`` plays the aligner's fetch buffer and X register in its harness, so it
+  proves the stale marks and the correction buffer against the aligner's interface and
+  not against the aligner itself. It checks row versions, not data, and assumes that the
+  two packets of a bundle never enter one row in one cycle, which the correction buffer's
+  ``a_cbuf_alloc_rows_differ`` checks in simulation.
 - ``ecc_retry`` is bounded at 12 cycles and assumes no row writes, so it has no stale
   packet. It also runs on TCM packets only, with plain headers and decode always
   ready. The three-cycle cost of a retry is no RTL assertion. The timing checks of
