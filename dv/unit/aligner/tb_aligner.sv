@@ -520,6 +520,9 @@ module tb_aligner;
 
   // A bundle is retried when a word it uses has a single-bit error in a row without an entry,
   // unless its header word is uncorrectable.
+  // A false hit that runs into a packet that does not follow its first one was cut from the wrong
+  // bytes. It is fetched again, and neither its own words nor the ones it was cut from decide
+  // anything. The packets of the cut are the one thing taken from the aligner here.
   function automatic bit expect_retry(int pc);
     int len;
     int last;
@@ -528,6 +531,7 @@ module tb_aligner;
     len = 1;
     for (int slot = 0; slot <= mem[pc][1:0]; slot++) len += mem[pc][2+slot] ? 1 : 2;
     last = pc + len - 1;
+    if (((last >> 3) != (pc >> 3)) && !u_dut.u_aligner.x_contig_r) return 1'b0;
     if (last >= TCM_PARCELS) last = TCM_PARCELS - 1;
     for (int word = pc >> 2; word <= last >> 2; word++) if (word_ce(word)) return 1'b1;
     return 1'b0;
