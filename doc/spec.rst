@@ -471,9 +471,12 @@ the bundle.
 A BTB hit inside a bundle whose bytes run into a packet that does not follow the
 bundle's first packet means that the bundle was cut from the wrong bytes. Predecode then
 drops the bundle instead of handing it on and raises a correction to the bundle's own
-address with the state before it. The faults that the wrong bytes carried are ignored,
-and the aligner cuts again after the restart. The bundle is in X again three cycles
-after its first cycle there, as the target of any correction is.
+address with the state before it. The faults and ECC errors that the wrong bytes
+carried are ignored, so they neither retry the bundle nor enter a row into the
+correction buffer or invalidate a cache line. An error in the bundle's first packet,
+which holds its own bytes, is judged as usual, and its retry wins over the refetch. The
+aligner cuts again after the restart. The bundle is in X again three cycles after its
+first cycle there, as the target of any correction is.
 
 Restore on redirect
 -------------------

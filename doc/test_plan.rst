@@ -527,6 +527,15 @@ Unit testbenches
        then handed on with its own parcels and no fault within 24 cycles of
        the refetch.
      - written
+   * - ``unit/aligner/ecc_refetch``
+     - The same false exit sent to a bundle inside the TCM, with a single-bit
+       error in the target's first word, which the wrong cut uses, and one in
+       the refetched bundle's own second packet, which the wrong cut does not
+       read. The wrong cut must be refetched without a retry or an entry, and
+       the refetch must then retry once, enter one row and deliver the
+       bundle clean. In ``ecc_random`` an error in the first packet of a wrong
+       cut must still retry it.
+     - written
    * - ``unit/ecc/errors``
      - The package's ``ecc_encode``, ``ecc_syndrome``, ``ecc_classify`` and
        ``ecc_correct`` against the model on every single and double error of 16

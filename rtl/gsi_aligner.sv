@@ -70,6 +70,7 @@ module gsi_aligner
     output logic        [      3:0]            o_cut_beats,
     output logic                               o_cut_head_beat,
     output logic        [      3:0]            o_beat_faulted,
+    output logic                               o_x_refetch,
     input  logic                               i_ecc_retry,
     input  logic                               i_ecc_fault
 );
@@ -555,6 +556,7 @@ module gsi_aligner
       .o_kill_cut       (x_kill_cut),
       .o_stop           (x_stop),
       .o_drop           (x_drop),
+      .o_refetch        (o_x_refetch),
       .o_wait_parked    (o_x_wait_parked)
   );
 

@@ -142,6 +142,7 @@ module gsi_fetch
   logic                               cut_head_beat;
   logic        [      3:0]            beat_faulted;
   logic                               ecc_retry;
+  logic                               x_refetch;
   logic                               ecc_fault;
 
   // correction buffer
@@ -355,6 +356,7 @@ module gsi_fetch
       .o_cut_beats      (cut_beats),
       .o_cut_head_beat  (cut_head_beat),
       .o_beat_faulted   (beat_faulted),
+      .o_x_refetch      (x_refetch),
       .i_ecc_retry      (ecc_retry),
       .i_ecc_fault      (ecc_fault)
   );
@@ -387,6 +389,7 @@ module gsi_fetch
       .i_cut_head_beat    (cut_head_beat),
       .i_beat_faulted     (beat_faulted),
       .i_x_first          (x_first),
+      .i_x_refetch        (x_refetch),
       .i_x_pc             (o_raw.pc),
       .i_hand_on          (hand_on),
       .o_retry            (ecc_retry),

@@ -39,6 +39,7 @@ module gsi_fetch_ecc
     input  logic           [              3:0]   i_beat_faulted,
     // bundle in X
     input  logic                                 i_x_first,
+    input  logic                                 i_x_refetch,
     input  pc_t                                  i_x_pc,
     input  logic                                 i_hand_on,
     output logic                                 o_retry,
@@ -321,10 +322,12 @@ module gsi_fetch_ecc
   end
 
   // the bundle's words, from registers only
+  // A false hit cut from the wrong bytes is fetched again, and the words of its second packet came
+  // from another packet, so they are not looked at. Its first packet holds its own bytes.
   always_comb begin
     for (int beat = 0; beat < 4; beat++) begin
-      beat_ce[beat]    = x_ce_r[beat] && x_used_r[beat];
-      beat_ue[beat]    = x_ue_r[beat] && x_used_r[beat];
+      beat_ce[beat]    = x_ce_r[beat] && x_used_r[beat] && !(i_x_refetch && (beat >= 2));
+      beat_ue[beat]    = x_ue_r[beat] && x_used_r[beat] && !(i_x_refetch && (beat >= 2));
       beat_stale[beat] = x_stale_r[beat>>1];
       beat_loc[beat]   = x_loc_r[beat>>1];
     end

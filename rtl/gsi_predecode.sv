@@ -50,6 +50,7 @@ module gsi_predecode
     output logic                          o_kill_cut,
     output logic                          o_stop,
     output logic                          o_drop,
+    output logic                          o_refetch,
     output logic                          o_wait_parked
 );
 
@@ -281,6 +282,7 @@ module gsi_predecode
   assign o_kill_cut = i_first && (faulted || fix_needed || exit_match || i_ecc_retry);
   assign o_stop = i_first && faulted;
   assign o_drop = i_first && refetch_any;
+  assign o_refetch = refetch;
 
   // a wait bundle that parked the front end in its first X cycle
   assign o_wait_parked = !i_first && is_wait && !faulted;

@@ -112,6 +112,7 @@ module aligner_order
       .o_cut_beats      (),
       .o_cut_head_beat  (),
       .o_beat_faulted   (),
+      .o_x_refetch      (),
       .i_ecc_retry      (1'b0),
       .i_ecc_fault      (1'b0)
   );

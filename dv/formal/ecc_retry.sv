@@ -54,6 +54,7 @@ module ecc_retry_bound
   logic        [3:0]            cut_beats;
   logic                         cut_head_beat;
   logic        [3:0]            beat_faulted;
+  logic                         x_refetch;
 
   // ECC decision
   logic                         ecc_retry;
@@ -132,6 +133,7 @@ module ecc_retry_bound
       .o_cut_beats      (cut_beats),
       .o_cut_head_beat  (cut_head_beat),
       .o_beat_faulted   (beat_faulted),
+      .o_x_refetch      (x_refetch),
       .i_ecc_retry      (ecc_retry),
       .i_ecc_fault      (ecc_fault)
   );
@@ -161,6 +163,7 @@ module ecc_retry_bound
       .i_cut_head_beat    (cut_head_beat),
       .i_beat_faulted     (beat_faulted),
       .i_x_first          (x_first),
+      .i_x_refetch        (x_refetch),
       .i_x_pc             (raw.pc),
       .i_hand_on          (hand_on),
       .o_retry            (ecc_retry),

@@ -21,6 +21,13 @@ module tb_aligner;
   localparam int REFETCH_TARGET = TCM_PARCELS + 800;
   localparam int REFETCH_BOUND = 24;
 
+  // The ECC variant sends the false exit to a bundle inside the TCM and puts single-bit errors in
+  // the target's first word, which the wrong cut uses, and in the word after the refetch bundle's
+  // first packet, which only the refetch reads.
+  localparam int ECC_REFETCH_TARGET = REFETCH_PC + 5 + 3 * 26;
+  localparam int ECC_REFETCH_CUT_WORD = ECC_REFETCH_TARGET / 4;
+  localparam int ECC_REFETCH_OWN_WORD = (REFETCH_PC + 3) / 4;
+
   // test knobs, set from +test=NAME
   string test_name;
   int    target_bundles;
@@ -321,6 +328,10 @@ module tb_aligner;
 
     btb[REFETCH_EXIT] = '{kind: 2, target: REFETCH_TARGET, way: 1'b0, is_false: 1'b1};
     first_pc = REFETCH_BLOCK;
+    if (test_name == "ecc_refetch") begin
+      if (!starts[ECC_REFETCH_TARGET]) $fatal(1, "no bundle at %0d", ECC_REFETCH_TARGET);
+      btb[REFETCH_EXIT].target = ECC_REFETCH_TARGET;
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -521,8 +532,8 @@ module tb_aligner;
   // A bundle is retried when a word it uses has a single-bit error in a row without an entry,
   // unless its header word is uncorrectable.
   // A false hit that runs into a packet that does not follow its first one was cut from the wrong
-  // bytes. It is fetched again, and neither its own words nor the ones it was cut from decide
-  // anything. The packets of the cut are the one thing taken from the aligner here.
+  // bytes and is fetched again. Only the words of its first packet are its own, so only they
+  // decide. The packets of the cut are the one thing taken from the aligner here.
   function automatic bit expect_retry(int pc);
     int len;
     int last;
@@ -531,7 +542,7 @@ module tb_aligner;
     len = 1;
     for (int slot = 0; slot <= mem[pc][1:0]; slot++) len += mem[pc][2+slot] ? 1 : 2;
     last = pc + len - 1;
-    if (((last >> 3) != (pc >> 3)) && !u_dut.u_aligner.x_contig_r) return 1'b0;
+    if (((last >> 3) != (pc >> 3)) && !u_dut.u_aligner.x_contig_r) last = (pc | 7);
     if (last >= TCM_PARCELS) last = TCM_PARCELS - 1;
     for (int word = pc >> 2; word <= last >> 2; word++) if (word_ce(word)) return 1'b1;
     return 1'b0;
@@ -1074,6 +1085,14 @@ module tb_aligner;
         flush_per_mille = 0;
         static_percent = 0;
       end
+      "ecc_refetch": begin
+        // the refetch above into a target in the TCM, with errors placed after the program
+        directed = 1'b1;
+        target_bundles = 12;
+        ready_percent = 100;
+        flush_per_mille = 0;
+        static_percent = 0;
+      end
       "ecc_timing": begin
         // single-bit errors, some stuck, with the fixed costs checked, retries included
         illegal_percent = 0;
@@ -1141,9 +1160,15 @@ module tb_aligner;
     first_pc = -1;
     trace = $test$plusargs("trace");
     set_test();
-    if (test_name == "refetch_fault") build_refetch_program();
+    if ((test_name == "refetch_fault") || (test_name == "ecc_refetch")) build_refetch_program();
     else build_program();
     inject_errors();
+    if (test_name == "ecc_refetch") begin
+      word_flip[ECC_REFETCH_CUT_WORD]  = 72'd1 << 17;
+      word_flip[ECC_REFETCH_OWN_WORD]  = 72'd1 << 40;
+      word_stuck[ECC_REFETCH_CUT_WORD] = 1'b0;
+      word_stuck[ECC_REFETCH_OWN_WORD] = 1'b0;
+    end
     flush = 1'b0;
     raw_ready = 1'b0;
     reset_cycles = 3;
@@ -1181,6 +1206,11 @@ module tb_aligner;
         $error("no bundle started at parcel %0d of a packet", index);
         errors++;
       end
+    end
+    if ((test_name == "ecc_refetch") && (cover_retry != 1 || cover_alloc != 1)) begin
+      $error("%0d retries and %0d entries, expected one of each for bundle %0h", cover_retry,
+             cover_alloc, REFETCH_PC);
+      errors++;
     end
     if (test_name == "refetch_fault" && !refetch_done) begin
       $error("bundle %0h never refetched and handed on", REFETCH_PC);

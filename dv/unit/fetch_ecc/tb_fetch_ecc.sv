@@ -87,6 +87,7 @@ module tb_fetch_ecc;
       .i_cut_head_beat    (cut_head_beat),
       .i_beat_faulted     (beat_faulted),
       .i_x_first          (x_first),
+      .i_x_refetch        (1'b0),
       .i_x_pc             (x_pc),
       .i_hand_on          (hand_on),
       .o_retry            (retry),

@@ -2189,6 +2189,7 @@ module tb_ftg;
       .o_kill_cut       (pd_kill_cut),
       .o_stop           (pd_stop),
       .o_drop           (pd_drop),
+      .o_refetch        (),
       .o_wait_parked    (pd_wait_parked)
   );
 

@@ -117,6 +117,7 @@ module tb_predecode;
       .o_kill_cut       (kill_cut),
       .o_stop           (stop),
       .o_drop           (drop),
+      .o_refetch        (),
       .o_wait_parked    (wait_parked)
   );
 
