@@ -567,6 +567,19 @@ int unsigned reg_return_not_excused;
 int unsigned reg_return_seen[int unsigned];
 string       reg_return_first_miss;
 string       reg_return_first_not_excused;
+int unsigned reg_return_after_fix;
+bit          reg_call_return[int unsigned];
+
+// A front-end correction restores only the pointer and the top entry of the return stack, so an
+// entry below the top that the FTG overwrote while it ran ahead stays wrong until the next
+// execute redirect copies the resolved stack back. The correction is an internal signal of the
+// design, read here only to tell that case apart.
+bit          reg_front_fixed;
+
+always @(posedge clk) begin
+  if (!rst_n || exe_redirect === 1'b1) reg_front_fixed = 1'b0;
+  else if (u_dut.fix_restart_valid === 1'b1) reg_front_fixed = 1'b1;
+end
 
 // Sampled at the falling edge before the edge that delivers, while the core model still holds the
 // call stack from before the bundle.
@@ -592,6 +605,10 @@ always @(negedge clk) begin
               reg_return_first_not_excused = $sformatf("return 0x%08h in cycle %0d", bundle_addr, u_core.cycle + 1);
             end
           end
+        end else if (bundle_pred_next !== expected && reg_front_fixed
+                     && reg_call_return.exists(bundle_pred_next)) begin
+          // the address after a call that the FTG pushed while it ran ahead
+          reg_return_after_fix++;
         end else if (bundle_pred_next !== expected) begin
           reg_return_missed++;
           if (reg_return_first_miss == "") begin
@@ -660,6 +677,14 @@ task automatic test_interrupt_returns();
     if (i < 6) spin += 2 * b.len();
   end
 
+  // return addresses of every call, for the returns mispredicted after a front-end correction
+  reg_call_return.delete();
+  foreach (prog.bundles[i]) begin
+    if (prog.bundles[i].ctrl == CTRL_CALL) begin
+      reg_call_return[prog.bundles[i].addr + 2 * prog.bundles[i].len()] = 1'b1;
+    end
+  end
+
   use_core_defaults();
   u_core.resolve_max = 3;
   reg_btb_replay_en = 1'b1;
@@ -670,6 +695,7 @@ task automatic test_interrupt_returns();
   run_until_checked(800);
   reg_return_checked = 0;
   reg_return_missed = 0;
+  reg_return_after_fix = 0;
   reg_return_unpredicted = 0;
   reg_return_not_excused = 0;
   reg_return_first_miss = "";
@@ -718,6 +744,8 @@ task automatic test_interrupt_returns();
   tb_measure("interrupt_returns_back_to_back", $sformatf("%0d", back_to_back));
   tb_measure("interrupt_returns_returns_checked", $sformatf("%0d", reg_return_checked));
   tb_measure("interrupt_returns_returns_mispredicted", $sformatf("%0d", reg_return_missed));
+  tb_measure("interrupt_returns_returns_mispredicted_after_a_correction", $sformatf("%0d",
+                                                                                 reg_return_after_fix));
   tb_measure("interrupt_returns_returns_evicted_from_btb", $sformatf("%0d", reg_return_unpredicted));
   tb_measure("interrupt_returns_returns_not_predicted_with_btb_entry", $sformatf("%0d", reg_return_not_excused));
   tb_measure("interrupt_returns_interrupts_followed_by_a_miss", $sformatf("%0d", missed_after_interrupt));
