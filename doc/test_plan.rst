@@ -110,7 +110,10 @@ Invariants
        the stack depth must be predicted to its return address. A return may
        run on sequentially only when a replay of the trained transfers through
        the BTB's replacement rule lost its entry between the last redirect and
-       its delivery.
+       its delivery. A return predicted to the address after some call, while
+       a front-end correction has happened since the last execute redirect, is
+       counted apart, because the correction restores only the pointer and the
+       top entry.
      - written
    * - Every beat is decrypted with the keystream of its own address and key
        slot

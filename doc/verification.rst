@@ -112,8 +112,13 @@ ECC came after the runs above. For it we ran:
 - ``.ci/run`` on a clean clone with an empty home folder, on eight cores: passed in 42
   minutes, with 515 tests passed and one known failure, the whole planted-fault table, 19 of
   19 formal jobs, and coverage of 99.94% of lines and 99.73% of branches over 420 tests
-  with all 271 cover points hit. Two runs that fail on the Verilator build alone are listed
-  in ``dv/tests/known_issues.txt`` and were not analysed.
+  with all 271 cover points hit. Two runs then failed on the Verilator build alone.
+  ``unit/aligner/ecc_random.2`` met a testbench fault, and a sweep of its seeds then found
+  a design fault behind it. The ECC decision judged the second packet of a false hit cut
+  from the wrong bytes, which the refetch replaces. Both are fixed, and
+  ``unit/aligner/ecc_refetch`` tests the second.
+  ``interrupt_returns.nodecomp.95124`` met a return that a front-end correction left
+  mispredicted, which the specification allows and the test now counts apart.
 
 The seed sweep, ``make gls``, ``make synth-lec`` and a two-core ``.ci/run`` were not run on
 the tree with ECC.
@@ -338,7 +343,10 @@ Simulation
 - ``interrupt_returns`` checks the return stack only, so a wrong restore of the global
   history would not show there. Its replay of the BTB counts an entry as gone if it was
   missing at any time between the last redirect and the delivery, about a cycle wider than
-  the rule.
+  the rule. It accepts a return predicted to the address after any call of the program
+  while a front-end correction has happened since the last execute redirect, so an entry
+  that the FTG's run-ahead overwrote and the correction left is not told apart from
+  another stale one. It reads the design's correction signal to know this.
 - In the dynamic phases of ``wake_stress`` a release is checked at the specification's
   cycle, except for a wait bundle that loops back on a level the loop buffer can take,
   where the core cannot see whether a loop restart follows and the bound is four cycles
@@ -378,8 +386,15 @@ Simulation
   second read.
 - Every model of the testbench draws from one random source, so one seed gives different
   stimulus in the simulator and in Verilator wherever two models draw at the same clock
-  edge. Two test tasks in ``dv/tests/stop_tests.svh`` read the cycle count right after a
-  clock edge and can place the end of a 40-cycle window one cycle apart between the two
+  edge. The tests also set the decode model's controls (a redirect request, the ready
+  percentage) right after a clock edge, at which the decode model reads them, so such a
+  change takes effect at that edge in one simulator and at the next in the other.
+  ``interrupt_returns.nodecomp.95124`` differs this way, and the simulator gives the
+  Verilator run's misprediction (same cycle and addresses) when the decode model's clocked
+  block is made to run after the test's process. The unit testbenches draw from the
+  simulator's own ``$urandom``, so there a seed gives a different program in each
+  simulator. Two test tasks in ``dv/tests/stop_tests.svh`` read the cycle count right after
+  a clock edge and can place the end of a 40-cycle window one cycle apart between the two
   simulators.
 - The RTL assertions were run from unknown values without the random two-state start
   only outside the flow (``unit/loop``, ``loop_restart_wake``), because ``run_tests.py``

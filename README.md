@@ -172,9 +172,9 @@ lists the tests that fail and do not fail CI.
   beats, which takes much of that back, but the two-core time is not known.
 - The cache unit is now 50,377 cells in the layout build's synthesis, above the 40,000 that the
   layout runs otherwise keep a unit under. Its layout passes, with +7.5 ps of setup slack.
-- Two runs fail on the Verilator coverage build only and pass on the simulator
-  (`unit/aligner/ecc_random.2` and `interrupt_returns.nodecomp.95124`). They were not analysed, so a
-  design fault behind them is not ruled out (`dv/tests/known_issues.txt`).
+- One seed of a test can run different stimulus in the simulator and in Verilator, because models
+  and test processes that act at the same clock edge run in the simulator's own order, and the unit
+  testbenches draw from the simulator's own random source (`doc/verification.rst`).
 - The strict single-bit Walsh check of the S-box (`model/strict_walsh`) fails: the reference
   documents ask for plus or minus 4 for every single-bit mask pair, and the paper's own S-box gives
   0 for 8 of the 16 pairs. The bound of 4 holds and is checked.
