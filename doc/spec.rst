@@ -474,8 +474,9 @@ drops the bundle instead of handing it on and raises a correction to the bundle'
 address with the state before it. The faults and ECC errors that the wrong bytes
 carried are ignored, so they neither retry the bundle nor enter a row into the
 correction buffer or invalidate a cache line. An error in the bundle's first packet,
-which holds its own bytes, is judged as usual, and its retry wins over the refetch. The
-aligner cuts again after the restart. The bundle is in X again three cycles after its
+which holds its own bytes, is judged as usual. Its retry keeps the BTB entry, because
+the header that made the hit look false may itself be wrong. The aligner cuts again
+after the restart. The bundle is in X again three cycles after its
 first cycle there, as the target of any correction is.
 
 Restore on redirect
