@@ -110,7 +110,10 @@ Invariants
        the stack depth must be predicted to its return address. A return may
        run on sequentially only when a replay of the trained transfers through
        the BTB's replacement rule lost its entry between the last redirect and
-       its delivery.
+       its delivery. A return predicted to the address after some call, while
+       a front-end correction has happened since the last execute redirect, is
+       counted apart, because the correction restores only the pointer and the
+       top entry.
      - written
    * - Every beat is decrypted with the keystream of its own address and key
        slot
@@ -527,6 +530,15 @@ Unit testbenches
        fault. The bundle must be dropped and refetched from its own address,
        then handed on with its own parcels and no fault within 24 cycles of
        the refetch.
+     - written
+   * - ``unit/aligner/ecc_refetch``
+     - The same false exit sent to a bundle inside the TCM, with a single-bit
+       error in the target's first word, which the wrong cut uses, and one in
+       the refetched bundle's own second packet, which the wrong cut does not
+       read. The wrong cut must be refetched without a retry or an entry, and
+       the refetch must then retry once, enter one row and deliver the
+       bundle clean. In ``ecc_random`` an error in the first packet of a wrong
+       cut must still retry it.
      - written
    * - ``unit/ecc/errors``
      - The package's ``ecc_encode``, ``ecc_syndrome``, ``ecc_classify`` and
