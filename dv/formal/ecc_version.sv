@@ -31,6 +31,7 @@ module ecc_version
     input logic           [1:0]     i_drop,
     input logic           [3:0]     i_beat_faulted,
     input logic                     i_raw_ready,
+    input logic                     i_x_refetch,
     input pc_t                      i_x_pc,
     // other units' writes and clears, and the write-back grant
     input logic                     i_tcm_write_valid,
@@ -68,6 +69,19 @@ module ecc_version
   ecc_loc_t         wb_loc;
   ecc_row_t         wb_row;
   logic             probe_hit;
+  ecc_notice_t      notice;
+
+  always_comb begin
+    notice.tcm_valid   = i_tcm_write_valid;
+    notice.tcm_loc     = i_tcm_write_loc;
+    notice.tcm_init    = i_tcm_init;
+    notice.cache_en    = i_cache_write_en;
+    notice.cache_set   = i_cache_write_set;
+    notice.clear_valid = i_cache_clear_valid;
+    notice.clear_way   = i_cache_clear_way;
+    notice.clear_set   = i_cache_clear_set;
+    notice.clear_all   = i_cache_clear_all;
+  end
 
   // fetch buffer and X register as the aligner keeps them
   slot_idx_t                   head_r;
@@ -116,6 +130,7 @@ module ecc_version
       .i_cut_head_beat    (i_head_beat),
       .i_beat_faulted     (i_beat_faulted),
       .i_x_first          (x_first),
+      .i_x_refetch        (i_x_refetch),
       .i_x_pc             (i_x_pc),
       .i_hand_on          (hand_on),
       .o_retry            (retry),
@@ -126,15 +141,7 @@ module ecc_version
       .o_inv_valid        (inv_valid),
       .o_inv_way          (inv_way),
       .o_inv_set          (inv_set),
-      .i_tcm_write_valid  (i_tcm_write_valid),
-      .i_tcm_write_loc    (i_tcm_write_loc),
-      .i_tcm_init         (i_tcm_init),
-      .i_cache_write_en   (i_cache_write_en),
-      .i_cache_write_set  (i_cache_write_set),
-      .i_cache_clear_valid(i_cache_clear_valid),
-      .i_cache_clear_way  (i_cache_clear_way),
-      .i_cache_clear_set  (i_cache_clear_set),
-      .i_cache_clear_all  (i_cache_clear_all),
+      .i_notice           (notice),
       .o_event            (ecc_event)
   );
 
@@ -154,15 +161,7 @@ module ecc_version
       .o_wb_loc           (wb_loc),
       .o_wb_row           (wb_row),
       .i_wb_grant         (i_wb_grant),
-      .i_tcm_write_valid  (i_tcm_write_valid),
-      .i_tcm_write_loc    (i_tcm_write_loc),
-      .i_tcm_init         (i_tcm_init),
-      .i_cache_write_en   (i_cache_write_en),
-      .i_cache_write_set  (i_cache_write_set),
-      .i_cache_clear_valid(i_cache_clear_valid),
-      .i_cache_clear_way  (i_cache_clear_way),
-      .i_cache_clear_set  (i_cache_clear_set),
-      .i_cache_clear_all  (i_cache_clear_all),
+      .i_notice           (notice),
       .i_probe_loc        ('0),
       .o_probe_hit        (probe_hit)
   );
