@@ -10,7 +10,7 @@ RTL_LIST := rtl/gsi_ifu.f
 OUT := build
 MODELS := $(wildcard dv/murphi/*.m)
 
-.PHONY: lint lint-list test elab mutants formal coverage synth model pnr clean
+.PHONY: lint lint-list test regress elab mutants formal coverage synth model pnr clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # lint of every shipped build
@@ -28,6 +28,10 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # simulation
 test:
 	python3 dv/run_tests.py --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/sim
+
+# every seed of the top-level tests, outside CI
+regress:
+	python3 dv/run_tests.py --regress --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/regress
 
 # elaboration as synthesis reads it
 elab: $(addprefix elab-,$(BUILDS))
@@ -143,7 +147,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUDGET_DIR)/%.sdc
 	$(call PNR_LEC,$*)
 
 clean:
-	rm -rf $(addprefix $(OUT)/,elab sim verilator mutants formal coverage synth model pnr gls)
+	rm -rf $(addprefix $(OUT)/,elab sim regress verilator mutants formal coverage synth model pnr gls)
 
 # Gate-level simulation of the synthesized full build, outside CI. GLS_NETLIST and GLS_BUILD can
 # name another netlist and the build list that it was synthesized from.

@@ -18,6 +18,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TOP_TB = "tb_top"
 TOP_TB_LIST = "dv/tb/tb.f"
 TOP_TESTS = "dv/tests/tests.list"
+REGRESS_TESTS = "dv/tests/regress.list"
 COVER_LIST = "dv/coverage/coverage.f"
 BUILDS = ("full", "nokeystream", "nodecomp", "tcmonly", "full8k")
 TIMEOUT = 300
@@ -145,6 +146,19 @@ def all_tests(root, top_list=None):
     return model_tests(root) + unit_tests(root) + top_tests(root)
 
 
+def regress_tests(root):
+    """Every seed of the top-level tests on the simulator: the CI list and the further seeds."""
+    tests = []
+    for listing in (TOP_TESTS, REGRESS_TESTS):
+        tests += [test for test in top_tests(root, root / listing) if not test.name.startswith("verilator")]
+    seen = set()
+    for test in tests:
+        if test.name in seen and not test.problem:
+            test.problem = f"{test.name} is listed twice in {TOP_TESTS} and {REGRESS_TESTS}"
+        seen.add(test.name)
+    return tests
+
+
 def verilator_cache():
     """Verilator builds are shared by make test and make coverage."""
     return Path(os.environ.get("SIM_VERILATOR_CACHE", ROOT / "build/verilator"))
@@ -239,9 +253,14 @@ def main():
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--top-list", help="run only the top-level tests of this list, in the format of "
                         + TOP_TESTS + ", for example a seed sweep")
+    parser.add_argument("--regress", action="store_true",
+                        help=f"run the top-level tests of {TOP_TESTS} and {REGRESS_TESTS}, every seed")
     args = parser.parse_args()
 
-    tests = all_tests(ROOT, args.top_list and Path(args.top_list).resolve())
+    if args.regress:
+        tests = regress_tests(ROOT)
+    else:
+        tests = all_tests(ROOT, args.top_list and Path(args.top_list).resolve())
     if args.patterns:
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, p) for p in args.patterns)]
     if args.list:
