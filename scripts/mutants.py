@@ -291,13 +291,29 @@ def run(args):
     baseline = {}
     tests = {test.name: test for test in run_tests.all_tests(ROOT)}
     settled = ("waived", "equivalent")
-    for name in sorted({row["test"] for row in rows if not row["state"].startswith(settled)}):
+
+    def check(name):
         test = tests.get(name)
         if test is None:
-            baseline[name] = "no-test"
-        elif not run_tests.run(test, sim, out / "baseline", ROOT)[0]:
-            baseline[name] = "baseline-fails"
-            print(f"test {name} fails on the unchanged tree, so its rows are not run")
+            return name, "no-test"
+        if not run_tests.run(test, sim, out / "baseline", ROOT)[0]:
+            print(f"test {name} fails on the unchanged tree, so its rows are not run", flush=True)
+            return name, "baseline-fails"
+        return name, None
+
+    # the first test of each compile group fills the shared cache before the rest start
+    names = sorted({row["test"] for row in rows if not row["state"].startswith(settled)})
+    groups = set()
+    first, rest = [], []
+    for name in names:
+        group = tests[name].group if name in tests else None
+        (rest if group in groups else first).append(name)
+        groups.add(group)
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for batch in (first, rest):
+            for name, state in pool.map(check, batch):
+                if state:
+                    baseline[name] = state
 
     def one(row):
         if row["state"].startswith(settled):
