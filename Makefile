@@ -44,8 +44,12 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@if grep -E "$(ELAB_LOG_ERRORS)" $(OUT)/elab/$*.log; then echo "elab $*: warnings"; exit 1; fi
 
 # line, branch and cover-point coverage of the whole suite, on Verilator
+COVERAGE_BUILDS ?= full nokeystream nodecomp tcmonly
+COVERAGE_SEEDS ?= 2
+
 coverage:
-	python3 scripts/coverage.py --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/coverage
+	python3 scripts/coverage.py --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/coverage \
+		--builds $(COVERAGE_BUILDS) --seeds $(COVERAGE_SEEDS)
 
 # planted faults of the units listed in dv/mutants/units.txt
 mutants:

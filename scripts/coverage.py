@@ -20,6 +20,7 @@ import run_tests  # noqa: E402
 
 COVER_LIST = run_tests.COVER_LIST
 LAYOUT_BUILD = "full8k"
+TOP_BUILDS = ("full", "nokeystream", "nodecomp", "tcmonly")
 TOP_SEEDS = 2
 EXCLUSIONS = ROOT / "dv/coverage/exclusions.txt"
 KNOWN_ISSUES = ROOT / "dv/tests/known_issues.txt"
@@ -30,7 +31,7 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 BRANCH_CASE = "case"
 
 
-def coverage_tests():
+def coverage_tests(builds=TOP_BUILDS, top_seeds=TOP_SEEDS):
     """Every unit and top-level test on Verilator with the cover points. The model self-test holds no
     RTL and is left out. A test that fails on Verilator alone is listed in the known issues as
     'verilator NAME: reason'."""
@@ -45,11 +46,11 @@ def coverage_tests():
         # in make test alone. So do the later seeds of a top-level test and build, which add
         # almost nothing to the figures and take a third of the run.
         if test.name.startswith("top/"):
-            if build_of(test) == LAYOUT_BUILD:
+            if build_of(test) == LAYOUT_BUILD or build_of(test) not in builds:
                 continue
             key = test.name.rsplit(".", 1)[0]
             seeds[key] += 1
-            if seeds[key] > TOP_SEEDS:
+            if seeds[key] > top_seeds:
                 continue
         test.verilator = True
         test.known = test.known or test.name in known
@@ -287,12 +288,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--report-only", action="store_true", help="report on the data of the last run")
+    parser.add_argument("--builds", nargs="+", default=list(TOP_BUILDS), choices=TOP_BUILDS,
+                        help="build lists whose top-level tests run on Verilator")
+    parser.add_argument("--seeds", type=int, default=TOP_SEEDS,
+                        help="first seeds of each top-level test and build that run on Verilator")
     args = parser.parse_args()
 
     started = time.monotonic()
     out = (ROOT / args.out).resolve()
     problems = []
-    tests = coverage_tests()
+    tests = coverage_tests(args.builds, max(1, args.seeds))
     if args.patterns:
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, p) for p in args.patterns)]
     if not tests:
@@ -343,7 +348,9 @@ def main():
 
     # report
     report = ["Coverage of rtl/*.sv, Verilator line and branch points, "
-              f"{len(exclusion_rows)} exclusions", "",
+              f"{len(exclusion_rows)} exclusions",
+              f"Top-level tests of the builds {' '.join(args.builds)}, at most {max(1, args.seeds)} "
+              "seeds of each test and build", "",
               f"{'build':<12} {'tests':>5} {'lines':>16} {'branches':>16}"]
     for build in list(figures) + ["all"]:
         table = total if build == "all" else figures[build]
