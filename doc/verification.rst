@@ -15,9 +15,114 @@ Continuous integration
 
 ``.ci/run`` installs what is missing and runs ``make lint test elab mutants formal
 coverage``. A CI run is given 120 minutes on a machine that may have only two cores, and
-aims at half an hour on eight and at most 90 minutes on two. The runs below were made on
-clean clones with an empty HOME on one eight-core machine, each held to its own cores
-with ``taskset``.
+aims at half an hour on eight and at most 60 minutes on two, with room for the tests of
+two more features. The runs below were made on clean clones with an empty HOME on one
+eight-core machine, each held to its own cores with ``taskset``.
+
+CI runs the top-level tests of ``dv/tests/tests.list``. Every top-level test draws its
+program, its placement or its error positions from the seed, so we count each one as a
+random test: the list keeps the first two seeds of each test on every build it is listed
+for, and every seed above 10,000, each of which once failed in a seed sweep or in a run of
+its own. The further seeds are in ``dv/tests/regress.list``, and ``make regress`` runs
+both lists on the simulator, outside CI. It is run on the final RTL of every change to
+``rtl/``, and it fails on any failing run that is not marked ``known``. A new test is
+placed by the same rule. The two lists together hold exactly the 388 rows of the single
+list they were split from (329 in CI and 59 further), which was checked by comparing the
+sorted rows. The unit test lists are not split, because their 125 runs together take
+about a minute of the simulator's time. ``make regress`` has not been run since the split.
+Its 388 runs last passed together in the two-core ``make test`` of the profile below, on
+the same RTL.
+
+The profile below ran each target alone on two cores (``taskset -c 0,1``, ``JOBS=2``) on
+a clean clone of the tree with ECC, before the split, while the other six cores were
+loaded by other work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Target
+     - Time (s)
+     - Where the time goes
+   * - ``make lint``
+     - 21
+     -
+   * - ``make test``
+     - 1,532
+     - 388 top-level runs on the simulator, 1,695 s of test time (full build 979 s,
+       TCM-only 325, no decompressor 197, no keystream 103, layout build 91). The longest
+       are ``random_dynamic`` (27 runs, 188 s), ``static_timing`` (16 runs, 109 s) and
+       ``loop_static`` (9 runs, 71 s), and single runs take 2 to 14 s. 125 unit runs take
+       55 s. The Verilator build of the full configuration and its smoke test hold one of
+       the two job slots for 1,311 s.
+   * - ``make elab``
+     - 2
+     -
+   * - ``make mutants``
+     - 124
+     - 102 rows (95 killed, 5 equivalent, 2 waived)
+   * - ``make formal``
+     - 268
+     - 19 jobs, 488 s of job time, the longest ``keystream_tags`` (91 s), ``aligner``
+       and ``xip_install`` (74 s each), ``xip_ids`` (50 s) and ``ecc_retry`` (43 s)
+   * - ``make coverage``
+     - not finished
+     - Verilator builds of the three other top-level configurations and of the 13 unit
+       testbenches, then 297 top-level and 125 unit runs. A top-level build took 22 to 23
+       minutes of CPU, about 6.5 of them in Verilator and the rest in the C++ compiler,
+       most of it on the tasks of the top-level tests, which Verilator copies into every
+       place that calls them. The 297 top-level runs take 1,241 s on the simulator and
+       one to five times as long on Verilator (``xip_random`` 1.0, ``random_dynamic``
+       3.2, ``static_timing`` 3.3, ``throughput`` 4.7).
+
+The coverage step of this profile had not finished when this page was written, and the
+Verilator figures above were taken on the loaded cores. From them we expect about 80
+minutes on two cores for coverage (69 minutes of CPU for the three top-level builds, about
+25 for the unit builds at about 2 each, and about 62 for the top-level runs, over two
+cores), so about 110 minutes for the whole profile.
+
+The split of the test list takes 59 runs and 328 s of simulator time out of ``make
+test``. The Verilator build is then the longer of its two job slots, so ``make test``
+should take about 1,400 s on two cores. Coverage keeps the first two seeds of each
+top-level test and build, which are all in ``tests.list``, and so runs the same tests as
+before. The planted faults check their tests on the unchanged tree in parallel now,
+which saves part of the 124 s. We therefore expect about 2 to 3 minutes less on two
+cores than the profile, still well above the aim, and about 41 minutes on eight cores,
+against 42 measured before the split, because there the Verilator builds set the time.
+The final times of ``.ci/run`` on two and on eight cores are to be measured on the merged
+tree.
+
+The aim of 60 minutes on two cores is out of reach while coverage builds four top-level
+configurations on Verilator, because those builds alone take about 92 minutes of CPU, 46
+on two cores. ``make coverage`` takes the builds and the number of seeds as settings,
+``COVERAGE_BUILDS`` (all four by default) and ``COVERAGE_SEEDS`` (2), and with
+``--report-only`` ``scripts/coverage.py`` reports on a subset of the data of the last run,
+so the figures of a smaller setting can be read from one full run before CI changes. Our
+estimates of the two-core savings, at 23 minutes of CPU a top-level build and three times
+the simulator's time a top-level run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Setting
+     - Saved (min)
+     - Expected two-core time (min)
+   * - ``COVERAGE_SEEDS=1``
+     - 5
+     - about 105
+   * - ``COVERAGE_BUILDS="full tcmonly"``
+     - 30
+     - about 80
+   * - ``COVERAGE_BUILDS=full COVERAGE_SEEDS=1``
+     - 52
+     - about 57
+
+None of these settings has been tried against the thresholds. Each gives up coverage
+that the present setting has: a second seed, or the Verilator runs and the lines of the
+builds left out, whose tests still run on the simulator in ``make test``.
+
+Earlier runs of ``.ci/run`` and its targets:
 
 - Two cores (``taskset -c 0,1``), on the RTL and tests before ECC: passed in 92 minutes
   (5,542 s). Lint and ``make test`` took 25 minutes (440 tests passed and the one known
@@ -47,9 +152,8 @@ with ``taskset``.
   bring-up of every top-level test but ``smoke`` and ``ram_backdoor`` now fills the TCM
   with its random code through the testbench's backdoor into the RAM models instead of
   16,384 loader beats, with the same random words and check bits that the loader would
-  write, and the gate-level run still uses the loader. The two-core time has not been
-  measured since. A single seed per test and build in coverage is the
-  next way to cut it, and was not tried.
+  write, and the gate-level run still uses the loader. The profile above is the first
+  two-core measurement since.
 
 Seed sweep of the random tests
 ------------------------------

@@ -79,20 +79,25 @@ SystemVerilog, and the specification is in `doc/`.
 ## Building and testing
 
 The test command is `make lint test elab mutants formal coverage`, which `.ci/run` calls after
-installing what is missing. `make synth`, `make synth-lec`, `make gls`, `make pnr-budgets`,
-`make pnr` and `make model` run outside CI. The tools, their versions and the tool behind each step
-are listed in `tools/README.rst`. With ECC, `.ci/run` passed on a clean clone in 42 minutes on
-eight cores. It was not timed on two cores with ECC; before ECC it took 92 minutes there, inside
-the 120 minutes that a CI run is given (`doc/verification.rst`).
+installing what is missing. `make regress`, `make synth`, `make synth-lec`, `make gls`,
+`make pnr-budgets`, `make pnr` and `make model` run outside CI. CI runs the top-level tests of
+`dv/tests/tests.list`, and `make regress` runs them together with the further seeds of
+`dv/tests/regress.list` on the final RTL of every change to `rtl/`. The tools, their versions and
+the tool behind each step are listed in `tools/README.rst`. With ECC, `.ci/run` passed on a clean
+clone in 42 minutes on eight cores. It was not timed as a whole on two cores with ECC. There the
+targets from `make lint` to `make formal` took 32 minutes together, timed one by one, and
+`doc/verification.rst` gives this profile and the expected time of coverage. Before ECC the whole
+run took 92 minutes on two cores, inside the 120 minutes that a CI run is given.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the four builds (waivers in `lint/verilator.vlt`) |
 | `make test` | model self-test, unit testbenches and top-level tests from `dv/tests/tests.list`, and the smoke test on the Verilator build that coverage uses |
+| `make regress` | the top-level tests of `dv/tests/tests.list` and `dv/tests/regress.list`, every listed seed, on the simulator |
 | `make elab` | synthesis lint of each build: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make formal` | every SymbiYosys job in `dv/formal`, each of which must pass |
-| `make coverage` | the unit tests and the first two seeds of each top-level test and build on Verilator, less the layout build, with line, branch and cover-point coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`) |
+| `make coverage` | the unit tests and the first two seeds of each top-level test and build on Verilator, less the layout build, with line, branch and cover-point coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`); `COVERAGE_BUILDS` and `COVERAGE_SEEDS` change the builds and seeds |
 | `make synth` | synthesis of the full build at 400 MHz, ASAP7 slow corner (`SYNTH_BUILD=full8k` for the layout build) |
 | `make synth-lec` | `make synth`, then the equivalence of its netlist with the RTL |
 | `make gls` | the synthesized netlist from an unknown start through reset, and the smoke test on it |
@@ -119,7 +124,7 @@ report their own figures.
 | Wake to first TCM bundle | exactly 3 cycles | 3 cycles, also with a latched wake, in replay, after a replay, with the Q-Channel stopped, with reads outstanding, and with wakes and redirects in any cycle around wait bundles at every place in loops of every kind | `make test` (`wake`, `loop_wait`, `wake_after_replay`, `quiesce_wake`, `xip_quiesce_wake`, `loop_restart_wake`, `wake_stress`, `wake_stress_body`, `wake_replay_pairs`, `wake_restart_fall_through`, `wake_limit_fall_through`) |
 | Cycles that decryption adds to a sequential external miss whose first beat returns 8 or more cycles after the request, 80-bit and 128-bit key slots | 0 | 0 for first-beat latencies of 8 to 28 cycles, prefetch off and on, for both key sizes | `make test` (`xip_decrypt_latency`, `xip_decrypt_latency128`) |
 | Cycle of every bundle in the TCM-only static mode | the timing model's cycle | every bundle on the model's cycle, with backpressure, redirects, wakes, loops of every kind and `CTRL.LBUF_EN` written in every cycle of a loop | `make test` (`static_timing`, `loop_static`, `lbuf_en_live`, `wake_stress`) |
-| Returns mispredicted after interrupts with nothing unresolved | 0 | 0 wrong return addresses in 841 to 1,029 returns a seed (the 9 listed seeds). A return that runs on sequentially is accepted only where a replay of the trained transfers through the BTB's replacement rule has lost its entry: 10 of 900 in seed 75111, 4 of 928 in seed 95124, 0 in the rest, and 0 that the replay does not explain | `make test` (`interrupt_returns`) |
+| Returns mispredicted after interrupts with nothing unresolved | 0 | 0 wrong return addresses in 841 to 1,029 returns a seed (the 9 seeds of both lists). A return that runs on sequentially is accepted only where a replay of the trained transfers through the BTB's replacement rule has lost its entry: 10 of 900 in seed 75111, 4 of 928 in seed 95124, 0 in the rest, and 0 that the replay does not explain | `make regress` (`interrupt_returns`) |
 | Fetch while the loader writes the other bank or the same bank, INCR and WRAP bursts | no fetch cycle lost | 1.0000 bundle a cycle in every case | `make test` (`loader_other_bank`, `loader_same_bank`, `loader_wrap`) |
 | Prefetch handshakes on AR after a park, a Q-Channel request or a zeroize | none from the stopped cycle that the specification gives | none in 48 trials of each stop with the prefetch reads allocated, presented and issued | `make test` (`prefetch_stop_sleep`, `prefetch_stop_wait`, `prefetch_stop_qchannel`, `prefetch_stop_zeroize`) |
 | Straight external code from a cold cache, first-beat latency 8 and 16 cycles, plaintext and encrypted | no target; the bus allows 0.769 bundles a cycle for this mix | 0.307 demand reads a line, 0.522 and 0.360 bundles a cycle (5.43 and 3.75 bytes a cycle) | `make test` (`prefetch_ahead`, `xip_straight_rate`) |
