@@ -151,10 +151,12 @@ def regress_tests(root):
     tests = []
     for listing in (TOP_TESTS, REGRESS_TESTS):
         tests += [test for test in top_tests(root, root / listing) if not test.name.startswith("verilator")]
+    # a row listed twice fails under a name of its own, so that its pass can't hide the failure
     seen = set()
     for test in tests:
         if test.name in seen and not test.problem:
             test.problem = f"{test.name} is listed twice in {TOP_TESTS} and {REGRESS_TESTS}"
+            test.name += ".twice"
         seen.add(test.name)
     return tests
 
