@@ -29,9 +29,8 @@ both lists on the simulator, outside CI. It is run on the final RTL of every cha
 placed by the same rule. The two lists together hold exactly the 388 rows of the single
 list they were split from (329 in CI and 59 further), which was checked by comparing the
 sorted rows. The unit test lists are not split, because their 125 runs together take
-about a minute of the simulator's time. ``make regress`` has not been run since the split.
-Its 388 runs last passed together in the two-core ``make test`` of the profile below, on
-the same RTL.
+about a minute of the simulator's time. The last ``make regress``, on the RTL with ECC
+after the split, passed all 388 runs (three jobs on loaded cores, 20 minutes).
 
 The profile below ran each target alone on two cores (``taskset -c 0,1``, ``JOBS=2``) on
 a clean clone of the tree with ECC, before the split, while the other six cores were
@@ -94,12 +93,14 @@ tree.
 
 The aim of 60 minutes on two cores is out of reach while coverage builds four top-level
 configurations on Verilator, because those builds alone take about 92 minutes of CPU, 46
-on two cores. ``make coverage`` takes the builds and the number of seeds as settings,
-``COVERAGE_BUILDS`` (all four by default) and ``COVERAGE_SEEDS`` (2), and with
-``--report-only`` ``scripts/coverage.py`` reports on a subset of the data of the last run,
-so the figures of a smaller setting can be read from one full run before CI changes. Our
-estimates of the two-core savings, at 23 minutes of CPU a top-level build and three times
-the simulator's time a top-level run:
+on two cores. Running the coverage tests inside ``make test`` would only move that work
+from one target to the other, because CI runs both, and ``make test`` already shares its
+Verilator build of the full configuration with coverage. ``make coverage`` takes the
+builds and the number of seeds as settings, ``COVERAGE_BUILDS`` (all four by default) and
+``COVERAGE_SEEDS`` (2), and with ``--report-only`` ``scripts/coverage.py`` reports on a
+subset of the data of the last run, so the figures of a smaller setting can be read from
+one full run before CI changes. Our estimates of the two-core savings, at 23 minutes of
+CPU a top-level build and three times the simulator's time a top-level run:
 
 .. list-table::
    :header-rows: 1
