@@ -67,18 +67,20 @@ loaded by other work.
    * - ``make coverage``
      - not finished
      - Verilator builds of the three other top-level configurations and of the 13 unit
-       testbenches, then 297 top-level and 125 unit runs. A top-level build took 22 to 23
-       minutes of CPU, about 6.5 of them in Verilator and the rest in the C++ compiler,
-       most of it on the tasks of the top-level tests, which Verilator copies into every
-       place that calls them. The 297 top-level runs take 1,241 s on the simulator and
-       one to five times as long on Verilator (``xip_random`` 1.0, ``random_dynamic``
-       3.2, ``static_timing`` 3.3, ``throughput`` 4.7).
+       testbenches, then 297 top-level and 125 unit runs. The builds of the no-keystream
+       and no-decompressor configurations took 23.5 minutes side by side, so about 23
+       minutes of CPU each, about 6.5 of them in Verilator and the rest in the C++
+       compiler, most of it on the tasks of the top-level tests, which Verilator copies
+       into every place that calls them. The 13 unit builds took about 18 minutes in one
+       job slot while the TCM-only build took 19 in the other, so the builds took the
+       first 43 minutes of the step. The 297 top-level runs take 1,241 s on the
+       simulator. On Verilator the full build's 138 of them took 2.3 times as long.
 
-The coverage step of this profile had not finished when this page was written, and the
-Verilator figures above were taken on the loaded cores. From them we expect about 80
-minutes on two cores for coverage (69 minutes of CPU for the three top-level builds, about
-25 for the unit builds at about 2 each, and about 62 for the top-level runs, over two
-cores), so about 110 minutes for the whole profile.
+The coverage step of this profile had not finished when this page was written. The
+Verilator run times above were taken with three jobs on the other, loaded cores. From
+these figures we expect about 70 minutes on two cores for coverage (43 minutes of builds
+and about 48 minutes of CPU for the top-level runs, over two cores), so about 100 minutes
+for the whole profile.
 
 The split of the test list takes 59 runs and 328 s of simulator time out of ``make
 test``. The Verilator build is then the longer of its two job slots, so ``make test``
@@ -100,7 +102,7 @@ builds and the number of seeds as settings, ``COVERAGE_BUILDS`` (all four by def
 ``COVERAGE_SEEDS`` (2), and with ``--report-only`` ``scripts/coverage.py`` reports on a
 subset of the data of the last run, so the figures of a smaller setting can be read from
 one full run before CI changes. Our estimates of the two-core savings, at 23 minutes of
-CPU a top-level build and three times the simulator's time a top-level run:
+CPU a top-level build and 2.3 times the simulator's time a top-level run:
 
 .. list-table::
    :header-rows: 1
@@ -110,18 +112,23 @@ CPU a top-level build and three times the simulator's time a top-level run:
      - Saved (min)
      - Expected two-core time (min)
    * - ``COVERAGE_SEEDS=1``
-     - 5
-     - about 105
+     - 4
+     - about 95
    * - ``COVERAGE_BUILDS="full tcmonly"``
-     - 30
-     - about 80
+     - 28
+     - about 70
    * - ``COVERAGE_BUILDS=full COVERAGE_SEEDS=1``
-     - 52
-     - about 57
+     - 48
+     - about 50
 
-None of these settings has been tried against the thresholds. Each gives up coverage
-that the present setting has: a second seed, or the Verilator runs and the lines of the
-builds left out, whose tests still run on the simulator in ``make test``.
+Each of these settings gives up coverage that the present setting has: a second seed, or
+the Verilator runs and the lines of the builds left out, whose tests still run on the
+simulator in ``make test``. Only one was tried, and only on the full build: its 138
+top-level runs on two seeds and its 109 on one seed gave the same figures (99.39% of lines,
+98.28% of branches, the same uncovered lines and branches) and the same cover points hit,
+all but ``gsi_keystream_cover.c_zeroize_128_in_flight`` and
+``gsi_regs_cover.c_key0_w3_refused``, which are left to the unit testbenches and the other
+builds. The other builds and the whole report were not checked with one seed.
 
 Earlier runs of ``.ci/run`` and its targets:
 
