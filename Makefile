@@ -45,7 +45,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # line, branch and cover-point coverage of the whole suite, on Verilator
 COVERAGE_BUILDS ?= full nokeystream nodecomp tcmonly
-COVERAGE_SEEDS ?= 2
+COVERAGE_SEEDS ?= 1
 
 coverage:
 	python3 scripts/coverage.py --sim "$(SIM)" --jobs $(JOBS) --out $(OUT)/coverage \

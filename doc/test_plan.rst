@@ -1111,12 +1111,12 @@ Coverage
 merges the coverage of each test. The model self-test holds no RTL and is not run
 there, and neither are the tests of the layout build (``full8k``), which differs from
 the full build only in the TCM's size and whose Verilator build would take about a
-quarter of the coverage run on two cores. A top-level test runs there on the first two
-seeds that the test list gives it for each build, and its later seeds run only on the
-simulator, in ``make test`` or ``make regress``. On the data of a run of every test, the
-figures over all builds and the cover points hit were the same with and without those
-later seeds. ``COVERAGE_BUILDS`` and ``COVERAGE_SEEDS`` set the builds and the number of
-seeds, and CI uses the four builds and two seeds. The Verilator test of ``make test`` is built
+quarter of the coverage run on two cores. A top-level test runs there on the first seed
+that the test list gives it for each build, and its later seeds run only on the
+simulator, in ``make test`` or ``make regress``. On the data of a run of the first two
+seeds, the figures over all builds and the cover points hit were the same with the first
+seed alone. ``COVERAGE_BUILDS`` and ``COVERAGE_SEEDS`` set the builds and the number of
+seeds, and CI uses the four builds and one seed. The Verilator test of ``make test`` is built
 as the coverage build of the full configuration, in the same cache, so the two targets
 compile it once. The figures count ``rtl/*.sv`` only, for each build list (the unit
 testbenches together count as ``unit``) and over all of them together. The target is

@@ -65,7 +65,7 @@ loaded by other work.
      - 19 jobs, 488 s of job time, the longest ``keystream_tags`` (91 s), ``aligner``
        and ``xip_install`` (74 s each), ``xip_ids`` (50 s) and ``ecc_retry`` (43 s)
    * - ``make coverage``
-     - not finished
+     - 3,812
      - Verilator builds of the three other top-level configurations and of the 13 unit
        testbenches, then 297 top-level and 125 unit runs. The builds of the no-keystream
        and no-decompressor configurations took 23.5 minutes side by side, so about 23
@@ -74,35 +74,36 @@ loaded by other work.
        into every place that calls them. The 13 unit builds took about 18 minutes in one
        job slot while the TCM-only build took 19 in the other, so the builds took the
        first 43 minutes of the step. The 297 top-level runs take 1,241 s on the
-       simulator. On Verilator the full build's 138 of them took 2.3 times as long.
+       simulator and 2,401 s of test time on Verilator (full build 1,627 s, no
+       decompressor 370, TCM-only 309, no keystream 95), and the unit runs 128 s.
 
-The coverage step of this profile had not finished when this page was written. The
-Verilator run times above were taken with three jobs on the other, loaded cores. From
-these figures we expect about 70 minutes on two cores for coverage (43 minutes of builds
-and about 48 minutes of CPU for the top-level runs, over two cores), so about 100 minutes
-for the whole profile.
+The whole profile took 5,759 s (96 minutes) on two cores. Coverage passed with 99.94% of
+the lines and 99.73% of the branches over 420 runs, with every cover point hit.
 
 The split of the test list takes 59 runs and 328 s of simulator time out of ``make
 test``. The Verilator build is then the longer of its two job slots, so ``make test``
-should take about 1,400 s on two cores. Coverage keeps the first two seeds of each
-top-level test and build, which are all in ``tests.list``, and so runs the same tests as
-before. The planted faults check their tests on the unchanged tree in parallel now,
-which saves part of the 124 s. We therefore expect about 2 to 3 minutes less on two
-cores than the profile, still well above the aim, and about 41 minutes on eight cores,
+should take about 1,400 s on two cores. Coverage now runs the first seed of each
+top-level test and build, 255 top-level runs instead of 297. On the coverage data of the
+profile, the first seed alone gave the same figures, the same uncovered lines and
+branches and the same 271 cover points hit as the first two seeds, and the 42 runs left
+out took 390 s of its test time. The planted faults check their tests on the unchanged
+tree in parallel now, which saves part of the 124 s. We therefore expect about 90 minutes
+on two cores (5,759 s less about 130 s of ``make test``, 195 s of coverage and 20 s of
+the planted faults), still well above the aim, and about 40 minutes on eight cores,
 against 42 measured before the split, because there the Verilator builds set the time.
 The final times of ``.ci/run`` on two and on eight cores are to be measured on the merged
 tree.
 
 The aim of 60 minutes on two cores is out of reach while coverage builds four top-level
-configurations on Verilator, because those builds alone take about 92 minutes of CPU, 46
+configurations on Verilator, because those builds alone take about 90 minutes of CPU, 45
 on two cores. Running the coverage tests inside ``make test`` would only move that work
 from one target to the other, because CI runs both, and ``make test`` already shares its
 Verilator build of the full configuration with coverage. ``make coverage`` takes the
 builds and the number of seeds as settings, ``COVERAGE_BUILDS`` (all four by default) and
-``COVERAGE_SEEDS`` (2), and with ``--report-only`` ``scripts/coverage.py`` reports on a
-subset of the data of the last run, so the figures of a smaller setting can be read from
-one full run before CI changes. Our estimates of the two-core savings, at 23 minutes of
-CPU a top-level build and 2.3 times the simulator's time a top-level run:
+``COVERAGE_SEEDS`` (1 by default), and with ``--report-only`` ``scripts/coverage.py``
+reports on a subset of the data of the last run, so the figures of a smaller setting can
+be read from one full run before CI changes. The savings below come from the profile's
+build times and its test times on Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -111,24 +112,19 @@ CPU a top-level build and 2.3 times the simulator's time a top-level run:
    * - Setting
      - Saved (min)
      - Expected two-core time (min)
-   * - ``COVERAGE_SEEDS=1``
-     - 4
-     - about 95
    * - ``COVERAGE_BUILDS="full tcmonly"``
-     - 28
-     - about 70
-   * - ``COVERAGE_BUILDS=full COVERAGE_SEEDS=1``
-     - 48
-     - about 50
+     - 27
+     - about 63
+   * - ``COVERAGE_BUILDS=full``
+     - 38
+     - about 52
 
-Each of these settings gives up coverage that the present setting has: a second seed, or
-the Verilator runs and the lines of the builds left out, whose tests still run on the
-simulator in ``make test``. Only one was tried, and only on the full build: its 138
-top-level runs on two seeds and its 109 on one seed gave the same figures (99.39% of lines,
-98.28% of branches, the same uncovered lines and branches) and the same cover points hit,
-all but ``gsi_keystream_cover.c_zeroize_128_in_flight`` and
-``gsi_regs_cover.c_key0_w3_refused``, which are left to the unit testbenches and the other
-builds. The other builds and the whole report were not checked with one seed.
+On the profile's data, with one seed, both settings pass with the same figures over all
+builds (99.94% of lines, 99.73% of branches) and every cover point hit, because the full
+build and the unit testbenches already reach every line, branch and cover point that the
+other builds reach. Each setting still gives up the Verilator runs of the builds left out,
+whose tests keep running on the simulator in ``make test``, so leaving them out is a
+choice for the project, not taken here.
 
 Earlier runs of ``.ci/run`` and its targets:
 

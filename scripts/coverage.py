@@ -21,7 +21,7 @@ import run_tests  # noqa: E402
 COVER_LIST = run_tests.COVER_LIST
 LAYOUT_BUILD = "full8k"
 TOP_BUILDS = ("full", "nokeystream", "nodecomp", "tcmonly")
-TOP_SEEDS = 2
+TOP_SEEDS = 1
 EXCLUSIONS = ROOT / "dv/coverage/exclusions.txt"
 KNOWN_ISSUES = ROOT / "dv/tests/known_issues.txt"
 LINE_TARGET = 90.0
@@ -43,8 +43,8 @@ def coverage_tests(builds=TOP_BUILDS, top_seeds=TOP_SEEDS):
             continue
         # The layout configuration differs from the full build only in the TCM's size, and a
         # Verilator build of it takes a quarter of the coverage run on two cores, so its tests run
-        # in make test alone. So do the later seeds of a top-level test and build, which add
-        # almost nothing to the figures and take a third of the run.
+        # in make test alone. So do the later seeds of a top-level test and build, which left
+        # the figures and the cover points hit unchanged when they were last compared.
         if test.name.startswith("top/"):
             if build_of(test) == LAYOUT_BUILD or build_of(test) not in builds:
                 continue

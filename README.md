@@ -84,10 +84,10 @@ installing what is missing. `make regress`, `make synth`, `make synth-lec`, `mak
 `dv/tests/tests.list`, and `make regress` runs them together with the further seeds of
 `dv/tests/regress.list` on the final RTL of every change to `rtl/`. The tools, their versions and
 the tool behind each step are listed in `tools/README.rst`. With ECC, `.ci/run` passed on a clean
-clone in 42 minutes on eight cores. It was not timed as a whole on two cores with ECC. There the
-targets from `make lint` to `make formal` took 32 minutes together, timed one by one, and
-`doc/verification.rst` gives this profile and the expected time of coverage. Before ECC the whole
-run took 92 minutes on two cores, inside the 120 minutes that a CI run is given.
+clone in 42 minutes on eight cores. It was not timed as a whole on two cores with ECC. There its
+targets, timed one by one before the test list was split, took 96 minutes together, 64 of them in
+coverage (`doc/verification.rst`). Before ECC the whole run took 92 minutes on two cores, inside
+the 120 minutes that a CI run is given.
 
 | Target | What it does |
 | --- | --- |
@@ -97,7 +97,7 @@ run took 92 minutes on two cores, inside the 120 minutes that a CI run is given.
 | `make elab` | synthesis lint of each build: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make formal` | every SymbiYosys job in `dv/formal`, each of which must pass |
-| `make coverage` | the unit tests and the first two seeds of each top-level test and build on Verilator, less the layout build, with line, branch and cover-point coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`); `COVERAGE_BUILDS` and `COVERAGE_SEEDS` change the builds and seeds |
+| `make coverage` | the unit tests and the first seed of each top-level test and build on Verilator, less the layout build, with line, branch and cover-point coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`); `COVERAGE_BUILDS` and `COVERAGE_SEEDS` change the builds and seeds |
 | `make synth` | synthesis of the full build at 400 MHz, ASAP7 slow corner (`SYNTH_BUILD=full8k` for the layout build) |
 | `make synth-lec` | `make synth`, then the equivalence of its netlist with the RTL |
 | `make gls` | the synthesized netlist from an unknown start through reset, and the smoke test on it |
