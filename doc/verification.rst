@@ -15,9 +15,118 @@ Continuous integration
 
 ``.ci/run`` installs what is missing and runs ``make lint test elab mutants formal
 coverage``. A CI run is given 120 minutes on a machine that may have only two cores, and
-aims at half an hour on eight and at most 90 minutes on two. The runs below were made on
-clean clones with an empty HOME on one eight-core machine, each held to its own cores
-with ``taskset``.
+aims at half an hour on eight and at most 60 minutes on two, with room for the tests of
+two more features. The runs below were made on clean clones with an empty HOME on one
+eight-core machine, each held to its own cores with ``taskset``.
+
+CI runs the top-level tests of ``dv/tests/tests.list``. Every top-level test draws its
+program, its placement or its error positions from the seed, so we count each one as a
+random test: the list keeps the first two seeds of each test on every build it is listed
+for, and every seed above 10,000, each of which once failed in a seed sweep or in a run of
+its own. The further seeds are in ``dv/tests/regress.list``, and ``make regress`` runs
+both lists on the simulator, outside CI. It is run on the final RTL of every change to
+``rtl/``, and it fails on any failing run that is not marked ``known``. A new test is
+placed by the same rule. The two lists together hold exactly the 388 rows of the single
+list they were split from (329 in CI and 59 further), which was checked by comparing the
+sorted rows. The unit test lists are not split, because their 125 runs together take
+about a minute of the simulator's time. The last ``make regress``, on the RTL with ECC
+after the split, passed all 388 runs (three jobs on loaded cores, 20 minutes).
+
+The profile below ran each target alone on two cores (``taskset -c 0,1``, ``JOBS=2``) on
+a clean clone of the tree with ECC, before the split, while the other six cores were
+loaded by other work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Target
+     - Time (s)
+     - Where the time goes
+   * - ``make lint``
+     - 21
+     -
+   * - ``make test``
+     - 1,532
+     - 388 top-level runs on the simulator, 1,695 s of test time (full build 979 s,
+       TCM-only 325, no decompressor 197, no keystream 103, layout build 91). The longest
+       are ``random_dynamic`` (27 runs, 188 s), ``static_timing`` (16 runs, 109 s) and
+       ``loop_static`` (9 runs, 71 s), and single runs take 2 to 14 s. 125 unit runs take
+       55 s. The Verilator build of the full configuration and its smoke test hold one of
+       the two job slots for 1,311 s.
+   * - ``make elab``
+     - 2
+     -
+   * - ``make mutants``
+     - 124
+     - 102 rows (95 killed, 5 equivalent, 2 waived)
+   * - ``make formal``
+     - 268
+     - 19 jobs, 488 s of job time, the longest ``keystream_tags`` (91 s), ``aligner``
+       and ``xip_install`` (74 s each), ``xip_ids`` (50 s) and ``ecc_retry`` (43 s)
+   * - ``make coverage``
+     - 3,812
+     - Verilator builds of the three other top-level configurations and of the 13 unit
+       testbenches, then 297 top-level and 125 unit runs. The builds of the no-keystream
+       and no-decompressor configurations took 23.5 minutes side by side, so about 23
+       minutes of CPU each, about 6.5 of them in Verilator and the rest in the C++
+       compiler, most of it on the tasks of the top-level tests, which Verilator copies
+       into every place that calls them. The 13 unit builds took about 18 minutes in one
+       job slot while the TCM-only build took 19 in the other, so the builds took the
+       first 43 minutes of the step. The 297 top-level runs take 1,241 s on the
+       simulator and 2,401 s of test time on Verilator (full build 1,627 s, no
+       decompressor 370, TCM-only 309, no keystream 95), and the unit runs 128 s.
+
+The whole profile took 5,759 s (96 minutes) on two cores. Coverage passed with 99.94% of
+the lines and 99.73% of the branches over 420 runs, with every cover point hit.
+
+The split of the test list takes 59 runs and 328 s of simulator time out of ``make
+test``. The Verilator build is then the longer of its two job slots, so ``make test``
+should take about 1,400 s on two cores. Coverage now runs the first seed of each
+top-level test and build, 255 top-level runs instead of 297. On the coverage data of the
+profile, the first seed alone gave the same figures, the same uncovered lines and
+branches and the same 271 cover points hit as the first two seeds, and the 42 runs left
+out took 390 s of its test time. The planted faults check their tests on the unchanged
+tree in parallel now, which saves part of the 124 s. We therefore expect about 90 minutes
+on two cores (5,759 s less about 130 s of ``make test``, 195 s of coverage and 20 s of
+the planted faults), still well above the aim, and about 40 minutes on eight cores,
+against 42 measured before the split, because there the Verilator builds set the time.
+The final times of ``.ci/run`` on two and on eight cores are to be measured on the merged
+tree.
+
+The aim of 60 minutes on two cores is out of reach while coverage builds four top-level
+configurations on Verilator, because those builds alone take about 90 minutes of CPU, 45
+on two cores. Running the coverage tests inside ``make test`` would only move that work
+from one target to the other, because CI runs both, and ``make test`` already shares its
+Verilator build of the full configuration with coverage. ``make coverage`` takes the
+builds and the number of seeds as settings, ``COVERAGE_BUILDS`` (all four by default) and
+``COVERAGE_SEEDS`` (1 by default), and with ``--report-only`` ``scripts/coverage.py``
+reports on a subset of the data of the last run, so the figures of a smaller setting can
+be read from one full run before CI changes. The savings below come from the profile's
+build times and its test times on Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Setting
+     - Saved (min)
+     - Expected two-core time (min)
+   * - ``COVERAGE_BUILDS="full tcmonly"``
+     - 27
+     - about 63
+   * - ``COVERAGE_BUILDS=full``
+     - 38
+     - about 52
+
+On the profile's data, with one seed, both settings pass with the same figures over all
+builds (99.94% of lines, 99.73% of branches) and every cover point hit, because the full
+build and the unit testbenches already reach every line, branch and cover point that the
+other builds reach. Each setting still gives up the Verilator runs of the builds left out,
+whose tests keep running on the simulator in ``make test``, so leaving them out is a
+choice for the project, not taken here.
+
+Earlier runs of ``.ci/run`` and its targets:
 
 - Two cores (``taskset -c 0,1``), on the RTL and tests before ECC: passed in 92 minutes
   (5,542 s). Lint and ``make test`` took 25 minutes (440 tests passed and the one known
@@ -47,9 +156,8 @@ with ``taskset``.
   bring-up of every top-level test but ``smoke`` and ``ram_backdoor`` now fills the TCM
   with its random code through the testbench's backdoor into the RAM models instead of
   16,384 loader beats, with the same random words and check bits that the loader would
-  write, and the gate-level run still uses the loader. The two-core time has not been
-  measured since. A single seed per test and build in coverage is the
-  next way to cut it, and was not tried.
+  write, and the gate-level run still uses the loader. The profile above is the first
+  two-core measurement since.
 
 Seed sweep of the random tests
 ------------------------------
