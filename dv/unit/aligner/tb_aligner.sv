@@ -11,6 +11,9 @@ module tb_aligner;
   localparam int TCM_PACKETS = TCM_PARCELS / 8;
   localparam int WATCHDOG_IDLE = 400;
 
+  // parcel addresses are byte address bits 31:1, so sums wrap at 2^31
+  localparam int PARCEL_MASK = 32'h7fff_ffff;
+
   // cycles a bundle is presented later when an ECC error makes it fetch itself again
   localparam int RETRY_CYCLES = 3;
 
@@ -747,7 +750,7 @@ module tb_aligner;
       return result;
     end
     ctrl = header[8:6];
-    target = pc + $signed(last_slot[23:0]);
+    target = (pc + $signed(last_slot[23:0])) & PARCEL_MASK;
     result.next = pc + result.len;
     if (!static_mode && btb.exists(last) && !btb[last].is_false && btb[last].kind == ctrl) begin
       result.next = btb[last].target;
@@ -833,7 +836,7 @@ module tb_aligner;
       return;
     end
     expected = reference(ref_pc, ref_static);
-    if (int'(raw.pc) != (ref_pc & 32'h7fff_ffff)) begin
+    if (int'(raw.pc) != (ref_pc & PARCEL_MASK)) begin
       $error("cycle %0d: bundle at %0h, expected %0h", cycle, raw.pc, ref_pc);
       errors++;
     end
