@@ -647,6 +647,20 @@ module tb_aligner;
     end
   end
 
+  // A redirect near the TCM's end can cut a bundle at a parcel where the program starts none. Such
+  // a bundle is decoded from other bytes, so a true entry that lies inside it, or at its end with
+  // another kind, is a false hit for it and is removed like a false entry.
+  function automatic bit false_for_bundle(int parcel, int pc);
+    int len;
+    int last;
+    if (pc < 0 || pc >= TCM_PARCELS || starts[pc]) return 1'b0;
+    len = 1;
+    for (int slot = 0; slot <= mem[pc][1:0]; slot++) len += mem[pc][2+slot] ? 1 : 2;
+    last = pc + len - 1;
+    if (parcel < pc || parcel > last) return 1'b0;
+    return (parcel != last) || (btb[parcel].kind != int'(mem[pc][8:6]));
+  endfunction
+
   // BTB invalidation hits a false entry of that packet and way
   always @(posedge clk) begin
     if (rst_n && btb_inval_valid) begin
@@ -658,6 +672,14 @@ module tb_aligner;
         if (btb.exists(
                 parcel
             ) && btb[parcel].way == btb_inval_way && btb[parcel].is_false && victim < 0) begin
+          victim = parcel;
+        end
+      end
+      for (
+          int parcel = 8 * int'(btb_inval_pkt); parcel < 8 * int'(btb_inval_pkt) + 8; parcel++
+      ) begin
+        if (btb.exists(parcel) && btb[parcel].way == btb_inval_way && victim < 0 &&
+            false_for_bundle(parcel, int'(raw.pc))) begin
           victim = parcel;
         end
       end
