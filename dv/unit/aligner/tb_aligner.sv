@@ -345,10 +345,10 @@ module tb_aligner;
   logic [71:0] word_flip [int];
   bit          word_stuck[int];
 
-  // Rows held in the correction buffer, as seen at its allocation port. New entries take the
-  // four places in turn, so the oldest is replaced even while a removed one is free.
-  int          entry_pkts[4];
-  int          entry_next;
+  // Rows held in the correction buffer, oldest first, as seen at its allocation port. A new
+  // entry takes a free place and replaces the oldest only when all four are taken.
+  localparam int ENTRIES = 4;
+  int          entry_pkts[$];
 
   function automatic logic [63:0] clean_word(int word);
     logic [63:0] data;
@@ -363,6 +363,15 @@ module tb_aligner;
   function automatic bit has_entry(int packet);
     foreach (entry_pkts[index]) if ((packet >= 0) && (entry_pkts[index] == packet)) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic void remove_entry(int packet);
+    foreach (entry_pkts[index]) begin
+      if (entry_pkts[index] == packet) begin
+        entry_pkts.delete(index);
+        return;
+      end
+    end
   endfunction
 
   function automatic bit word_ue(int word);
@@ -509,25 +518,27 @@ module tb_aligner;
       end
       cover_writeback++;
     end
+    // A row write frees its entry's place before the entries of the same cycle are placed.
+    if (tcm_write_valid) remove_entry(write_pkt_r);
+
+    // A row written in this cycle gets no entry, and a row with an entry keeps it as it is.
     for (int lane = 0; lane < 2; lane++) begin
       if (u_dut.alloc_valid[lane]) begin
         int packet;
         packet = loc_packet(u_dut.alloc_loc[lane]);
         check_row("new entry", packet, u_dut.alloc_row[lane]);
-        // the buffer drops an entry for a row written in the same cycle
-        if (!(tcm_write_valid && (write_pkt_r == packet))) begin
-          foreach (entry_pkts[index]) if (entry_pkts[index] == packet) entry_pkts[index] = -1;
-          entry_pkts[entry_next] = packet;
-          entry_next = (entry_next + 1) % 4;
+        if (!(tcm_write_valid && (write_pkt_r == packet)) && !has_entry(packet)) begin
+          if (entry_pkts.size() == ENTRIES) void'(entry_pkts.pop_front());
+          entry_pkts.push_back(packet);
         end
         cover_alloc++;
       end
     end
+
     if (tcm_write_valid) begin
       for (int word = 2 * write_pkt_r; word < 2 * write_pkt_r + 2; word++) begin
         if (word_flip.exists(word) && !word_stuck[word]) word_flip.delete(word);
       end
-      foreach (entry_pkts[index]) if (entry_pkts[index] == write_pkt_r) entry_pkts[index] = -1;
       cover_writes++;
     end
   endtask
@@ -938,8 +949,7 @@ module tb_aligner;
         errors++;
       end
       reset_seen = 1'b1;
-      entry_pkts = '{-1, -1, -1, -1};
-      entry_next = 0;
+      entry_pkts.delete();
       ref_stopped = 1'b0;
       expect_cycle = -1;
       expect_wake = 1'b0;
