@@ -74,6 +74,22 @@ and the rest spread over the other builds it is listed for.
   with the fix and is listed.
 - The 130 sweep seeds of ``wake_drop_pair`` were run again with the fix: 130 of 130 passed.
 
+The ten random tests of the aligner unit testbench (``stream18``, ``mix``, ``timing``,
+``random``, ``backpressure``, ``reset``, ``ecc_timing``, ``ecc_random``, ``ecc_stale`` and
+``init_hold``) were run on seeds 1 to 100 in the simulator, on the tree with ECC. Four seeds
+failed, all in the testbench:
+
+- ``ecc_random`` seeds 64 and 65 cut a bundle near the TCM's end at a parcel where the
+  program starts none. Its random last slot made a jump below address zero, and the
+  reference added the offset in 32 bits, where a parcel address has 31.
+- ``ecc_random`` seed 55 cut such a bundle over a true BTB entry, which the design removed
+  as a false hit. The testbench accepted only its planned false entries as victims.
+- ``ecc_stale`` seed 56 met the testbench's model of the correction buffer, which still gave
+  new entries the four places in turn. A new entry takes a free place first, so the model
+  dropped an entry that the design kept and then flagged its write-back.
+
+The four seeds are fixed and listed, and the 1,000 runs pass with the fixes.
+
 No sweep run found a fault of the design.
 
 ECC and scrubbing
