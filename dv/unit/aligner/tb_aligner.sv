@@ -11,6 +11,9 @@ module tb_aligner;
   localparam int TCM_PACKETS = TCM_PARCELS / 8;
   localparam int WATCHDOG_IDLE = 400;
 
+  // parcel addresses are byte address bits 31:1, so sums wrap at 2^31
+  localparam int PARCEL_MASK = 32'h7fff_ffff;
+
   // cycles a bundle is presented later when an ECC error makes it fetch itself again
   localparam int RETRY_CYCLES = 3;
 
@@ -342,10 +345,10 @@ module tb_aligner;
   logic [71:0] word_flip [int];
   bit          word_stuck[int];
 
-  // Rows held in the correction buffer, as seen at its allocation port. New entries take the
-  // four places in turn, so the oldest is replaced even while a removed one is free.
-  int          entry_pkts[4];
-  int          entry_next;
+  // Rows held in the correction buffer, oldest first, as seen at its allocation port. A new
+  // entry takes a free place and replaces the oldest only when all four are taken.
+  localparam int ENTRIES = 4;
+  int          entry_pkts[$];
 
   function automatic logic [63:0] clean_word(int word);
     logic [63:0] data;
@@ -360,6 +363,15 @@ module tb_aligner;
   function automatic bit has_entry(int packet);
     foreach (entry_pkts[index]) if ((packet >= 0) && (entry_pkts[index] == packet)) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic void remove_entry(int packet);
+    foreach (entry_pkts[index]) begin
+      if (entry_pkts[index] == packet) begin
+        entry_pkts.delete(index);
+        return;
+      end
+    end
   endfunction
 
   function automatic bit word_ue(int word);
@@ -506,25 +518,27 @@ module tb_aligner;
       end
       cover_writeback++;
     end
+    // A row write frees its entry's place before the entries of the same cycle are placed.
+    if (tcm_write_valid) remove_entry(write_pkt_r);
+
+    // A row written in this cycle gets no entry, and a row with an entry keeps it as it is.
     for (int lane = 0; lane < 2; lane++) begin
       if (u_dut.alloc_valid[lane]) begin
         int packet;
         packet = loc_packet(u_dut.alloc_loc[lane]);
         check_row("new entry", packet, u_dut.alloc_row[lane]);
-        // the buffer drops an entry for a row written in the same cycle
-        if (!(tcm_write_valid && (write_pkt_r == packet))) begin
-          foreach (entry_pkts[index]) if (entry_pkts[index] == packet) entry_pkts[index] = -1;
-          entry_pkts[entry_next] = packet;
-          entry_next = (entry_next + 1) % 4;
+        if (!(tcm_write_valid && (write_pkt_r == packet)) && !has_entry(packet)) begin
+          if (entry_pkts.size() == ENTRIES) void'(entry_pkts.pop_front());
+          entry_pkts.push_back(packet);
         end
         cover_alloc++;
       end
     end
+
     if (tcm_write_valid) begin
       for (int word = 2 * write_pkt_r; word < 2 * write_pkt_r + 2; word++) begin
         if (word_flip.exists(word) && !word_stuck[word]) word_flip.delete(word);
       end
-      foreach (entry_pkts[index]) if (entry_pkts[index] == write_pkt_r) entry_pkts[index] = -1;
       cover_writes++;
     end
   endtask
@@ -644,6 +658,20 @@ module tb_aligner;
     end
   end
 
+  // A redirect near the TCM's end can cut a bundle at a parcel where the program starts none. Such
+  // a bundle is decoded from other bytes, so a true entry that lies inside it, or at its end with
+  // another kind, is a false hit for it and is removed like a false entry.
+  function automatic bit false_for_bundle(int parcel, int pc);
+    int len;
+    int last;
+    if (pc < 0 || pc >= TCM_PARCELS || starts[pc]) return 1'b0;
+    len = 1;
+    for (int slot = 0; slot <= mem[pc][1:0]; slot++) len += mem[pc][2+slot] ? 1 : 2;
+    last = pc + len - 1;
+    if (parcel < pc || parcel > last) return 1'b0;
+    return (parcel != last) || (btb[parcel].kind != int'(mem[pc][8:6]));
+  endfunction
+
   // BTB invalidation hits a false entry of that packet and way
   always @(posedge clk) begin
     if (rst_n && btb_inval_valid) begin
@@ -655,6 +683,14 @@ module tb_aligner;
         if (btb.exists(
                 parcel
             ) && btb[parcel].way == btb_inval_way && btb[parcel].is_false && victim < 0) begin
+          victim = parcel;
+        end
+      end
+      for (
+          int parcel = 8 * int'(btb_inval_pkt); parcel < 8 * int'(btb_inval_pkt) + 8; parcel++
+      ) begin
+        if (btb.exists(parcel) && btb[parcel].way == btb_inval_way && victim < 0 &&
+            false_for_bundle(parcel, int'(raw.pc))) begin
           victim = parcel;
         end
       end
@@ -747,7 +783,7 @@ module tb_aligner;
       return result;
     end
     ctrl = header[8:6];
-    target = pc + $signed(last_slot[23:0]);
+    target = (pc + $signed(last_slot[23:0])) & PARCEL_MASK;
     result.next = pc + result.len;
     if (!static_mode && btb.exists(last) && !btb[last].is_false && btb[last].kind == ctrl) begin
       result.next = btb[last].target;
@@ -833,7 +869,7 @@ module tb_aligner;
       return;
     end
     expected = reference(ref_pc, ref_static);
-    if (int'(raw.pc) != (ref_pc & 32'h7fff_ffff)) begin
+    if (int'(raw.pc) != (ref_pc & PARCEL_MASK)) begin
       $error("cycle %0d: bundle at %0h, expected %0h", cycle, raw.pc, ref_pc);
       errors++;
     end
@@ -913,8 +949,7 @@ module tb_aligner;
         errors++;
       end
       reset_seen = 1'b1;
-      entry_pkts = '{-1, -1, -1, -1};
-      entry_next = 0;
+      entry_pkts.delete();
       ref_stopped = 1'b0;
       expect_cycle = -1;
       expect_wake = 1'b0;
