@@ -177,6 +177,7 @@ module gsi_aligner
   pc_t                                   x_seq_next_r;
   logic                                  x_contig_r;
   logic                                  x_head_fault_r;
+  logic                                  x_refetch;
   ptr_t                                  x_last_ptr_r;
   logic                                  x_known_r;
   logic        [               3:0]      x_known_pos_r;
@@ -556,7 +557,7 @@ module gsi_aligner
       .o_kill_cut       (x_kill_cut),
       .o_stop           (x_stop),
       .o_drop           (x_drop),
-      .o_refetch        (o_x_refetch),
+      .o_refetch        (x_refetch),
       .o_wait_parked    (o_x_wait_parked)
   );
 
@@ -583,6 +584,11 @@ module gsi_aligner
   assign o_slot_data     = slot_data_r;
   assign o_x_free        = x_free;
   assign o_x_first       = raw_valid_r && x_first_r;
+
+  // A cut that reaches a packet which does not follow its first one took a false exit, so
+  // predecode fetches it again. The ECC decision takes this from the cut's registers, because
+  // predecode's own flag comes after the header decode and is too late for it.
+  assign o_x_refetch = !x_head_fault_r && x_last_r[3] && !x_contig_r;
   assign o_cut_beats     = cut_beats;
   assign o_cut_head_beat = start[2];
 
@@ -598,6 +604,9 @@ module gsi_aligner
 
   // assertions
 `ifndef SYNTHESIS
+  a_wrong_cut_refetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_valid_r |-> (o_x_refetch == x_refetch));
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held <= 3'(BUF_PACKETS));
   a_request_within_credit :
