@@ -866,3 +866,47 @@ specification's section on ECC and scrubbing gives the rules.
        the pass completes after the loop), the assertion ``a_replay_idle``,
        ``formal scrub_writeback``
      - Pass (``make test``, ``make formal``).
+
+Review of the dictionary swap plan
+==================================
+
+The review of the plan for the later work found two faults in its section on the
+dictionary swap. Each is fixed in the architecture before any of it was built, and the
+specification's section on the dictionary swap gives the rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-20
+     - The core resolves the store that arms the swap before its APB write
+       completes, and resolves the synchronizing bundle with its redirect in
+       the next cycle. The redirect comes before the arming write and swaps
+       nothing, so code compressed for the new dictionary is expanded with
+       the old words, and the swap fires at some later redirect.
+     - data corruption
+     - Firmware reads ``DICT_STATUS`` until ``PENDING`` is set before it
+       executes the synchronizing bundle, and the specification states the
+       sequence. The swap is triggered by the first redirect sampled in or
+       after the cycle in which the arming write completes.
+     - ``dict_swap_order`` (the arming write delayed on APB against
+       redirects in every cycle around its completion, the stream compared
+       with the model)
+     - Not run yet.
+   * - DR-21
+     - Exchanging the banks in the cycle in which the redirect is sampled
+       makes the late ``i_exe_redirect`` the load enable of 16,384 flops,
+       which the rule for that input forbids and the clock cannot take.
+     - timing
+     - The redirect is registered, and the banks are exchanged at the end of
+       the next cycle, when no expansion that can be delivered sees them.
+       ``PENDING`` and the write errors hold until the exchange.
+     - ``make synth`` with no path from ``i_exe_redirect`` to a dictionary
+       flop; the swap tests at redirects with bundles in every stage
+     - Not run yet.

@@ -782,11 +782,26 @@ and bits 1:0 of ``i_paddr`` must be zero.
      - RW
      - 0
      - Interrupt enables of the ECC events.
+   * - 0x0C8
+     - ``DICT_CTRL``
+     - WO
+     - -
+     - Dictionary swap request.
+   * - 0x0CC
+     - ``DICT_STATUS``
+     - RO
+     - 0
+     - Dictionary swap pending.
    * - 0x400 + 4 i
      - ``DICT[i]``
      - RW*
      - undefined
-     - Dictionary word i (i = 0 to 255).
+     - Word i of the active dictionary bank (i = 0 to 255).
+   * - 0x800 + 4 i
+     - ``DICT_ALT[i]``
+     - RW
+     - undefined
+     - Word i of the alternate dictionary bank (i = 0 to 255).
 
 Access rules
 ------------
@@ -804,7 +819,11 @@ Reads never fail on a mapped offset. Write-only registers read zero. The transfe
 * a write to ``KEY0_W3`` or ``KEY1_W3`` while its slot's ``KEY_SIZE`` bit is 0,
 * a write to ``KEY_SIZE`` that changes the bit of a slot that has had a key word
   written since reset or is zeroized (the whole write is refused, also the other
-  slot's bit).
+  slot's bit),
+* a write to ``DICT[i]`` or ``DICT_ALT[i]``, or a write to ``DICT_CTRL`` with bit 0
+  set, while ``DICT_STATUS.PENDING`` is set.
+
+Offsets 0x0D0 to 0x3FC and 0xC00 to 0xFFC are unmapped, as are the gaps of the table.
 
 Write-one-to-clear bits change only where the written bit is 1, and the read-only
 fields of a register with such bits ignore the write. The ECC registers are present in
@@ -813,8 +832,9 @@ every build, the cache bits included, which stay clear without ``XIP_EN``.
 The registers of a unit that the build removes keep their offsets and access types,
 so the first three cases above still get an error. They read zero, and a write that
 passes those three cases changes nothing and gets no error, whatever the Q-Channel,
-delivery or key state. This applies to the dictionary without ``DECOMP_EN``, the cache
-registers without ``XIP_EN``, and the key registers without ``KEYSTREAM_EN``.
+delivery or key state. This applies to ``DICT``, ``DICT_ALT``, ``DICT_CTRL`` and
+``DICT_STATUS`` without ``DECOMP_EN``, the cache registers without ``XIP_EN``, and the
+key registers without ``KEYSTREAM_EN``.
 
 ID
 --
@@ -1180,8 +1200,8 @@ a slot that is already zeroized changes nothing. The key cannot be read back. Th
 keystream engine sees a zeroize in the cycle of the write, and the cache clears the
 lines filled under the slot at the end of the cycle after it.
 
-DICT
-----
+DICT, DICT_ALT, DICT_CTRL and DICT_STATUS
+-----------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -1196,9 +1216,47 @@ DICT
      - ``WORD``
      - RW*
      - undefined
-     - Expansion of compressed index i.
+     - Expansion of compressed index i, in the active bank.
+   * - ``DICT_ALT[i]`` 31:0
+     - ``WORD``
+     - RW
+     - undefined
+     - Word i of the alternate bank, which becomes word i of the active bank
+       at the next swap.
+   * - ``DICT_CTRL`` 0
+     - ``SWAP``
+     - WO
+     - -
+     - Writing 1 arms a swap of the two banks. Writing 0 does nothing.
+   * - ``DICT_CTRL`` 31:1
+     - reserved
+     - WO
+     - -
+     - Ignored.
+   * - ``DICT_STATUS`` 0
+     - ``PENDING``
+     - RO
+     - 0
+     - A swap is armed and its exchange has not yet taken place.
+   * - ``DICT_STATUS`` 31:1
+     - reserved
+     - RO
+     - 0
+     -
 
-The dictionary is not reset, and its words keep their values across a reset.
+Neither bank is reset, and their words keep their values across a reset. ``DICT_ALT``
+can be read and written in every Q-Channel and delivery state. A ``DICT_ALT`` write is
+no configuration write, so it drops no loop capture. ``DICT_CTRL`` can be written in
+every Q-Channel and delivery state and reads zero. A write to ``DICT_STATUS`` gets
+``o_pslverr`` as for every read-only register.
+
+A write of 1 to ``SWAP`` that completes in cycle c sets ``PENDING`` at the end of c.
+The first ``i_exe_redirect`` sampled in a cycle t >= c exchanges the words of the two
+banks at the end of t+1 and clears ``PENDING`` at the same edge. ``PENDING`` is
+therefore set in cycles c+1 to t+1, and a read whose setup phase falls in those cycles
+returns 1. Reset clears ``PENDING`` and prevents the exchange, also in cycle t+1. The
+specification's section Dictionary swap gives the firmware sequence, and
+`Dictionary swap and APB`_ below lists the accesses that meet a swap.
 
 ECC_CTRL
 --------
@@ -1487,6 +1545,11 @@ resource. Where it says the order is free, a test must accept either order.
      - SLVERR, no change.
    * - Dictionary or region write outside the stopped and held state
      - SLVERR, no change.
+   * - ``DICT``, ``DICT_ALT`` or ``SWAP`` write while a dictionary swap is
+       pending
+     - SLVERR, no change. See `Dictionary swap and APB`_.
+   * - Execute redirect and a pending dictionary swap
+     - See `Dictionary swap and APB`_.
    * - Dictionary or region write while a capture is held
      - The capture is dropped (see Sleep and wake in the specification).
    * - Fault delivered in the cycle of a ``FAULT_INFO`` clear
@@ -1529,6 +1592,84 @@ resource. Where it says the order is free, a test must accept either order.
    * - Fetch read, line write, correction write-back and scrub access on one
        cache data macro
      - See `Cache data macro conflicts`_.
+
+Dictionary swap and APB
+-----------------------
+
+In this table c is the cycle in which the accepted write of 1 to ``DICT_CTRL.SWAP``
+completes, and t >= c is the cycle of the first ``i_exe_redirect`` sampled from c on.
+The banks are exchanged at the end of t+1. APB carries one transfer at a time, and
+each takes a setup and an access cycle, so the transfer after one that completes in
+cycle c completes in c+2 at the earliest. Writes are checked against ``PENDING`` in
+their access phase, and reads return what was held in their setup phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access or event
+     - Outcome
+   * - Any transfer completing in c-2 or earlier
+     - Served as if no swap were armed. A ``DICT_ALT`` write is accepted, and
+       its word is among those that become active at the exchange.
+   * - A transfer completing in c-1
+     - Cannot occur: c-1 is the setup phase of the arming write.
+   * - A transfer completing in c
+     - This is the arming write. If ``PENDING`` is already set in c, it is a
+       second ``SWAP`` (below).
+   * - A transfer completing in c+1
+     - Cannot occur: the next transfer has its setup phase in c+1 at the
+       earliest.
+   * - ``DICT`` or ``DICT_ALT`` write, or ``DICT_CTRL`` write with bit 0 set,
+       completing in any cycle from c+2 to t+1
+     - ``o_pslverr``, no change. This includes t and the exchange cycle t+1.
+   * - ``DICT_CTRL`` write with bit 0 clear, completing in any cycle
+     - No error, no change.
+   * - ``DICT_STATUS`` write, completing in any cycle
+     - ``o_pslverr``, no change (read-only register).
+   * - ``DICT[i]`` or ``DICT_ALT[i]`` read completing in any cycle up to t+2
+     - The word before the exchange: the old active word for ``DICT[i]``, the
+       old alternate word for ``DICT_ALT[i]``. A read completing in t+2 has
+       its setup phase in t+1, before the exchange edge.
+   * - ``DICT[i]`` or ``DICT_ALT[i]`` read completing in t+3 or later
+     - The exchanged words: ``DICT[i]`` returns the word that ``DICT_ALT[i]``
+       held when the swap was armed, and ``DICT_ALT[i]`` the old active word.
+   * - ``DICT_STATUS`` read completing in any cycle from c+2 to t+2
+     - ``PENDING`` reads 1.
+   * - ``DICT_STATUS`` read completing in t+3 or later
+     - ``PENDING`` reads 0, unless a new swap was armed in t+2 or later.
+   * - ``DICT_ALT`` write completing in t+2 or later
+     - Accepted. It writes the alternate bank, which now holds the old active
+       words.
+   * - ``DICT`` write completing in t+2 or later
+     - Accepted if the Q-Channel is stopped and delivery is held, and written
+       into the active bank, which now holds the new words.
+   * - Write of 1 to ``SWAP`` completing in t+2 or later
+     - Arms a new swap with c = t+2 or later. A redirect in that cycle
+       triggers it.
+   * - Redirect in cycle c, in the cycle of the arming write
+     - Triggers the swap (t = c). The banks are exchanged at the end of c+1,
+       and ``PENDING`` is set in c+1 only. The next transfer completes in
+       c+2 = t+2 at the earliest: a write is accepted, and a ``DICT_STATUS``
+       read returns 1 because its setup phase was in c+1.
+   * - Redirect in c-1 or earlier and none from c on
+     - No exchange. The swap stays pending until a later redirect.
+   * - Redirects in both t and t+1, or in several cycles from c on
+     - Only the first triggers the exchange. A redirect in t+1 finds
+       ``PENDING`` about to clear and triggers nothing, and a new swap can
+       be armed in t+2 at the earliest.
+   * - Second write of 1 to ``SWAP`` while ``PENDING`` is set
+     - ``o_pslverr``, no change. The banks are exchanged once, at the first
+       redirect from the first write on.
+   * - ``i_rst_n`` low in any cycle from c+1 to t+1
+     - ``PENDING`` clears at the end of that cycle and no exchange takes
+       place, also when the reset cycle is t+1. A redirect sampled while
+       ``i_rst_n`` is low is no redirect. Both banks keep their words.
+   * - Any of the above without ``DECOMP_EN``
+     - The four registers read zero and ``PENDING`` is never set. A
+       full-strobe write to ``DICT``, ``DICT_ALT`` or ``DICT_CTRL`` gets no
+       error and changes nothing. A ``DICT_STATUS`` write, a partial-strobe
+       write and a misaligned access get ``o_pslverr``.
 
 TCM bank and row conflicts
 --------------------------

@@ -51,8 +51,9 @@ Units
        predecode and raises front-end corrections.
    * - Dictionary decompressor
      - ``gsi_decomp``
-     - 256-word dictionary with four read ports and the output register
-       that drives the bundle port.
+     - Two 256-word dictionary banks, the active one with four read ports,
+       the swap of the two banks and the output register that drives the
+       bundle port.
    * - Loop control and loop buffer
      - ``gsi_loop``
      - Three-level loop stack, capture and replay of up to 64 expanded
@@ -1863,16 +1864,140 @@ the first read can be presented in that cycle.
 Configuration writes
 --------------------
 
-The dictionary and the region registers can be written only while the Q-Channel is
-stopped (``o_qaccept_n`` low) and delivery is held. Delivery is held after reset until
-the first redirect and while parked on a wait bundle. A write in any other state gets
-an error response and changes nothing.
+The dictionary (its active bank, through ``DICT``) and the region registers can be
+written only while the Q-Channel is stopped (``o_qaccept_n`` low) and delivery is
+held. Delivery is held after reset until the first redirect and while parked on a
+wait bundle. A write in any other state gets an error response and changes nothing.
+The alternate bank has no such rule (see `Dictionary swap`_).
 
 A write to the dictionary or a region register while parked in replay drops the
 capture. The successor block is then loaded into T so the wake still takes three
 cycles, and the loop continues from fetch until its next loop-back, where it is
 captured again. Region writes apply to every block selected after the write,
 including the parked successor.
+
+
+Dictionary swap
+===============
+
+The decompressor holds two dictionary banks of 256 words in flops. The active bank is
+the one that its four read ports read and that the ``DICT`` window reaches. The
+alternate bank is reached through the ``DICT_ALT`` window, which can be read and written
+in every Q-Channel and delivery state. Firmware loads the next dictionary there while
+code runs with the current one, and a swap then exchanges the contents of the two
+banks in one cycle. The read ports always read the same flops, so the X stage is timed
+as before. A swap costs no cycle and every fixed cost in this document holds. The
+TCM-only timing model needs only to know which words are active for each bundle.
+
+Arming and exchange
+-------------------
+
+Writing 1 to ``DICT_CTRL.SWAP`` arms a swap. We call c the cycle in which the arming
+write completes (its access phase). The swap is triggered by the first execute
+redirect (``i_exe_redirect`` high, with or without ``i_exe_valid``) sampled in a cycle
+t with t >= c, so a redirect in the cycle of the arming write counts and one in c-1
+does not. The redirect is registered, and both banks are exchanged in parallel at the
+end of cycle t+1: the active bank takes the alternate words and the alternate bank the
+active words. ``DICT_STATUS.PENDING`` is set from cycle c+1 up to and including t+1 and
+is clear from t+2.
+
+The redirect empties X and D and drops every loop capture, and the first bundle of
+the new path is cut in t+2 at the earliest, so it is in X in t+3 (see `Cycle rules`_).
+Nothing that can still be delivered is expanded in t+1 or t+2. Every bundle delivered
+before the redirect was therefore expanded with the old words, and every bundle
+delivered after it with the new ones, whatever its address and whether or not it runs
+again.
+
+For example, with the arming write completing in cycle 100 and the first redirect in
+cycle 104:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Cycle
+     - Event
+     - ``PENDING``
+   * - 100
+     - The write of 1 to ``SWAP`` completes.
+     - 0
+   * - 101 to 103
+     - A redirect here would also trigger the swap.
+     - 1
+   * - 104
+     - ``i_exe_redirect`` is high.
+     - 1
+   * - 105
+     - The banks are exchanged at the end of the cycle. A second redirect here
+       changes nothing further.
+     - 1
+   * - 106
+     - The first bundle of the new path can be cut.
+     - 0
+   * - 107
+     - That bundle is expanded in X with the new words.
+     - 0
+
+Only an execute redirect triggers a swap. A loop restart, a wake, a front-end
+correction, a fault or a reset does not. ``i_exe_redirect`` drives a single flop of
+the swap logic, and no path from it reaches the enable or the data of a dictionary
+flop. The exchange is driven from that flop and ``PENDING``.
+
+Firmware sequence
+-----------------
+
+The core can resolve the store that arms the swap before the APB write reaches the
+IFU. A redirect that comes before the write completes swaps nothing, and the swap then
+fires at some later redirect, so code compressed for the new dictionary would run with
+the old words in between. Firmware therefore swaps in four steps:
+
+#. Write the new words to ``DICT_ALT``.
+#. Write 1 to ``DICT_CTRL.SWAP``.
+#. Read ``DICT_STATUS`` until ``PENDING`` is set. The read must depend on the write,
+   so that APB orders it after the write has completed.
+#. Execute a bundle that the core resolves with a redirect to its successor, as it
+   does after changing code.
+
+Code after that bundle runs with the new words. Note that any redirect after the
+arming write triggers the swap, for example a mispredicted branch of the polling loop
+or an interrupt, so the code from step 2 to step 4, and every interrupt handler that
+can run in between, can be expanded with either bank. That code uses full slots, or
+compressed slots whose words are the same in both banks. For example, firmware that moves from
+the beamformer to the noise reduction writes the noise-reduction dictionary to
+``DICT_ALT`` while the beamformer runs, arms the swap, polls ``PENDING`` and then
+executes its synchronizing bundle before it calls the noise-reduction code. The
+beamformer's dictionary is now in ``DICT_ALT``, so the next swap returns to it without
+writing it again.
+
+Writes while pending
+--------------------
+
+While a swap is pending, up to and including the exchange cycle t+1, a write to
+``DICT`` or ``DICT_ALT`` and a write of 1 to ``DICT_CTRL.SWAP`` get an error response
+and change nothing. This keeps the words that become active exactly those that
+``DICT_ALT`` held when the swap was armed, and no write meets the exchange. A write of
+0 to ``SWAP`` changes nothing and gets no error. ``DICT`` writes also keep their own
+rule (see `Configuration writes`_). A ``DICT_ALT`` write is no configuration write: it
+drops no capture and restarts nothing.
+
+Reads of both windows and of ``DICT_STATUS`` are allowed at all times. As for every
+register, a read returns what was held in its setup phase, so a read whose setup phase
+is in the exchange cycle t+1 still returns the words and the ``PENDING`` bit from
+before the exchange. The interface document lists every cycle in which an access can
+meet the exchange.
+
+Reset and builds
+----------------
+
+Reset clears ``PENDING`` and the registered redirect, so a swap armed before the
+reset never happens. No exchange takes place at the end of a cycle with ``i_rst_n``
+low, also when that cycle would be t+1. Both banks keep their words, which are
+undefined after power-up.
+
+Without the decompressor, ``DICT_ALT``, ``DICT_CTRL`` and ``DICT_STATUS`` follow the
+rule of a removed unit's registers given in `Builds`_: they read zero, and a write
+changes nothing, with the error response of the interface document's access rules.
+``PENDING`` is never set. ``DICT_DEPTH`` sets the words of both banks.
 
 
 Reset
@@ -1884,9 +2009,10 @@ FTQ, fetch buffer, in-flight queue, loop stack and loop buffer valid state, BTB 
 bits, gshare counters, the return stack pointer, cache valid bits, fill buffers,
 keystream entries, both key slots (empty and unlocked), the wake latch and the
 registers. The TCM is written with zeros after every reset (see `Initialization`_), so
-its code must be loaded again. Other RAM contents are kept. The dictionary keeps its
-words (undefined after power-up), and the data macros of the cache and the loop
-buffer keep their data, which is not used until it is valid again.
+its code must be loaded again. A pending dictionary swap is disarmed. Other RAM
+contents are kept. Both dictionary banks keep their words (undefined after power-up),
+and the data macros of the cache and the loop buffer keep their data, which is not
+used until it is valid again.
 
 While ``i_rst_n`` is low, every valid and ready output is low, so no port accepts or
 offers a transfer. The other outputs take their idle values (listed in the interface
@@ -1948,6 +2074,7 @@ document), and what it served becomes a fault:
 
 Two unit parameters exist only to keep the layout runs under 40,000 cells a unit.
 ``BTB_BANK_SETS`` of the FTG sets the BTB's sets per bank (64 by default), and
-``DICT_DEPTH`` of the decompressor sets the dictionary's words (256 by default). A
+``DICT_DEPTH`` of the decompressor sets the words of each dictionary bank (256 by
+default). A
 smaller value drops the upper index bits, so entries alias. No shipped build sets
 either of them.

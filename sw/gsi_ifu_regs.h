@@ -148,8 +148,20 @@
 #define GSI_IFU_IRQ_ENABLE_CACHE_UE       (1u << 3)
 #define GSI_IFU_IRQ_ENABLE_SCRUB_PASS     (1u << 4)
 
-/* dictionary, i = 0..255; not reset, written only while STATUS shows QSTOPPED and HELD */
+/* dictionary swap: arm with SWAP, poll PENDING until set, then execute a redirecting bundle */
+#define GSI_IFU_DICT_CTRL_OFFSET          0x0C8u
+#define GSI_IFU_DICT_CTRL_SWAP            (1u << 0) /* write 1 to arm, reads 0 */
+
+#define GSI_IFU_DICT_STATUS_OFFSET        0x0CCu
+#define GSI_IFU_DICT_STATUS_RESET         0x00000000u
+#define GSI_IFU_DICT_STATUS_PENDING       (1u << 0)
+
+/* active dictionary bank, i = 0..255; not reset, written only while STATUS shows QSTOPPED and HELD
+   and no swap is pending */
 #define GSI_IFU_DICT_ENTRIES              256u
 #define GSI_IFU_DICT_OFFSET(i)            (0x400u + 4u * (i))
+
+/* alternate dictionary bank, i = 0..255; not reset, written in any state while no swap is pending */
+#define GSI_IFU_DICT_ALT_OFFSET(i)        (0x800u + 4u * (i))
 
 #endif /* GSI_IFU_REGS_H */
