@@ -827,6 +827,9 @@ module decode_bfm
       last_delivery = cycle;
       ready_r <= 1'b0;
     end else begin
+      // the model orders a dictionary swap against the redirects
+      if (o_exe_redirect && model != null) model.note_redirect(cycle);
+
       // presentation, for the timing tests
       if (i_bundle_valid && !presenting && log_en) begin
         present_log.push_back('{addr: i_bundle_addr, cycle: cycle});

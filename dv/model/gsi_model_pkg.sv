@@ -324,6 +324,21 @@ package gsi_model_pkg;
     // memory image and configuration
     protected bit [7:0] memory[bit [31:0]];
     protected bit [31:0] dictionary[256];
+
+    // The alternate bank, the armed swap and the last exchange, with cycles numbered as the
+    // testbench numbers them
+    protected bit [31:0] dictionary_alt[256];
+    protected bit swap_armed;
+    protected bit swap_ever_armed;
+    protected longint unsigned swap_arm_cycle;
+    protected bit swap_redirect_seen;
+    protected longint unsigned swap_last_redirect;
+    protected longint unsigned swap_redirect_cycle;
+    protected longint unsigned swap_exchange_cycle;
+    protected bit swap_exchange_undone;
+    int unsigned swap_arms;
+    int unsigned swap_exchanges;
+    int unsigned swap_exchanges_undone;
     protected model_region_t regions[4];
     protected bit static_all;
     protected bit [127:0] keys[2];
@@ -350,6 +365,7 @@ package gsi_model_pkg;
       bank_bytes = tcm_bank_bytes;
       tcm_start = tcm_base;
       foreach (dictionary[i]) dictionary[i] = 32'h0;
+      foreach (dictionary_alt[i]) dictionary_alt[i] = 32'h0;
       foreach (regions[n]) regions[n] = '{default: 0};
       static_all = 0;
       reset_keys();
@@ -865,6 +881,126 @@ package gsi_model_pkg;
 
     function bit [31:0] read_dict(int unsigned index);
       return dictionary[index[7:0]];
+    endfunction
+
+    // Dictionary swap
+
+    function void write_dict_alt(int unsigned index, bit [31:0] word);
+      dictionary_alt[index[7:0]] = word;
+    endfunction
+
+    function bit [31:0] read_dict_alt(int unsigned index);
+      return dictionary_alt[index[7:0]];
+    endfunction
+
+    // SWAP and PENDING in cycle n. The exchange is made in the arrays as soon as both events
+    // are known, which is before any bundle of the new path is expanded, so a read from before
+    // the exchange takes the other array.
+    function bit swap_pending(longint unsigned n);
+      if (!has_decomp || !swap_ever_armed || n <= swap_arm_cycle) return 0;
+      return swap_armed || (n <= swap_exchange_cycle);
+    endfunction
+
+    function bit [31:0] dict_word_at(int unsigned index, bit alt, longint unsigned n);
+      bit pre;
+      if (!has_decomp) return 0;
+      pre = swap_exchanges != 0 && !swap_exchange_undone && n <= swap_exchange_cycle;
+      return (alt != pre) ? dictionary_alt[index[7:0]] : dictionary[index[7:0]];
+    endfunction
+
+    // The arming write completed in cycle c. The testbench reports it after that cycle's clock
+    // edge, so a redirect sampled in the same cycle can be known already.
+    function void swap_arm(longint unsigned c);
+      swap_armed = 1;
+      swap_ever_armed = 1;
+      swap_arm_cycle = c;
+      swap_arms++;
+      if (swap_redirect_seen && swap_last_redirect >= c) swap_exchange(swap_last_redirect);
+    endfunction
+
+    // an execute redirect sampled in cycle t outside reset
+    function void note_redirect(longint unsigned t);
+      swap_redirect_seen = 1;
+      swap_last_redirect = t;
+      if (swap_armed && t >= swap_arm_cycle) swap_exchange(t);
+    endfunction
+
+    protected function void swap_exchange(longint unsigned t);
+      bit [31:0] word;
+      foreach (dictionary[i]) begin
+        word = dictionary[i];
+        dictionary[i] = dictionary_alt[i];
+        dictionary_alt[i] = word;
+      end
+      swap_armed = 0;
+      swap_redirect_cycle = t;
+      swap_exchange_cycle = t + 1;
+      swap_exchange_undone = 0;
+      swap_exchanges++;
+    endfunction
+
+    function bit swap_is_armed();
+      return swap_armed;
+    endfunction
+
+    // cycles of the arming write and of the redirect of the last exchange
+    function longint unsigned swap_armed_in();
+      return swap_arm_cycle;
+    endfunction
+
+    function longint unsigned swap_redirect_in();
+      return swap_redirect_cycle;
+    endfunction
+
+    // A reset disarms a pending swap. One that starts in the exchange cycle, or before it, comes
+    // before the exchange, so that exchange is undone here.
+    function void swap_reset(longint unsigned first_cycle);
+      bit [31:0] word;
+      if (swap_exchanges != 0 && first_cycle <= swap_exchange_cycle && !swap_exchange_undone) begin
+        foreach (dictionary[i]) begin
+          word = dictionary[i];
+          dictionary[i] = dictionary_alt[i];
+          dictionary_alt[i] = word;
+        end
+        swap_exchange_undone = 1;
+        swap_exchanges_undone++;
+      end
+      swap_armed = 0;
+      swap_ever_armed = 0;
+      swap_redirect_seen = 0;
+    endfunction
+
+    // APB writes of the dictionary registers in their access cycle n. Each returns the expected
+    // error response and applies the write when there is none. stopped_held is the state that
+    // DICT needs.
+    function bit dict_write(int unsigned index, bit [31:0] word, bit [3:0] strobes, bit stopped_held,
+                            longint unsigned n);
+      if (strobes != 4'hF) return 1;
+      if (!has_decomp) return 0;
+      if (!stopped_held || swap_pending(n)) return 1;
+      dictionary[index[7:0]] = word;
+      return 0;
+    endfunction
+
+    function bit dict_alt_write(int unsigned index, bit [31:0] word, bit [3:0] strobes, longint unsigned n);
+      if (strobes != 4'hF) return 1;
+      if (!has_decomp) return 0;
+      if (swap_pending(n)) return 1;
+      dictionary_alt[index[7:0]] = word;
+      return 0;
+    endfunction
+
+    function bit dict_ctrl_write(bit [31:0] data, bit [3:0] strobes, longint unsigned n);
+      if (strobes != 4'hF) return 1;
+      if (!has_decomp || !data[0]) return 0;
+      if (swap_pending(n)) return 1;
+      swap_arm(n);
+      return 0;
+    endfunction
+
+    // A read returns what the register held in its setup cycle, one before the access.
+    function bit [31:0] dict_status_read(longint unsigned n);
+      return {31'd0, swap_pending(n - 1)};
     endfunction
 
     function void set_region(int unsigned n, bit [19:0] base_page, bit [19:0] limit_page, bit enable,

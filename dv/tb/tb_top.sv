@@ -38,7 +38,10 @@ module tb_top
   localparam logic [11:0] REG_ECC_UE_ADDR = 12'h0BC;
   localparam logic [11:0] REG_ECC_INJECT = 12'h0C0;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h0C4;
+  localparam logic [11:0] REG_DICT_CTRL = 12'h0C8;
+  localparam logic [11:0] REG_DICT_STATUS = 12'h0CC;
   localparam logic [11:0] REG_DICT = 12'h400;
+  localparam logic [11:0] REG_DICT_ALT = 12'h800;
 
   // ECC control values: after reset, and the scrubber at its shortest interval
   localparam logic [31:0] ECC_CTRL_RESET = 32'h0000_0903;
@@ -401,6 +404,20 @@ module tb_top
 
   always @(posedge clk) release_cycles <= rst_n ? release_cycles + 1 : 0;
 
+  // Cycle numbers as the decode model counts them: cycle n ends at the clock edge where the
+  // decode model's counter becomes n. cycle_now changes at the falling edge only, so a task that
+  // returns from an APB transfer at a rising edge reads the number of its access cycle there.
+  longint unsigned cycle_now;
+  longint unsigned reset_first_cycle;
+  bit              reset_seen_high;
+
+  always @(negedge clk) cycle_now = u_core.cycle + 1;
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_seen_high) reset_first_cycle = cycle_now;
+    reset_seen_high = rst_n;
+  end
+
   // the loader slave takes no address while the TCM is initialized after a reset
   always @(posedge clk) begin
     if (rst_n && release_cycles < INIT_ROWS
@@ -441,7 +458,10 @@ module tb_top
     if (scramble_at_reset) bd_tcm_scramble();
     rst_n <= 1'b1;
     @(posedge clk);
-    if (model != null) model.ecc_reset();
+    if (model != null) begin
+      model.ecc_reset();
+      model.swap_reset(reset_first_cycle);
+    end
     wait_init();
   endtask
 
@@ -551,10 +571,20 @@ module tb_top
 `endif
   endtask
 
+  // With dict_alt_fill set the alternate bank gets random words too, so a swap in the test brings
+  // in known words.
+  bit dict_alt_fill;
+
   task automatic write_dictionary(input code_image p);
+    logic [31:0] word;
     for (int i = 0; i < int'(DICT_ENTRIES); i++) begin
       model.write_dict(i, p.dict[i]);
       if (DECOMP_EN) u_apb.write_expect(REG_DICT + 12'(4 * i), p.dict[i], 1'b0);
+    end
+    for (int i = 0; i < int'(DICT_ENTRIES) && dict_alt_fill && DECOMP_EN; i++) begin
+      word = rng32();
+      model.write_dict_alt(i, word);
+      u_apb.write_expect(REG_DICT_ALT + 12'(4 * i), word, 1'b0);
     end
   endtask
 
@@ -591,10 +621,15 @@ module tb_top
     if (u_apb.errors != 0) tb_fail($sformatf("%0d APB mismatches (%s)", u_apb.errors, where));
   endtask
 
+  // Set while background dictionary traffic has an APB transfer under way. It starts transfers only
+  // while the core is active, so a bring-up waits for the last one before it resets.
+  bit dict_traffic_busy;
+
   // reset, load, configure while stopped and held, leave the stopped state, boot
   task automatic bring_up(input code_image p, input bit static_all = 1'b0, input bit boot = 1'b1);
     bit done;
     u_core.active = 1'b0;
+    while (dict_traffic_busy) @(posedge clk);
     u_core.watchdog_en = 1'b0;
     u_q.set_request(1'b0);
     reset_dut(8);
@@ -664,6 +699,7 @@ module tb_top
   `include "backdoor_tests.svh"
   `include "scrub_tests.svh"
   `include "ecc_tests.svh"
+  `include "dict_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", name) && !$value$plusargs("test=%s", name)) name = "smoke";

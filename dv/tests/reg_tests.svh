@@ -163,7 +163,7 @@ task automatic test_regs_access();
   // offsets with bits 1:0 set, and unmapped offsets
   misaligned = '{12'h001, 12'h006, 12'h00B, 12'h015, 12'h022, 12'h062, 12'h071, 12'h083, 12'h401, 12'h7FE};
   unmapped = '{12'h018, 12'h01C, 12'h06C, 12'h07C, 12'h0A0, 12'h0F0,
-               12'h200, 12'h3FC, 12'h800, 12'hFFC};
+               12'h200, 12'h3FC, 12'hC00, 12'hFFC};
   foreach (misaligned[i]) begin
     u_apb.read_expect(misaligned[i], 32'd0, 1'b1);
     u_apb.write_expect(misaligned[i], 32'hFFFF_FFFF, 1'b1);
