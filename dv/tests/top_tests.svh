@@ -2053,6 +2053,7 @@ task automatic run_test(input string test);
       if (!found) run_backdoor_test(test, found);
       if (!found) run_scrub_test(test, found);
       if (!found) run_ecc_test(test, found);
+      if (!found) run_dict_test(test, found);
       if (!found) tb_fail($sformatf("no test named %s", test));
     end
   endcase
