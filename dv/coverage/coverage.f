@@ -8,5 +8,6 @@ gsi_icache_cover.sv
 gsi_keystream_cover.sv
 gsi_regs_cover.sv
 gsi_scrub_port_cover.sv
+gsi_dict_port_cover.sv
 gsi_ecc_row_cover.sv
 gsi_cover_bind.sv

@@ -55,6 +55,22 @@ bind gsi_ifu gsi_scrub_port_cover #(
     .i_replay   (u_loop.u_replay.rep_r)
 );
 
+bind gsi_ifu gsi_dict_port_cover u_dict_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_psel        (i_psel),
+    .i_penable     (i_penable),
+    .i_pwrite      (i_pwrite),
+    .i_paddr       (i_paddr),
+    .i_pwdata      (i_pwdata),
+    .i_pready      (o_pready),
+    .i_pslverr     (o_pslverr),
+    .i_exe_redirect(i_exe_redirect),
+    .i_qreq_n      (i_qreq_n),
+    .i_qaccept_n   (o_qaccept_n),
+    .i_replay      (u_loop.u_replay.rep_r)
+);
+
 bind gsi_aligner gsi_aligner_cover u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
