@@ -622,14 +622,20 @@ module tb_top
   endtask
 
   // Set while background dictionary traffic has an APB transfer under way. It starts transfers only
-  // while the core is active, so a bring-up waits for the last one before it resets.
+  // while the core is active, so a bring-up waits for the last one before it resets. The core can
+  // still take a bundle in those cycles, after the test cleared its counts, so they are cleared
+  // again.
   bit dict_traffic_busy;
 
   // reset, load, configure while stopped and held, leave the stopped state, boot
   task automatic bring_up(input code_image p, input bit static_all = 1'b0, input bit boot = 1'b1);
     bit done;
     u_core.active = 1'b0;
-    while (dict_traffic_busy) @(posedge clk);
+    if (dict_traffic_busy) begin
+      while (dict_traffic_busy) @(posedge clk);
+      u_core.clear_counts();
+      u_core.clear_logs();
+    end
     u_core.watchdog_en = 1'b0;
     u_q.set_request(1'b0);
     reset_dut(8);

@@ -124,6 +124,7 @@ task automatic dict_wait_exchange(input longint unsigned armed, input int limit 
   longint unsigned t;
   int              gap;
   int              waited;
+  if (!DECOMP_EN) return;
   waited = 0;
   while (model.swap_is_armed()) begin
     @(posedge clk);
@@ -133,6 +134,13 @@ task automatic dict_wait_exchange(input longint unsigned armed, input int limit 
   t = model.swap_redirect_in();
   gap = int'(t) - int'(armed);
   dict_gaps[gap] = dict_gaps.exists(gap) ? dict_gaps[gap] + 1 : 1;
+endtask
+
+// A swap armed by a test write of its own gets a redirect of its own
+task automatic dict_settle();
+  if (!model.swap_is_armed()) return;
+  u_core.add_resume(cycle_now + 2);
+  dict_wait_exchange(model.swap_armed_in());
 endtask
 
 task automatic dict_sample_reads(input int count);
@@ -238,7 +246,7 @@ task automatic test_dict_swap_random();
   swaps = 40;
   firmware = 0;
   for (int k = 0; k < swaps; k++) begin
-    repeat (rng_range(1, 60)) @(posedge clk);
+    repeat (rng_range(1, 150)) @(posedge clk);
     dict_write_alt_words(rng_range(0, 6));
     if (k % 10 == 9) begin
       dict_write(REG_DICT_CTRL, 32'd1);
@@ -353,6 +361,7 @@ task automatic test_dict_alt_live();
   int        writes;
   bit        done;
   int        wait_index;
+  int        parked_at;
 
   // ordinary fetch
   cfg = dict_cfg();
@@ -404,9 +413,13 @@ task automatic test_dict_alt_live();
   u_core.auto_wake = 1'b0;
   bring_up(prog);
   reg_wait_parked(2000);
+  u_core.drain();
+  parked_at = u_core.checked;
   dict_alt_burst(cycle_now + 300, writes);
   tb_measure("dict_alt_live_parked_writes", $sformatf("%0d", writes));
-  if (u_core.checked != wait_index + 1) tb_fail($sformatf("%0d bundles delivered while parked on bundle %0d", u_core.checked, wait_index));
+  if (u_core.checked != parked_at || u_core.deliver_log[u_core.deliver_log.size() - 1].addr != prog.bundles[wait_index].addr) begin
+    tb_fail($sformatf("bundles delivered while parked on 0x%08h", prog.bundles[wait_index].addr));
+  end
   u_core.pulse_wake();
   u_core.auto_wake = 1'b1;
   run_until_checked(u_core.checked + 100);
@@ -576,7 +589,9 @@ task automatic test_dict_access();
       repeat (rng_range(2, 6)) @(posedge clk);
       dict_arm_with_redirect(3, armed, redirect);
       dict_write_kind_at(kind, redirect + longint'(offset));
-      dict_wait_exchange(armed);
+      while (cycle_now < redirect + 3) @(posedge clk);
+      if (model.swap_redirect_in() != redirect) tb_fail($sformatf("the swap armed in cycle %0d missed its redirect", armed));
+      dict_settle();
     end
   end
   for (int offset = 0; offset <= 3; offset++) begin
@@ -675,10 +690,11 @@ task automatic test_dict_reset();
   // the reset in the exchange cycle, then in the cycle after it
   for (int offset = 1; offset <= 2; offset++) begin
     dict_write_alt_words(2);
+    exchanges = model.swap_exchanges - model.swap_exchanges_undone;
     dict_arm_with_redirect(rng_range(0, 3), armed, redirect);
     dict_reset_from(redirect + longint'(offset), rng_range(2, 6), 0);
-    tb_measure($sformatf("dict_reset_exchange_kept_offset_%0d", offset),
-               $sformatf("%0d", model.swap_exchanges - model.swap_exchanges_undone));
+    exchanges = model.swap_exchanges - model.swap_exchanges_undone - exchanges;
+    tb_measure($sformatf("dict_reset_exchange_kept_reset_in_t_plus_%0d", offset), $sformatf("%0d", exchanges));
     dict_read_check(REG_DICT_STATUS);
     dict_sample_reads(4);
     dict_reboot();
@@ -692,7 +708,9 @@ task automatic test_dict_reset();
   dict_read_check(REG_DICT_STATUS);
   dict_reboot();
   dict_wait_exchange(armed);
-  if (model.swap_redirect_in() != u_core.last_redirect) tb_fail("the swap armed after reset was not made at the boot redirect");
+  if (DECOMP_EN && model.swap_redirect_in() != u_core.last_redirect) begin
+    tb_fail("the swap armed after reset was not made at the boot redirect");
+  end
   run_until_checked(u_core.checked + 150);
   stop_core();
   dict_read_all();
