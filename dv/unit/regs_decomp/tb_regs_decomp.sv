@@ -46,6 +46,8 @@ module tb_regs_decomp;
   localparam logic [APB_ADDR_W-1:0] ECC_UE_ADDR = 12'h0BC;
   localparam logic [APB_ADDR_W-1:0] ECC_INJECT = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] DICT_CTRL = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] DICT_STATUS = 12'h0CC;
   localparam logic [31:0] ECC_CTRL_RESET = 32'h0000_0903;
   localparam logic [31:0] ECC_CTRL_FIELDS = 32'h0000_0F03;
 
@@ -106,6 +108,9 @@ module tb_regs_decomp;
   ecc_event_t                   scrub_event;
   logic                         pass_done;
 
+  // The swap tests are in their own testbench. Here the redirect only clears a pending swap.
+  logic                         exe_redirect;
+
   // per build outputs
   logic        [          31:0] prdata         [BUILDS];
   logic                         pready         [BUILDS];
@@ -116,6 +121,8 @@ module tb_regs_decomp;
   logic                         lbuf_en        [BUILDS];
   logic                         cfg_write      [BUILDS];
   logic                         dict_we        [BUILDS];
+  logic                         dict_alt       [BUILDS];
+  logic                         dict_swap      [BUILDS];
   logic        [DICT_IDX_W-1:0] dict_addr      [BUILDS];
   logic        [          31:0] dict_wdata     [BUILDS];
   logic        [          31:0] dict_rdata     [BUILDS];
@@ -171,9 +178,12 @@ module tb_regs_decomp;
         .o_lbuf_en        (lbuf_en[b]),
         .o_cfg_write      (cfg_write[b]),
         .o_dict_we        (dict_we[b]),
+        .o_dict_alt       (dict_alt[b]),
         .o_dict_addr      (dict_addr[b]),
         .o_dict_wdata     (dict_wdata[b]),
         .i_dict_rdata     (dict_rdata[b]),
+        .o_dict_swap      (dict_swap[b]),
+        .i_exe_redirect   (exe_redirect),
         .o_cache_lock     (cache_lock[b]),
         .o_cache_inv_valid(cache_inv_valid[b]),
         .o_cache_inv      (cache_inv[b]),
@@ -224,9 +234,11 @@ module tb_regs_decomp;
         .o_load       (load[b]),
         .o_load_bundle(load_bundle[b]),
         .i_dict_we    (dict_we[b]),
+        .i_dict_alt   (dict_alt[b]),
         .i_dict_addr  (dict_addr[b]),
         .i_dict_wdata (dict_wdata[b]),
-        .o_dict_rdata (dict_rdata[b])
+        .o_dict_rdata (dict_rdata[b]),
+        .i_dict_swap  (dict_swap[b])
     );
   end
 
@@ -239,6 +251,8 @@ module tb_regs_decomp;
     KIND_WRITE_ONLY,
     KIND_REGION,
     KIND_DICT,
+    KIND_DICT_ALT,
+    KIND_DICT_CTRL,
     KIND_KEY_WORD,
     KIND_KEY_SIZE
   } kind_e;
@@ -247,6 +261,7 @@ module tb_regs_decomp;
   typedef struct packed {
     bit                   cfg_write;
     bit                   dict_we;
+    bit                   dict_alt;
     bit                   cache_inv_valid;
     cache_inv_t           cache_inv;
     bit                   key_write_valid;
@@ -274,6 +289,9 @@ module tb_regs_decomp;
   fault_e                    m_fault_code;
   logic        [       31:0] m_dict        [DICT_ENTRIES];
   bit                        m_dict_known  [DICT_ENTRIES];
+  logic        [       31:0] m_dict_alt    [DICT_ENTRIES];
+  bit                        m_dict_alt_known[DICT_ENTRIES];
+  bit                        m_pending;
   logic        [       31:0] m_ecc_ctrl;
   logic        [        4:0] m_ecc_flags;
   logic        [       15:0] m_passes;
@@ -297,6 +315,8 @@ module tb_regs_decomp;
     for (int b = 0; b < BUILDS; b++) m_cache_lock[b] = '0;
     // The dictionary keeps no defined value across a reset.
     for (int i = 0; i < DICT_ENTRIES; i++) m_dict_known[i] = 1'b0;
+    for (int i = 0; i < DICT_ENTRIES; i++) m_dict_alt_known[i] = 1'b0;
+    m_pending = 1'b0;
     m_ecc_ctrl   = ECC_CTRL_RESET;
     m_ecc_flags  = '0;
     m_passes     = '0;
@@ -316,13 +336,20 @@ module tb_regs_decomp;
     return (addr >= 12'h400) && (addr <= 12'h7FF);
   endfunction
 
+  function automatic bit is_dict_alt(logic [APB_ADDR_W-1:0] addr);
+    /* verilator no_inline_task */
+    return (addr >= 12'h800) && (addr <= 12'hBFF);
+  endfunction
+
   function automatic kind_e offset_kind(logic [APB_ADDR_W-1:0] addr);
     /* verilator no_inline_task */
     if (addr[1:0] != 2'b00) return KIND_NONE;
     if (is_dict(addr)) return KIND_DICT;
+    if (is_dict_alt(addr)) return KIND_DICT_ALT;
+    if (addr == DICT_CTRL) return KIND_DICT_CTRL;
     if (is_region(addr)) return KIND_REGION;
     case (addr)
-      12'h000, 12'h004, 12'h00C, 12'h010, 12'h068, 12'h070, 12'h0BC: return KIND_READ_ONLY;
+      12'h000, 12'h004, 12'h00C, 12'h010, 12'h068, 12'h070, 12'h0BC, 12'h0CC: return KIND_READ_ONLY;
       12'h008, 12'h014, 12'h060, 12'h0B0, 12'h0B4, 12'h0B8, 12'h0C0, 12'h0C4: return KIND_READ_WRITE;
       12'h064, 12'h074: return KIND_WRITE_ONLY;
       12'h078: return KIND_KEY_SIZE;
@@ -335,7 +362,7 @@ module tb_regs_decomp;
   function automatic bit is_removed(int build, logic [APB_ADDR_W-1:0] addr);
     /* verilator no_inline_task */
     if (offset_kind(addr) == KIND_NONE) return 1'b0;
-    if (is_dict(addr)) return !DECOMP[build];
+    if (is_dict(addr) || is_dict_alt(addr) || addr == DICT_CTRL || addr == DICT_STATUS) return !DECOMP[build];
     if (addr >= 12'h060 && addr <= 12'h068) return !XIP[build];
     if (addr >= 12'h070 && addr <= 12'h09C) return !KEYSTREAM[build];
     return 1'b0;
@@ -353,11 +380,15 @@ module tb_regs_decomp;
     kind    = offset_kind(addr);
     if (kind == KIND_NONE) begin
       error = 1'b1;
-    end else if (is_removed(build, addr) || kind == KIND_WRITE_ONLY || kind == KIND_KEY_WORD) begin
+    end else if (is_removed(build, addr) || kind == KIND_WRITE_ONLY || kind == KIND_KEY_WORD
+                 || kind == KIND_DICT_CTRL) begin
       data = '0;
     end else if (kind == KIND_DICT) begin
       data    = m_dict[addr[9:2]];
       defined = m_dict_known[addr[9:2]];
+    end else if (kind == KIND_DICT_ALT) begin
+      data    = m_dict_alt[addr[9:2]];
+      defined = m_dict_alt_known[addr[9:2]];
     end else if (kind == KIND_REGION) begin
       n = (int'(addr) - 'h20) / 'h10;
       case (addr[3:2])
@@ -391,6 +422,7 @@ module tb_regs_decomp;
         12'h0BC: data = m_ue_addr;
         12'h0C0: data = {16'h0, m_inject};
         12'h0C4: data = {27'h0, m_irq_enable};
+        12'h0CC: data = {31'h0, m_pending};
         default: error = 1'b1;
       endcase
     end
@@ -412,7 +444,9 @@ module tb_regs_decomp;
     ))
       KIND_NONE, KIND_READ_ONLY: return 1'b1;
       KIND_REGION: return (strb != 4'hF) || !cfg_write_ok;
-      KIND_DICT: return (strb != 4'hF) || (!removed && !cfg_write_ok);
+      KIND_DICT: return (strb != 4'hF) || (!removed && (!cfg_write_ok || m_pending));
+      KIND_DICT_ALT: return (strb != 4'hF) || (!removed && m_pending);
+      KIND_DICT_CTRL: return (strb != 4'hF) || (!removed && data[0] && m_pending);
       KIND_KEY_WORD:
       return (strb != 4'hF) || (!removed && (key_loaded[addr[4]] || key_zeroized[addr[4]]
                                              || (addr[3:2] == 2'd3 && !m_key_size[addr[4]])));
@@ -434,6 +468,10 @@ module tb_regs_decomp;
       KIND_DICT: begin
         s.cfg_write = 1'b1;
         s.dict_we   = 1'b1;
+      end
+      KIND_DICT_ALT: begin
+        s.dict_we  = 1'b1;
+        s.dict_alt = 1'b1;
       end
       KIND_KEY_WORD: begin
         s.key_write_valid = 1'b1;
@@ -464,6 +502,11 @@ module tb_regs_decomp;
       if (kind == KIND_DICT) begin
         m_dict[addr[9:2]]       = data;
         m_dict_known[addr[9:2]] = 1'b1;
+      end else if (kind == KIND_DICT_ALT) begin
+        m_dict_alt[addr[9:2]]       = data;
+        m_dict_alt_known[addr[9:2]] = 1'b1;
+      end else if (kind == KIND_DICT_CTRL) begin
+        if (data[0]) m_pending = 1'b1;
       end else if (kind == KIND_REGION) begin
         n = (int'(addr) - 'h20) / 'h10;
         case (addr[3:2])
@@ -606,6 +649,7 @@ module tb_regs_decomp;
     strobes_t seen;
     seen.cfg_write       = cfg_write[build];
     seen.dict_we         = dict_we[build];
+    seen.dict_alt        = dict_we[build] && dict_alt[build];
     seen.cache_inv_valid = cache_inv_valid[build];
     seen.cache_inv       = cache_inv_valid[build] ? cache_inv[build] : '0;
     seen.key_write_valid = key_write_valid[build];
@@ -978,7 +1022,9 @@ module tb_regs_decomp;
         12'h0B8,
         12'h0BC,
         12'h0C0,
-        12'h0C4
+        12'h0C4,
+        12'h0C8,
+        12'h0CC
     };
     foreach (fixed[i]) mapped_offsets.push_back(fixed[i]);
     for (int a = 'h20; a < 'h60; a += 4) mapped_offsets.push_back(APB_ADDR_W'(a));
@@ -990,7 +1036,7 @@ module tb_regs_decomp;
     logic [31:0] value[BUILDS];
     inputs_after_reset();
     for (int a = 0; a < 'h1000; a += 4) begin
-      if (is_dict(APB_ADDR_W'(a))) continue;
+      if (is_dict(APB_ADDR_W'(a)) || is_dict_alt(APB_ADDR_W'(a))) continue;
       apb_read(APB_ADDR_W'(a));
     end
     check_config_outputs("after reset");
@@ -1030,6 +1076,33 @@ module tb_regs_decomp;
       apb_write(APB_ADDR_W'(a), $urandom);
       apb_read(APB_ADDR_W'(a));
     end
+    for (int a = 'h800; a < 'hC00; a += 'h44) begin
+      apb_write(APB_ADDR_W'(a), $urandom);
+      apb_read(APB_ADDR_W'(a));
+    end
+    clear_pending();
+  endtask
+
+  // A pending swap refuses every dictionary write, so it is exchanged by a redirect before the
+  // tests that write the dictionary. The banks change places at the end of the cycle after it.
+  task automatic clear_pending();
+    logic [31:0] word;
+    bit          known;
+    if (!m_pending) return;
+    exe_redirect = 1'b1;
+    @(negedge clk);
+    exe_redirect = 1'b0;
+    @(negedge clk);
+    for (int i = 0; i < DICT_ENTRIES; i++) begin
+      word = m_dict[i];
+      known = m_dict_known[i];
+      m_dict[i] = m_dict_alt[i];
+      m_dict_known[i] = m_dict_alt_known[i];
+      m_dict_alt[i] = word;
+      m_dict_alt_known[i] = known;
+    end
+    m_pending = 1'b0;
+    apb_read(DICT_STATUS);
   endtask
 
   // error responses, one case each
@@ -1792,6 +1865,7 @@ module tb_regs_decomp;
 
   task automatic load_dictionary();
     logic [31:0] rdata[BUILDS];
+    clear_pending();
     cfg_write_ok = 1'b1;
     held = 1'b1;
     parked = 1'b0;
@@ -1970,6 +2044,7 @@ module tb_regs_decomp;
     fault_pc = '0;
     fault_code = FAULT_NONE;
     flush = 1'b0;
+    exe_redirect = 1'b0;
     raw_valid = 1'b0;
     for (int b = 0; b < BUILDS; b++) raw[b] = '0;
     ready = 1'b1;
