@@ -470,6 +470,24 @@ Design review
        cycles and the pass completes after it. The proof shows no scrub
        request while the replay hold is set.
      - written
+   * - DR-20
+     - ``dict_swap_order``
+     - The arming write completing from five cycles after to five cycles
+       before an interrupt redirect, so the redirect comes before the write,
+       in its access cycle and after it, four times each. A redirect before
+       the write swaps nothing, and the stream keeps the old words up to the
+       next redirect. The firmware sequence with its ``PENDING`` poll runs in
+       ``dict_swap_random``.
+     - written
+   * - DR-21
+     - ``dict_swap_random``, ``dict_swap_loops``, ``unit/decomp``
+     - Swaps at redirects with random backpressure and resolve delays, so
+       bundles sit in X and D at the redirect, and at re-execute redirects.
+       The unit testbench expects the old words in every expansion up to the
+       cycle after the redirect and the new ones from the cycle after that.
+       The synthesis check of the input's fan-out is not a test and is not
+       listed here.
+     - written
 
 Unit testbenches
 ================
@@ -720,6 +738,23 @@ Unit testbenches
        flag, and ``PASSES``. A reset cuts off an INIT write without its
        strobe, and events in the first cycle after reset are recorded. The
        random register phase adds ECC events beside the transfers.
+       ``DICT_CTRL``, ``DICT_STATUS`` and the ``DICT_ALT`` window take part in
+       the reset, access type, strobe and random phases. A swap armed there
+       gets a redirect before the dictionary is loaded, and the model
+       exchanges its banks.
+     - written
+   * - ``unit/decomp``
+     - ``gsi_regs`` and ``gsi_decomp`` of the full build against a two-bank
+       array model in the testbench. Swaps with the redirect from zero to
+       five cycles after the arming write, a write to ``DICT``,
+       ``DICT_ALT`` or ``SWAP`` completing from the cycle before the
+       redirect to the one after the exchange, reads of both windows and
+       ``PENDING`` around it, and resets in the exchange cycle and the cycle
+       after. Then random window writes, partial strobes, reads, redirects
+       and resets with a stream of compressed bundles under backpressure and
+       flushes. As at the top level, a redirect flushes the stream and leaves
+       X empty for two cycles. Every expansion is checked against the bank
+       that is active in its cycle.
      - written
 
 Gate-level simulation
@@ -1813,3 +1848,119 @@ The fault cover point counts fault 6 as well. The other cover points of these te
      - A row read with an error is next written with valid check bits in both
        words, by a write-back or by the loader.
      - ECC row cover
+
+
+Dictionary swap in operation
+============================
+
+The reference model keeps both banks, applies ``DICT``, ``DICT_ALT`` and ``DICT_CTRL``
+writes with their error rules, and exchanges the banks at the first execute redirect
+sampled in or after the cycle of the arming write. It is a transaction-level model, so
+the testbench tells it when things happen: the test tasks report each dictionary access
+with its access cycle, and the decode model reports every redirect it samples outside
+reset. Both use the decode model's cycle count. The model makes the exchange as soon as
+it knows both cycles, which is always before the first bundle of the new path is
+delivered, and it answers a read from before the exchange from the other bank. A reset
+disarms the swap and, when it starts in the exchange cycle or before, undoes the
+exchange. Expected responses, read data and every expanded slot come from the model.
+The TCM-only timing model is unchanged.
+
+Most tests arm the swap at a planned cycle and add an interrupt redirect at a chosen
+distance from it, so the distance covers every value the test asks for. Other redirects
+(mispredicts, faults, re-executes) may come first, and then the model swaps there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 66 12
+
+   * - Test
+     - Cover points
+     - Status
+   * - ``dict_swap_random``
+     - Random programs with 60% compressed slots, mispredicts, interrupts,
+       re-executes, faults and wait bundles. Forty swaps, each after a few
+       random ``DICT_ALT`` writes: the redirect from zero to eight cycles after
+       the arming write, and every tenth swap the firmware sequence with its
+       ``PENDING`` poll. Both windows are read around each swap and in full at
+       the end. Full and no-keystream builds, two seeds each.
+     - written
+   * - ``dict_swap_order``
+     - DR-20, see above. Reports how many redirects came before the arming
+       write, in its cycle and after it.
+     - written
+   * - ``dict_alt_live``
+     - Back-to-back ``DICT_ALT`` writes, with a cycle left out now and then so
+       access phases fall in both parities, during ordinary fetch, through
+       the capture and replay of buffered and nested loops, while parked on a
+       wait bundle and while the Q-Channel is stopped. The stream must match
+       the model, which does not change the active bank, and a swap after each
+       phase must bring in the written words.
+     - written
+   * - ``dict_swap_loops``
+     - Swaps at interrupt redirects inside a buffered loop in replay, an
+       unbuffered loop and a loop too long for the buffer, and a nest, and at
+       re-execute redirects in the same places. Checks the FTG's loop
+       predictions afterwards.
+     - written
+   * - ``dict_access``
+     - Held after reset and stopped: ``DICT_STATUS`` write, partial strobes on
+       ``DICT``, ``DICT_ALT`` and ``DICT_CTRL``, and 0 written to ``SWAP``.
+       With a swap armed and no redirect, writes to ``DICT`` (in the allowed
+       state), ``DICT_ALT`` and ``SWAP`` are refused and reads allowed, then
+       the boot redirect exchanges. Each kind of write completing from the
+       cycle before the redirect to the cycle after the exchange, and
+       ``PENDING`` and both windows read with setup phases in t, t+1 and t+2.
+       ``DICT`` written again once parked and stopped. Without the
+       decompressor (``nodecomp``, ``tcmonly``) the removed unit's rule in
+       every state.
+     - written
+   * - ``dict_reset``
+     - A reset with a swap pending and no redirect, a reset starting in the
+       exchange cycle t+1 and one in t+2, each with ``PENDING`` and both
+       windows read after it and the program run again, and a ``DICT_STATUS``
+       read and an arming write whose setup phase is the first cycle after a
+       reset. Reports whether each exchange was kept.
+     - written
+   * - ``dict_targets``
+     - ``throughput``, ``redirect_latency``, ``wake`` and
+       ``loop_zero_overhead`` with background traffic from the boot of each
+       phase on: ``DICT_ALT`` writes and reads, arming writes and
+       ``DICT_STATUS`` reads. Swaps are exchanged at whatever redirects the
+       phase makes. The phases check and print their figures as in the
+       released tests.
+     - written
+   * - ``dict_static``
+     - Three ``static_timing`` phases (decode ready, backpressure with
+       interrupts, a static region) with the same background traffic, every
+       bundle's cycle from the timing model. Full and TCM-only builds.
+     - written
+
+The cover points below are bound to the ports of ``gsi_ifu`` by
+``dv/coverage/gsi_dict_port_cover.sv``, which follows the swap from the APB and redirect
+ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Hit when
+   * - ``c_swap_armed``
+     - A write of 1 to ``SWAP`` completes without an error.
+   * - ``c_swap_exchange``
+     - The cycle after the first redirect from the arming cycle on, at whose
+       end the banks are exchanged.
+   * - ``c_swap_redirect_in_arm_cycle``, ``c_swap_redirect_before_arm``
+     - A redirect in the access cycle of the arming write, and one in the
+       cycle before it with no swap pending.
+   * - ``c_swap_refused_dict``, ``c_swap_refused_dict_alt``,
+       ``c_swap_refused_swap``
+     - A write to ``DICT``, to ``DICT_ALT`` or of 1 to ``SWAP`` gets an error
+       while a swap is pending.
+   * - ``c_swap_refused_in_exchange_cycle``
+     - A ``DICT_ALT`` or ``SWAP`` write gets an error in the exchange cycle.
+   * - ``c_dict_alt_write_replay``, ``c_dict_alt_write_stopped``
+     - A ``DICT_ALT`` write is accepted while the loop buffer replays, and
+       while the Q-Channel is stopped.
+   * - ``c_swap_reset_pending``, ``c_swap_reset_exchange_cycle``
+     - A reset starts while a swap is armed, and in the exchange cycle.
