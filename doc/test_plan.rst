@@ -1909,9 +1909,9 @@ distance from it, so the distance covers every value the test asks for. Other re
        state), ``DICT_ALT`` and ``SWAP`` are refused and reads allowed, then
        the boot redirect exchanges. Each kind of write completing from the
        cycle before the redirect to the cycle after the exchange, and
-       ``PENDING`` and both windows read with setup phases in t, t+1 and t+2.
+       ``PENDING`` and both windows read with setup phases from t-1 to t+2.
        ``DICT`` written again once parked and stopped. Without the
-       decompressor (``nodecomp``, ``tcmonly``) the removed unit's rule in
+       decompressor (``nodecomp``) the removed unit's rule in
        every state.
      - written
    * - ``dict_reset``
@@ -1953,6 +1953,9 @@ ports.
    * - ``c_swap_redirect_in_arm_cycle``, ``c_swap_redirect_before_arm``
      - A redirect in the access cycle of the arming write, and one in the
        cycle before it with no swap pending.
+   * - ``c_swap_redirect_d_stalled``
+     - The redirect that triggers a swap comes while decode holds off a
+       bundle in D.
    * - ``c_swap_refused_dict``, ``c_swap_refused_dict_alt``,
        ``c_swap_refused_swap``
      - A write to ``DICT``, to ``DICT_ALT`` or of 1 to ``SWAP`` gets an error

@@ -66,6 +66,8 @@ bind gsi_ifu gsi_dict_port_cover u_dict_cover (
     .i_pready      (o_pready),
     .i_pslverr     (o_pslverr),
     .i_exe_redirect(i_exe_redirect),
+    .i_bundle_valid(o_bundle_valid),
+    .i_bundle_ready(i_bundle_ready),
     .i_qreq_n      (i_qreq_n),
     .i_qaccept_n   (o_qaccept_n),
     .i_replay      (u_loop.u_replay.rep_r)

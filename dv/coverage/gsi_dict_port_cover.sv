@@ -11,6 +11,8 @@ module gsi_dict_port_cover (
     input logic        i_pready,
     input logic        i_pslverr,
     input logic        i_exe_redirect,
+    input logic        i_bundle_valid,
+    input logic        i_bundle_ready,
     input logic        i_qreq_n,
     input logic        i_qaccept_n,
     input logic        i_replay
@@ -66,6 +68,8 @@ module gsi_dict_port_cover (
   c_swap_redirect_in_arm_cycle : cover property (@(posedge i_clk) arm && i_exe_redirect);
   c_swap_redirect_before_arm : cover property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_exe_redirect) && !$past(pending) && arm);
+  c_swap_redirect_d_stalled : cover property (@(posedge i_clk)
+      redirect_swaps && i_bundle_valid && !i_bundle_ready);
 
   // writes refused while pending
   c_swap_refused_dict : cover property (@(posedge i_clk) write_done && pending && to_dict && i_pslverr);

@@ -9,6 +9,11 @@ int unsigned     dict_refused[string];
 int unsigned     dict_gaps[int];  // cycles from the arming write to the redirect that exchanged
 bit              dict_traffic_run;
 int unsigned     dict_traffic_accesses;
+int unsigned     dict_traffic_arms;
+int unsigned     dict_traffic_exchanges;
+int unsigned     dict_traffic_refused;
+gsi_model        dict_traffic_model;
+int unsigned     dict_traffic_seen;
 
 function automatic bit dict_is_alt(input logic [11:0] addr);
   return addr >= REG_DICT_ALT && addr < REG_DICT_ALT + 12'h400;
@@ -174,27 +179,55 @@ endfunction
 
 // Background traffic for the measuring tests: DICT_ALT writes, swaps and status reads while the
 // core runs. A swap waits for whatever redirect the test gives, and writes get errors meanwhile.
+// The counts add up over the models of every bring-up.
+function automatic void dict_traffic_count();
+  if (model != dict_traffic_model) begin
+    dict_traffic_model = model;
+    dict_traffic_seen = 0;
+  end
+  if (model != null && model.swap_exchanges > dict_traffic_seen) begin
+    dict_traffic_exchanges += model.swap_exchanges - dict_traffic_seen;
+    dict_traffic_seen = model.swap_exchanges;
+  end
+endfunction
+
 task automatic dict_traffic();
   int choice;
+  bit armed;
   forever begin
     @(posedge clk);
+    dict_traffic_count();
     if (!dict_traffic_run) break;
     if (!u_core.active || model == null) continue;
     dict_traffic_busy = 1'b1;
     choice = rng_range(0, 99);
+    armed = model.swap_is_armed();
     if (choice < 70) dict_write(REG_DICT_ALT + 12'(4 * rng_range(0, 255)), rng32());
-    else if (choice < 78) dict_write(REG_DICT_CTRL, 32'd1);
-    else if (choice < 90) dict_read_check(REG_DICT_STATUS);
+    else if (choice < 85) dict_write(REG_DICT_CTRL, 32'd1);
+    else if (choice < 92) dict_read_check(REG_DICT_STATUS);
     else dict_read_check(REG_DICT_ALT + 12'(4 * rng_range(0, 255)));
+    if (choice >= 70 && choice < 85 && !armed && model.swap_is_armed()) dict_traffic_arms++;
+    if (choice < 85 && model.swap_pending(dict_access_cycle)) dict_traffic_refused++;
     dict_traffic_accesses++;
     dict_traffic_busy = 1'b0;
   end
 endtask
 
+function automatic void dict_traffic_report(input string label);
+  tb_measure($sformatf("%s_dictionary_accesses", label), $sformatf("%0d", dict_traffic_accesses));
+  tb_measure($sformatf("%s_swaps_armed", label), $sformatf("%0d", dict_traffic_arms));
+  tb_measure($sformatf("%s_exchanges", label), $sformatf("%0d", dict_traffic_exchanges));
+  tb_measure($sformatf("%s_writes_refused_pending", label), $sformatf("%0d", dict_traffic_refused));
+endfunction
+
 task automatic dict_traffic_start();
   dict_alt_fill = 1'b1;
   dict_traffic_run = 1'b1;
   dict_traffic_accesses = 0;
+  dict_traffic_arms = 0;
+  dict_traffic_exchanges = 0;
+  dict_traffic_refused = 0;
+  dict_traffic_model = null;
   fork
     dict_traffic();
   join_none
@@ -726,8 +759,9 @@ task automatic test_dict_targets();
   test_wake();
   test_loop_zero_overhead();
   dict_traffic_stop();
-  tb_measure("dict_targets_dictionary_accesses", $sformatf("%0d", dict_traffic_accesses));
-  dict_report("dict_targets");
+  dict_traffic_count();
+  dict_traffic_report("dict_targets");
+  if (DECOMP_EN && dict_traffic_exchanges == 0) tb_fail("no swap was exchanged");
 endtask
 
 task automatic test_dict_static();
@@ -736,9 +770,9 @@ task automatic test_dict_static();
   static_phase("dict_backpressure", 1'b0, 60, 3, 1500);
   static_phase("dict_region_backpressure", 1'b1, 80, 4, 1500);
   dict_traffic_stop();
-  tb_measure("dict_static_dictionary_accesses", $sformatf("%0d", dict_traffic_accesses));
-  dict_report("dict_static");
-  if (DECOMP_EN && model.swap_exchanges == 0) tb_fail("no swap was exchanged in the last phase");
+  dict_traffic_count();
+  dict_traffic_report("dict_static");
+  if (DECOMP_EN && dict_traffic_exchanges == 0) tb_fail("no swap was exchanged");
 endtask
 
 task automatic run_dict_test(input string test, output bit found);
