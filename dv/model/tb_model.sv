@@ -1274,6 +1274,68 @@ module tb_model;
                     seen_cycle.size() ? seen_cycle[0] : 0, 3 + 256 + 3));
   endtask
 
+  // The dictionary swap against the example of the specification's section Dictionary swap:
+  // arming write in cycle 100, redirect in 104, exchange at the end of 105
+  task automatic test_dict_swap();
+    gsi_model    model;
+    exp_bundle_t bundle;
+    model = new();
+    void'(put_bundle(model, 32'h100, make_header(1, 4'b0001, KIND_NONE), 32'h0000_0711));
+    model.write_dict(7, 32'hAAAA_0000);
+    model.write_dict_alt(7, 32'hBBBB_0000);
+
+    check(!model.dict_ctrl_write(32'd0, 4'hF, 90), "SWAP written 0 gets no error");
+    check(!model.swap_is_armed(), "SWAP written 0 arms nothing");
+    check(model.dict_ctrl_write(32'd1, 4'h7, 95), "partial SWAP write refused");
+    check(!model.dict_ctrl_write(32'd1, 4'hF, 100), "arming write accepted");
+    check(!model.swap_pending(100) && model.swap_pending(101), "PENDING from the cycle after the arming write");
+    check(model.dict_alt_write(3, 32'h1, 4'hF, 102), "DICT_ALT write refused while pending");
+    check(model.dict_write(3, 32'h1, 4'hF, 1, 102), "DICT write refused while pending");
+    check(model.dict_ctrl_write(32'd1, 4'hF, 102), "second SWAP refused while pending");
+    check(!model.dict_ctrl_write(32'd0, 4'hF, 102), "SWAP written 0 while pending gets no error");
+    model.note_redirect(104);
+    check(model.swap_pending(105) && !model.swap_pending(106), "PENDING up to the exchange cycle");
+    check(model.dict_alt_write(3, 32'h1, 4'hF, 105), "DICT_ALT write refused in the exchange cycle");
+    check(model.dict_status_read(106) == 1 && model.dict_status_read(107) == 0, "PENDING read by setup phase");
+    check(model.dict_word_at(7, 0, 105) == 32'hAAAA_0000, "DICT read with setup in t+1 gives the old word");
+    check(model.dict_word_at(7, 0, 106) == 32'hBBBB_0000, "DICT read with setup in t+2 gives the new word");
+    check(model.dict_word_at(7, 1, 106) == 32'hAAAA_0000, "DICT_ALT holds the old active word");
+    model.restart(32'h100);
+    bundle = model.peek();
+    check(bundle.slot[0] == 32'hBBBB_0011, $sformatf("expansion after the swap %08h", bundle.slot[0]));
+    check(!model.dict_alt_write(3, 32'h5, 4'hF, 106), "DICT_ALT write accepted after the exchange");
+
+    // a redirect before the arming write swaps nothing, one in its cycle does, in either order
+    model.note_redirect(199);
+    check(!model.dict_ctrl_write(32'd1, 4'hF, 200), "arming write after a redirect");
+    check(model.swap_is_armed(), "the redirect of the cycle before swaps nothing");
+    model.note_redirect(200);
+    check(!model.swap_is_armed() && model.swap_redirect_in() == 200, "redirect in the arming cycle swaps");
+    model.note_redirect(300);
+    check(!model.dict_ctrl_write(32'd1, 4'hF, 300), "arming write reported after its redirect");
+    check(!model.swap_is_armed() && model.swap_redirect_in() == 300, "redirect reported first still swaps");
+
+    // a reset in the exchange cycle undoes the exchange, one after it keeps it
+    model.restart(32'h100);
+    bundle = model.peek();
+    check(!model.dict_ctrl_write(32'd1, 4'hF, 400), "arming before the reset");
+    model.note_redirect(402);
+    model.swap_reset(403);
+    check(model.peek().slot[0] == bundle.slot[0], "reset in the exchange cycle keeps the old words");
+    check(!model.swap_pending(404) && model.dict_status_read(405) == 0, "reset clears PENDING");
+    check(!model.dict_ctrl_write(32'd1, 4'hF, 500), "arming after the reset");
+    model.note_redirect(500);
+    model.swap_reset(502);
+    check(model.peek().slot[0] != bundle.slot[0], "reset after the exchange cycle keeps the new words");
+
+    // without the decompressor
+    model = new(1, 0, 1);
+    check(!model.dict_ctrl_write(32'd1, 4'hF, 10) && !model.swap_is_armed(), "removed unit: SWAP changes nothing");
+    check(!model.dict_alt_write(1, 32'h1, 4'hF, 12) && model.dict_word_at(1, 1, 13) == 0, "removed unit: DICT_ALT reads zero");
+    check(model.dict_alt_write(1, 32'h1, 4'h1, 14), "removed unit: partial strobes refused");
+    check(model.dict_status_read(20) == 0, "removed unit: PENDING never set");
+  endtask
+
   initial begin
     bit strict_walsh;
     strict_walsh = $test$plusargs("strict_walsh");
@@ -1291,6 +1353,7 @@ module tb_model;
     test_ecc_code();
     test_ecc_store();
     test_ecc_timing();
+    test_dict_swap();
     if (failures != 0) begin
       $display("tb_model: %0d of %0d checks failed", failures, checks);
       $display("FAILED");
