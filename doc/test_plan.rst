@@ -1878,11 +1878,12 @@ distance from it, so the distance covers every value the test asks for. Other re
      - Status
    * - ``dict_swap_random``
      - Random programs with 60% compressed slots, mispredicts, interrupts,
-       re-executes, faults and wait bundles. Forty swaps, each after a few
+       re-executes, faults and wait bundles. Eighty swaps, each after a few
        random ``DICT_ALT`` writes: the redirect from zero to eight cycles after
        the arming write, and every tenth swap the firmware sequence with its
        ``PENDING`` poll. Both windows are read around each swap and in full at
-       the end. Full and no-keystream builds, two seeds each.
+       the end. Reports whether D was empty, held or taken at each swapping
+       redirect. Full and no-keystream builds, two seeds each.
      - written
    * - ``dict_swap_order``
      - DR-20, see above. Reports how many redirects came before the arming

@@ -7,6 +7,13 @@
 longint unsigned dict_access_cycle;
 int unsigned     dict_refused[string];
 int unsigned     dict_gaps[int];  // cycles from the arming write to the redirect that exchanged
+int unsigned     dict_d_states[string];
+bit [1:0]        dict_redirect_d[longint unsigned];
+
+// the D register at each redirect: valid, and held by decode
+always @(posedge clk) begin
+  if (rst_n && exe_redirect === 1'b1) dict_redirect_d[cycle_now] = {bundle_valid === 1'b1, bundle_ready !== 1'b1};
+end
 bit              dict_traffic_run;
 int unsigned     dict_traffic_accesses;
 int unsigned     dict_traffic_arms;
@@ -138,6 +145,11 @@ task automatic dict_wait_exchange(input longint unsigned armed, input int limit 
   repeat (3) @(posedge clk);
   t = model.swap_redirect_in();
   gap = int'(t) - int'(armed);
+  if (dict_redirect_d.exists(t)) begin
+    string state;
+    state = !dict_redirect_d[t][1] ? "d_empty" : dict_redirect_d[t][0] ? "d_held" : "d_taken";
+    dict_d_states[state] = dict_d_states.exists(state) ? dict_d_states[state] + 1 : 1;
+  end
   dict_gaps[gap] = dict_gaps.exists(gap) ? dict_gaps[gap] + 1 : 1;
 endtask
 
@@ -170,11 +182,13 @@ function automatic void dict_report(input string label);
   tb_measure($sformatf("%s_exchanges", label), $sformatf("%0d", model.swap_exchanges));
   tb_measure($sformatf("%s_exchange_gaps", label), (gaps == "") ? "none" : gaps.substr(1, gaps.len() - 1));
   foreach (dict_refused[k]) tb_measure($sformatf("%s_refused_%s", label, k), $sformatf("%0d", dict_refused[k]));
+  foreach (dict_d_states[k]) tb_measure($sformatf("%s_exchanging_redirects_%s", label, k), $sformatf("%0d", dict_d_states[k]));
 endfunction
 
 function automatic void dict_clear_counts();
   dict_refused.delete();
   dict_gaps.delete();
+  dict_d_states.delete();
 endfunction
 
 // Background traffic for the measuring tests: DICT_ALT writes, swaps and status reads while the
@@ -276,7 +290,7 @@ task automatic test_dict_swap_random();
   run_until_checked(50);
 
   // the redirect in every cycle from the arming write on, then the firmware sequence
-  swaps = 40;
+  swaps = 80;
   firmware = 0;
   for (int k = 0; k < swaps; k++) begin
     repeat (rng_range(1, 150)) @(posedge clk);
