@@ -366,8 +366,13 @@ module tb_decomp;
       end
 
       // Exchange at the end of the cycle after the redirect. The first redirect from the arming
-      // cycle on triggers it, and PENDING stays set up to the exchange.
+      // cycle on triggers it, and PENDING stays set up to the exchange. The register block gives
+      // the decompressor a one-cycle exchange strobe in that cycle.
       swap_now = redirect_r;
+      if (dict_swap !== swap_now) begin
+        $error("cycle %0d: exchange strobe %b, expected %b", cycle, dict_swap, swap_now);
+        errors++;
+      end
       if (arm) arms++;
       if (arm && exe_redirect) arm_cycle_redirects++;
       pending_before = pending;

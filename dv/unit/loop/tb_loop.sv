@@ -124,9 +124,11 @@ module tb_loop;
       .o_load       (d_load),
       .o_load_bundle(d_load_bundle),
       .i_dict_we    (1'b0),
+      .i_dict_alt   (1'b0),
       .i_dict_addr  ('0),
       .i_dict_wdata ('0),
-      .o_dict_rdata ()
+      .o_dict_rdata (),
+      .i_dict_swap  (1'b0)
   );
 
   gsi_inflight u_inflight (
