@@ -4,7 +4,8 @@
 // every compressed slot is looked up in the 256-word dictionary through its own read port, so a
 // bundle with four compressed slots still takes one cycle. The expanded bundle is registered in D,
 // which drives the bundle port and holds until decode takes it. An execute redirect empties D and
-// drops the bundle in X.
+// drops the bundle in X. A second bank of words sits beside the dictionary, and a swap exchanges the
+// contents of the two banks in one cycle, so the read ports always read the same flops.
 module gsi_decomp
   import gsi_pkg::*;
 #(
@@ -25,9 +26,11 @@ module gsi_decomp
     output logic                         o_load,
     output bundle_t                      o_load_bundle,
     input  logic                         i_dict_we,
+    input  logic                         i_dict_alt,
     input  logic        [DICT_IDX_W-1:0] i_dict_addr,
     input  logic        [          31:0] i_dict_wdata,
-    output logic        [          31:0] o_dict_rdata
+    output logic        [          31:0] o_dict_rdata,
+    input  logic                         i_dict_swap
 );
 
   header_t                 header;
@@ -64,13 +67,33 @@ module gsi_decomp
 
   // dictionary
   if (DECOMP_EN) begin : g_dict
-    // The dictionary is a packed array of flops, so that it is never mapped to a single-port macro.
-    // It is not reset, and its contents are undefined until software writes them.
+    // Both banks are packed arrays of flops, so that they are never mapped to a single-port macro.
+    // They are not reset, and their contents are undefined until software writes them.
     slot_t [DICT_DEPTH-1:0] dict_r;
+    slot_t [DICT_DEPTH-1:0] alt_r;
+    logic                   dict_write;
+    logic                   alt_write;
+    logic  [    DICT_W-1:0] index;
 
+    assign dict_write = i_dict_we && !i_dict_alt;
+    assign alt_write  = i_dict_we && i_dict_alt;
+    assign index      = i_dict_addr[DICT_W-1:0];
+
+    // active bank
     always_ff @(posedge i_clk) begin
-      if (i_dict_we) begin
-        dict_r[i_dict_addr[DICT_W-1:0]] <= i_dict_wdata;
+      if (i_dict_swap) begin
+        dict_r <= alt_r;
+      end else if (dict_write) begin
+        dict_r[index] <= i_dict_wdata;
+      end
+    end
+
+    // alternate bank
+    always_ff @(posedge i_clk) begin
+      if (i_dict_swap) begin
+        alt_r <= dict_r;
+      end else if (alt_write) begin
+        alt_r[index] <= i_dict_wdata;
       end
     end
 
@@ -83,7 +106,7 @@ module gsi_decomp
     end
 
     assign compressed   = header.cmask;
-    assign o_dict_rdata = dict_r[i_dict_addr[DICT_W-1:0]];
+    assign o_dict_rdata = i_dict_alt ? alt_r[index] : dict_r[index];
 
   end else begin : g_no_dict
     // The aligner faults every compressed slot in this build, so slots are located as full ones.
@@ -92,7 +115,7 @@ module gsi_decomp
     assign o_dict_rdata = '0;
 
     logic unused_dict;
-    assign unused_dict = ^{i_dict_we, i_dict_addr, i_dict_wdata};
+    assign unused_dict = ^{i_dict_we, i_dict_alt, i_dict_addr, i_dict_wdata, i_dict_swap};
   end
 
   // slot select
@@ -170,12 +193,38 @@ module gsi_decomp
   a_flush_empties : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush |=> !o_valid);
 
+  a_swap_no_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dict_swap |-> !i_dict_we);
+
+  // The exchange must fall where no deliverable bundle is expanded, so X is empty in the cycle of
+  // the exchange and in the cycle after it.
+  a_swap_x_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dict_swap |-> !i_raw_valid);
+
+  a_swap_x_empty_next : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dict_swap |=> !i_raw_valid);
+
   a_raw_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_raw_valid && (i_raw.fault == FAULT_NONE)) |-> (i_raw.len == bundle_len(header)));
+
+  if (DECOMP_EN) begin : g_dict_check
+    a_swap_exchanges : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dict_swap |=> ((g_dict.dict_r === $past(g_dict.alt_r))
+                       && (g_dict.alt_r === $past(g_dict.dict_r))));
+
+    a_active_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_dict_swap && !g_dict.dict_write) |=> $stable(g_dict.dict_r));
+
+    a_alt_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_dict_swap && !g_dict.alt_write) |=> $stable(g_dict.alt_r));
+  end
 
   if (!DECOMP_EN) begin : g_no_dict_check
     a_no_compressed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_raw_valid && (i_raw.fault == FAULT_NONE)) |-> (header.cmask == 4'd0));
+
+    a_no_swap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_dict_swap);
   end
   // verilog_format: on
 `endif

@@ -112,9 +112,11 @@ module gsi_ifu
   region_cfg_t [REGIONS-1:0] region_cfg;
   logic                      static_all;
   logic                      dict_we;
+  logic                      dict_alt;
   logic [DICT_IDX_W-1:0]     dict_addr;
   logic [31:0]               dict_wdata;
   logic [31:0]               dict_rdata;
+  logic                      dict_swap;
   logic                      cfg_write_ok;
 
   // FTG to fetch side
@@ -313,9 +315,12 @@ module gsi_ifu
     .o_lbuf_en        (lbuf_en),
     .o_cfg_write      (cfg_write),
     .o_dict_we        (dict_we),
+    .o_dict_alt       (dict_alt),
     .o_dict_addr      (dict_addr),
     .o_dict_wdata     (dict_wdata),
     .i_dict_rdata     (dict_rdata),
+    .o_dict_swap      (dict_swap),
+    .i_exe_redirect   (i_exe_redirect),
     .o_cache_lock     (cache_lock),
     .o_cache_inv_valid(cache_inv_valid),
     .o_cache_inv      (cache_inv),
@@ -703,9 +708,11 @@ module gsi_ifu
     .o_load      (d_load),
     .o_load_bundle(d_load_bundle),
     .i_dict_we   (dict_we),
+    .i_dict_alt  (dict_alt),
     .i_dict_addr (dict_addr),
     .i_dict_wdata(dict_wdata),
-    .o_dict_rdata(dict_rdata)
+    .o_dict_rdata(dict_rdata),
+    .i_dict_swap (dict_swap)
   );
 
   // in-flight queue

@@ -6,7 +6,8 @@
 // writes need the stopped and held state, and key words are refused once their slot is locked.
 // A slot's key size can change only until its first key word. The ECC status bits and counters
 // take error events from the fetch side, the TCM and the scrubber, and an event always wins over a
-// clearing write in the same cycle.
+// clearing write in the same cycle. An armed dictionary swap waits for the next execute redirect,
+// which we register, and the banks are exchanged in the cycle after it.
 module gsi_regs
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
@@ -35,9 +36,12 @@ module gsi_regs
     output logic                            o_lbuf_en,
     output logic                            o_cfg_write,
     output logic                            o_dict_we,
+    output logic                            o_dict_alt,
     output logic           [DICT_IDX_W-1:0] o_dict_addr,
     output logic           [          31:0] o_dict_wdata,
     input  logic           [          31:0] i_dict_rdata,
+    output logic                            o_dict_swap,
+    input  logic                            i_exe_redirect,
     output logic           [   IC_WAYS-1:0] o_cache_lock,
     output logic                            o_cache_inv_valid,
     output cache_inv_t                      o_cache_inv,
@@ -99,10 +103,13 @@ module gsi_regs
   localparam logic [APB_ADDR_W-1:0] ECC_UE_ADDR_OFFSET = 12'h0BC;
   localparam logic [APB_ADDR_W-1:0] ECC_INJECT_OFFSET = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE_OFFSET = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] DICT_CTRL_OFFSET = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] DICT_STATUS_OFFSET = 12'h0CC;
 
-  // region block 0x020..0x05F and dictionary window 0x400..0x7FC
+  // region block 0x020..0x05F and dictionary windows 0x400..0x7FC and 0x800..0xBFC
   localparam logic [1:0] REGION_FIRST_ROW = 2'd2;
   localparam logic [1:0] DICT_WINDOW = 2'b01;
+  localparam logic [1:0] DICT_ALT_WINDOW = 2'b10;
 
   // register fields
   localparam logic [31:0] ID_VALUE = 32'h4753_4901;
@@ -157,7 +164,7 @@ module gsi_regs
   } region_field_e;
 
   // register selected by the address, decided in the setup phase
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SEL_NONE,
     SEL_READ_ONLY,
     SEL_CTRL,
@@ -173,7 +180,8 @@ module gsi_regs
     SEL_ECC_STATUS,
     SEL_ECC_COUNT,
     SEL_ECC_INJECT,
-    SEL_IRQ_ENABLE
+    SEL_IRQ_ENABLE,
+    SEL_DICT_CTRL
   } select_e;
 
   // decode
@@ -182,6 +190,7 @@ module gsi_regs
   logic                              aligned;
   logic                              region_sel;
   logic                              dict_sel;
+  logic                              alt_sel;
   logic           [REGION_IDX_W-1:0] region_index;
   region_field_e                     region_field;
   logic                              key_slot;
@@ -200,6 +209,8 @@ module gsi_regs
   logic                              config_write_r;
   logic                              access_due_r;
   logic                              dict_write_r;
+  logic                              alt_write_r;
+  logic                              swap_request_r;
   logic                              inv_request_r;
   logic           [            31:0] read_data_r;
 
@@ -208,6 +219,8 @@ module gsi_regs
   logic                              error;
   logic                              write_en;
   logic                              key_size_refused;
+  logic                              dict_refused;
+  logic                              swap_refused;
 
   // state
   ctrl_t                             ctrl_r;
@@ -224,6 +237,12 @@ module gsi_regs
   fault_e                            fault_code_nxt;
   logic           [   KEY_SLOTS-1:0] key_size_r;
   logic           [   KEY_SLOTS-1:0] key_size_nxt;
+
+  // dictionary swap
+  logic                              swap_arm;
+  logic                              swap_pending_r;
+  logic                              swap_pending_nxt;
+  logic                              redirect_r;
 
   // ECC state
   ecc_ctrl_t                         ecc_ctrl_r;
@@ -263,6 +282,7 @@ module gsi_regs
   assign region_index = i_paddr[5:4] - REGION_FIRST_ROW;
   assign region_field = region_field_e'(i_paddr[3:2]);
   assign dict_sel     = (i_paddr[11:10] == DICT_WINDOW);
+  assign alt_sel      = (i_paddr[11:10] == DICT_ALT_WINDOW);
   assign key_slot     = i_paddr[4];
   assign key_word     = i_paddr[3:2];
   assign key_locked   = i_key_loaded | i_key_zeroized;
@@ -290,7 +310,7 @@ module gsi_regs
         end
         REGION_NONCE: read_data = region_r[region_index].nonce;
       endcase
-    end else if (dict_sel) begin
+    end else if (dict_sel || alt_sel) begin
       select    = SEL_DICT;
       read_data = i_dict_rdata;
     end else begin
@@ -375,12 +395,20 @@ module gsi_regs
           read_data = 32'(irq_enable_r);
         end
 
+        // dictionary swap
+        DICT_CTRL_OFFSET: select = SEL_DICT_CTRL;
+        DICT_STATUS_OFFSET: begin
+          select    = SEL_READ_ONLY;
+          read_data = 32'(swap_pending_r);
+        end
+
         default: select = SEL_NONE;
       endcase
     end
 
     // A removed unit's registers keep their access type but read zero and change nothing.
-    removed = (dict_sel && !DECOMP_EN)
+    removed = (!DECOMP_EN && (dict_sel || alt_sel || (i_paddr == DICT_CTRL_OFFSET)
+        || (i_paddr == DICT_STATUS_OFFSET)))
         || (!XIP_EN && (i_paddr >= CACHE_LOCK_OFFSET) && (i_paddr <= CACHE_STATUS_OFFSET))
         || (!KEYSTREAM_EN && (i_paddr >= KEY_STATUS_OFFSET) && (i_paddr <= KEY1_W3_OFFSET));
     if (removed) begin
@@ -403,6 +431,8 @@ module gsi_regs
       full_strobe_r     <= 1'b0;
       config_write_r    <= 1'b0;
       dict_write_r      <= 1'b0;
+      alt_write_r       <= 1'b0;
+      swap_request_r    <= 1'b0;
       inv_request_r     <= 1'b0;
     end else if (setup) begin
       select_r <= select;
@@ -413,8 +443,10 @@ module gsi_regs
       write_r <= i_pwrite;
       full_strobe_r <= (i_pstrb == 4'hF);
       config_write_r <= i_pwrite && (i_pstrb == 4'hF) && !removed
-          && ((select == SEL_REGION) || (select == SEL_DICT));
-      dict_write_r <= i_pwrite && (i_pstrb == 4'hF) && !removed && (select == SEL_DICT);
+          && ((select == SEL_REGION) || ((select == SEL_DICT) && !alt_sel));
+      dict_write_r <= i_pwrite && (i_pstrb == 4'hF) && !removed && (select == SEL_DICT) && !alt_sel;
+      alt_write_r <= i_pwrite && (i_pstrb == 4'hF) && !removed && (select == SEL_DICT) && alt_sel;
+      swap_request_r <= i_pwdata[0];
       inv_request_r <= (i_pwdata[1:0] != 2'b00);
     end
   end
@@ -427,6 +459,8 @@ module gsi_regs
   // The write permissions are sampled in the access phase, so a slot that locks or a park that
   // ends between setup and access is already seen. A removed unit has neither permission.
   assign key_size_refused = |(key_size_change_r & (i_key_started | i_key_zeroized));
+  assign dict_refused     = swap_pending_r || (!alt_write_r && !i_cfg_write_ok);
+  assign swap_refused     = swap_request_r && swap_pending_r;
 
   always_comb begin
     write_error = 1'b0;
@@ -434,7 +468,8 @@ module gsi_regs
       SEL_NONE:      write_error = 1'b1;
       SEL_READ_ONLY: write_error = 1'b1;
       SEL_REGION:    write_error = !full_strobe_r || !i_cfg_write_ok;
-      SEL_DICT:      write_error = !full_strobe_r || (!removed_r && !i_cfg_write_ok);
+      SEL_DICT:      write_error = !full_strobe_r || (!removed_r && dict_refused);
+      SEL_DICT_CTRL: write_error = !full_strobe_r || (!removed_r && swap_refused);
       SEL_KEY_SIZE:  write_error = !full_strobe_r || (!removed_r && key_size_refused);
       SEL_KEY_WORD: begin
         write_error = !full_strobe_r || (!removed_r && (key_locked[key_slot_r]
@@ -521,9 +556,35 @@ module gsi_regs
   end
 
   // dictionary port
-  assign o_dict_we = access && access_due_r && dict_write_r && i_cfg_write_ok;
+  // The bank select follows the live address, which the read samples in the setup phase.
+  assign o_dict_we = access && access_due_r && !swap_pending_r
+      && ((dict_write_r && i_cfg_write_ok) || alt_write_r);
+  assign o_dict_alt = alt_sel;
   assign o_dict_addr = i_paddr[DICT_IDX_W+1:2];
   assign o_dict_wdata = i_pwdata;
+
+  // dictionary swap
+  // Only the redirect flop sees i_exe_redirect, and the exchange strobe is two flops and the reset
+  // input, so no late input reaches the dictionary's enables. A pending swap refuses the write
+  // that would arm it again, so arming and the exchange never meet.
+  assign swap_arm = write_en && (select_r == SEL_DICT_CTRL) && swap_request_r;
+  assign o_dict_swap = redirect_r && swap_pending_r && i_rst_n;
+
+  always_comb begin
+    swap_pending_nxt = swap_pending_r;
+    if (o_dict_swap) swap_pending_nxt = 1'b0;
+    if (swap_arm) swap_pending_nxt = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swap_pending_r <= 1'b0;
+      redirect_r     <= 1'b0;
+    end else begin
+      swap_pending_r <= swap_pending_nxt;
+      redirect_r     <= i_exe_redirect;
+    end
+  end
 
   // cache maintenance
   assign o_cache_inv_valid = write_en && (select_r == SEL_CACHE_INV) && inv_request_r;
@@ -544,7 +605,8 @@ module gsi_regs
   // flops alone. APB puts the access phase in the cycle after the setup phase, and PREADY is high
   // outside reset, so a transfer completes exactly when access_due_r is set. In a reset cycle the
   // strobe can still rise, which is harmless because every state it restarts is being reset.
-  assign o_cfg_write = access_due_r && config_write_r && i_cfg_write_ok;
+  assign o_cfg_write = access_due_r && config_write_r && i_cfg_write_ok
+      && !(dict_write_r && swap_pending_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -718,11 +780,15 @@ module gsi_regs
     o_cfg_write |-> i_cfg_write_ok);
 
   a_dict_write_is_config : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dict_we |-> o_cfg_write);
+    (o_dict_we && !o_dict_alt) |-> o_cfg_write);
+
+  a_alt_write_no_config : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_dict_we && o_dict_alt) |-> !o_cfg_write);
 
   a_config_write_decoded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rst_n && access_due_r) |->
-    (o_cfg_write == (write_en && ((select_r == SEL_REGION) || (select_r == SEL_DICT)))));
+    (o_cfg_write == (write_en && ((select_r == SEL_REGION)
+                                  || ((select_r == SEL_DICT) && !alt_sel)))));
 
   a_config_write_in_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cfg_write |-> (i_psel && i_penable));
@@ -736,6 +802,27 @@ module gsi_regs
   a_key_word_of_size : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_key_write_valid && (o_key_write.word == KEY_LONG_LAST_WORD))
     |-> o_key_size[o_key_write.slot]);
+
+  a_dict_write_not_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dict_we |-> !swap_pending_r);
+
+  a_swap_when_armed : assert property (@(posedge i_clk)
+    o_dict_swap |-> (i_rst_n && swap_pending_r && redirect_r));
+
+  a_swap_no_write : assert property (@(posedge i_clk)
+    o_dict_swap |-> !o_dict_we);
+
+  a_arm_not_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    swap_arm |-> !swap_pending_r);
+
+  a_pending_set_by_arm : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && !swap_pending_r && !swap_arm) |=> !swap_pending_r);
+
+  a_pending_until_swap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && swap_pending_r && !o_dict_swap) |=> swap_pending_r);
+
+  a_swap_clears_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dict_swap |=> !swap_pending_r);
 
   a_irq_follows_flags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_irq == |(ecc_flags_r & irq_enable_r));
@@ -776,6 +863,9 @@ module gsi_regs
   if (!DECOMP_EN) begin : g_no_dict
     a_no_dict_write : assert property (@(posedge i_clk)
       !o_dict_we);
+
+    a_no_swap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_dict_swap && !swap_pending_r);
   end
   // verilog_format: on
 `endif
