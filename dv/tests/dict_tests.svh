@@ -21,6 +21,7 @@ int unsigned     dict_traffic_exchanges;
 int unsigned     dict_traffic_refused;
 gsi_model        dict_traffic_model;
 int unsigned     dict_traffic_seen;
+int unsigned     dict_traffic_arms_seen;
 
 function automatic bit dict_is_alt(input logic [11:0] addr);
   return addr >= REG_DICT_ALT && addr < REG_DICT_ALT + 12'h400;
@@ -198,16 +199,20 @@ function automatic void dict_traffic_count();
   if (model != dict_traffic_model) begin
     dict_traffic_model = model;
     dict_traffic_seen = 0;
+    dict_traffic_arms_seen = 0;
   end
   if (model != null && model.swap_exchanges > dict_traffic_seen) begin
     dict_traffic_exchanges += model.swap_exchanges - dict_traffic_seen;
     dict_traffic_seen = model.swap_exchanges;
   end
+  if (model != null && model.swap_arms > dict_traffic_arms_seen) begin
+    dict_traffic_arms += model.swap_arms - dict_traffic_arms_seen;
+    dict_traffic_arms_seen = model.swap_arms;
+  end
 endfunction
 
 task automatic dict_traffic();
   int choice;
-  bit armed;
   forever begin
     @(posedge clk);
     dict_traffic_count();
@@ -215,12 +220,10 @@ task automatic dict_traffic();
     if (!u_core.active || model == null) continue;
     dict_traffic_busy = 1'b1;
     choice = rng_range(0, 99);
-    armed = model.swap_is_armed();
     if (choice < 70) dict_write(REG_DICT_ALT + 12'(4 * rng_range(0, 255)), rng32());
     else if (choice < 85) dict_write(REG_DICT_CTRL, 32'd1);
     else if (choice < 92) dict_read_check(REG_DICT_STATUS);
     else dict_read_check(REG_DICT_ALT + 12'(4 * rng_range(0, 255)));
-    if (choice >= 70 && choice < 85 && !armed && model.swap_is_armed()) dict_traffic_arms++;
     if (choice < 85 && model.swap_pending(dict_access_cycle)) dict_traffic_refused++;
     dict_traffic_accesses++;
     dict_traffic_busy = 1'b0;
