@@ -12,11 +12,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top gsi_regs -D SYNTHESIS @GOLD@/gsi_pkg.sv @GOLD@/gsi_regs.sv
+read_slang --top gsi_regs -D SYNTHESIS @GOLD@/gsi_pkg.sv @GOLD@/gsi_ecc_pkg.sv @GOLD@/gsi_regs.sv
 prep -top gsi_regs
 rename gsi_regs gold
 design -stash gold
-read_slang --top gsi_regs -D SYNTHESIS @GATE@/gsi_pkg.sv @GATE@/gsi_regs.sv
+read_slang --top gsi_regs -D SYNTHESIS @GATE@/gsi_pkg.sv @GATE@/gsi_ecc_pkg.sv @GATE@/gsi_regs.sv
 prep -top gsi_regs
 rename gsi_regs gate
 design -stash gate
