@@ -655,10 +655,8 @@ task automatic test_dict_access();
     dict_wait_exchange(armed);
   end
 
-  // DICT written again once parked and stopped
-  u_core.auto_wake = 1'b0;
-  reg_wait_parked(2000);
-  u_core.drain();
+  // DICT written again once parked with nothing unresolved and stopped
+  reg_park_quietly();
   u_q.request(done);
   for (int n = 0; n < 4; n++) dict_write(REG_DICT + 12'(4 * rng_range(0, 255)), rng32(), 1'b1);
   dict_sample_reads(2);
