@@ -473,8 +473,10 @@ Design review
    * - DR-20
      - ``dict_swap_order``
      - The arming write completing from five cycles after to five cycles
-       before an interrupt redirect, so the redirect comes before the write,
-       in its access cycle and after it, four times each. A redirect before
+       before an interrupt redirect, in four rounds of the eleven distances,
+       so the redirect comes before the write, in its access cycle and after
+       it. APB has no wait states here, so the write is moved, not stretched.
+       A redirect before
        the write swaps nothing, and the stream keeps the old words up to the
        next redirect. The firmware sequence with its ``PENDING`` poll runs in
        ``dict_swap_random``.
