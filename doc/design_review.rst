@@ -898,7 +898,7 @@ specification's section on the dictionary swap gives the rules.
      - ``dict_swap_order`` (the arming write delayed on APB against
        redirects in every cycle around its completion, the stream compared
        with the model)
-     - Not run yet.
+     - Pass (``make test``).
    * - DR-21
      - Exchanging the banks in the cycle in which the redirect is sampled
        makes the late ``i_exe_redirect`` the load enable of 16,384 flops,
@@ -908,5 +908,9 @@ specification's section on the dictionary swap gives the rules.
        the next cycle, when no expansion that can be delivered sees them.
        ``PENDING`` and the write errors hold until the exchange.
      - ``make synth`` with no path from ``i_exe_redirect`` to a dictionary
-       flop; the swap tests at redirects with bundles in every stage
-     - Not run yet.
+       flop; ``dict_swap_random``, ``dict_swap_order`` and
+       ``dict_swap_loops`` (swaps at redirects with bundles in every stage),
+       with the assertions that X is empty in the exchange cycle and the
+       cycle after it
+     - The tests pass (``make test``). ``make synth`` has not been run on
+       the swap yet.
