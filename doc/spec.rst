@@ -1958,16 +1958,18 @@ the old words in between. Firmware therefore swaps in four steps:
 #. Execute a bundle that the core resolves with a redirect to its successor, as it
    does after changing code.
 
-Code after that bundle runs with the new words. Note that any redirect after the
-arming write triggers the swap, for example a mispredicted branch of the polling loop
-or an interrupt, so the code from step 2 to step 4, and every interrupt handler that
-can run in between, can be expanded with either bank. That code uses full slots, or
-compressed slots whose words are the same in both banks. For example, firmware that moves from
+Code after that bundle runs with the new words. For example, firmware that moves from
 the beamformer to the noise reduction writes the noise-reduction dictionary to
 ``DICT_ALT`` while the beamformer runs, arms the swap, polls ``PENDING`` and then
 executes its synchronizing bundle before it calls the noise-reduction code. The
 beamformer's dictionary is now in ``DICT_ALT``, so the next swap returns to it without
 writing it again.
+
+Note that any redirect after the arming write triggers the swap, for example a
+mispredicted branch of the polling loop or an interrupt. The code from step 2 to step
+4, and every interrupt handler that can run in between, can therefore be expanded with
+either bank, so it uses full slots, or compressed slots whose words are the same in
+both banks.
 
 Writes while pending
 --------------------
