@@ -1884,7 +1884,7 @@ distance from it, so the distance covers every value the test asks for. Other re
        random ``DICT_ALT`` writes: the redirect from zero to eight cycles after
        the arming write, and every tenth swap the firmware sequence with its
        ``PENDING`` poll. Both windows are read around each swap and in full at
-       the end. Reports whether D was empty, held or taken at each swapping
+       the end. Reports whether D was empty, stalled or ready at each swapping
        redirect. Full and no-keystream builds, two seeds each.
      - written
    * - ``dict_swap_order``

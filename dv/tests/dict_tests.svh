@@ -9,11 +9,6 @@ int unsigned     dict_refused[string];
 int unsigned     dict_gaps[int];  // cycles from the arming write to the redirect that exchanged
 int unsigned     dict_d_states[string];
 bit [1:0]        dict_redirect_d[longint unsigned];
-
-// the D register at each redirect: valid, and held by decode
-always @(posedge clk) begin
-  if (rst_n && exe_redirect === 1'b1) dict_redirect_d[cycle_now] = {bundle_valid === 1'b1, bundle_ready !== 1'b1};
-end
 bit              dict_traffic_run;
 int unsigned     dict_traffic_accesses;
 int unsigned     dict_traffic_arms;
@@ -22,6 +17,11 @@ int unsigned     dict_traffic_refused;
 gsi_model        dict_traffic_model;
 int unsigned     dict_traffic_seen;
 int unsigned     dict_traffic_arms_seen;
+
+// the D register at each redirect: valid, and held by decode
+always @(posedge clk) begin
+  if (rst_n && exe_redirect === 1'b1) dict_redirect_d[cycle_now] = {bundle_valid === 1'b1, bundle_ready !== 1'b1};
+end
 
 function automatic bit dict_is_alt(input logic [11:0] addr);
   return addr >= REG_DICT_ALT && addr < REG_DICT_ALT + 12'h400;
@@ -105,10 +105,6 @@ task automatic dict_write_alt_words(input int count);
   for (int n = 0; n < count; n++) dict_write(REG_DICT_ALT + 12'(4 * rng_range(0, 255)), rng32());
 endtask
 
-task automatic dict_fill_alt();
-  for (int i = 0; i < int'(DICT_ENTRIES); i++) dict_write(REG_DICT_ALT + 12'(4 * i), rng32());
-endtask
-
 task automatic dict_poll_pending(input int limit = 20);
   logic [31:0] status;
   for (int n = 0; n < limit; n++) begin
@@ -148,7 +144,7 @@ task automatic dict_wait_exchange(input longint unsigned armed, input int limit 
   gap = int'(t) - int'(armed);
   if (dict_redirect_d.exists(t)) begin
     string state;
-    state = !dict_redirect_d[t][1] ? "d_empty" : dict_redirect_d[t][0] ? "d_held" : "d_taken";
+    state = !dict_redirect_d[t][1] ? "d_empty" : dict_redirect_d[t][0] ? "d_stalled" : "d_ready";
     dict_d_states[state] = dict_d_states.exists(state) ? dict_d_states[state] + 1 : 1;
   end
   dict_gaps[gap] = dict_gaps.exists(gap) ? dict_gaps[gap] + 1 : 1;
