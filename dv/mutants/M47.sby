@@ -2,7 +2,8 @@
 # as a miter of the two versions proved for every depth. scripts/mutants.py prove M47 fills in the
 # two rtl folders. The fault changes a chain position that is only read while its chain bit is set,
 # and that bit is only set together with the position, which takes an unbounded engine. Both
-# versions start from the same state, all zero.
+# versions start from the same state, all zero. The miter compares gold's zero bits too, because an
+# unknown in gold becomes a zero in the proof.
 
 [options]
 mode prove
@@ -21,7 +22,7 @@ rename gsi_lpred gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
+miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
 memory_map
 opt_clean

@@ -1,0 +1,39 @@
+# Equivalence of the register block with and without planted fault M108 (a deliberate test bug), as
+# a miter of the two versions proved for every depth. scripts/mutants.py prove M108 fills in the two
+# rtl folders. The fault changes the reset value of alt_write_r, which marks a full-strobe write to
+# the alternate dictionary window. It is read only while access_due_r is set or the registered
+# select is the dictionary, and the setup phase that sets either loads alt_write_r too, so its reset
+# value never reaches an output. Both versions start from the same state, all zero.
+#
+# Every other register is cut into an input, which the two versions share, and an output, which the
+# miter compares, so the engine only has to relate alt_write_r, select_r and access_due_r. This is
+# sound: the shared inputs may take the values that both versions hold, and their registers are
+# proved equal in every cycle. The miter compares gold's zero bits too, because an unknown in gold
+# becomes a zero in the proof.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top gsi_regs -D SYNTHESIS @GOLD@/gsi_pkg.sv @GOLD@/gsi_ecc_pkg.sv @GOLD@/gsi_regs.sv
+prep -top gsi_regs
+expose -dff -cut w:* w:alt_write_r %d w:select_r %d w:access_due_r %d
+rename gsi_regs gold
+design -stash gold
+read_slang --top gsi_regs -D SYNTHESIS @GATE@/gsi_pkg.sv @GATE@/gsi_ecc_pkg.sv @GATE@/gsi_regs.sv
+prep -top gsi_regs
+expose -dff -cut w:* w:alt_write_r %d w:select_r %d w:access_due_r %d
+rename gsi_regs gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+memory_map
+opt_clean
+setundef -init -zero
+async2sync
+dffunmap
