@@ -1886,7 +1886,7 @@ alternate bank is reached through the ``DICT_ALT`` window, which can be read and
 in every Q-Channel and delivery state. Firmware loads the next dictionary there while
 code runs with the current one, and a swap then exchanges the contents of the two
 banks in one cycle. The read ports always read the same flops, so the X stage is timed
-as before. A swap costs no cycle and every fixed cost in this document holds. The
+as before, and the second bank adds 8,192 flops. A swap costs no cycle and every fixed cost in this document holds. The
 TCM-only timing model needs only to know which words are active for each bundle.
 
 Arming and exchange
