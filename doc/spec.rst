@@ -1568,14 +1568,22 @@ of the line removes it. An entry that leaves in the A cycle is not used in L. A 
 nothing, which does not matter because the retry drops that packet.
 
 A new entry takes a free place if there is one, and otherwise replaces the oldest entry,
-so no entry is replaced while a place is free. An entry that leaves in the cycle of a
-creation frees its place for it. Of two entries created in one cycle, the bundle's first
-row is placed first and counts as the older, so when the buffer is full the two oldest
-entries are replaced. A row that has an entry when the cycle starts keeps that entry, and
-a creation for it makes nothing. A row that another unit writes or clears in the cycle of
-the creation gets no entry either. For example, with entries for rows A, B, C and D in
-that order, a loader write to B and the creation of E and F in one cycle leave C, D, E and
-F, because E takes the place of B and F replaces A.
+so no entry is replaced while a place is free. An entry that a TCM write or the TCM
+initialization removes in the cycle of a creation frees its place for it. Of two entries
+created in one cycle, the bundle's first row is placed first and counts as the older, so
+when the buffer is full the two oldest entries are replaced. A row that has an entry when
+the cycle starts keeps that entry, and a creation for it makes nothing. A row that another
+unit writes or clears in the cycle of the creation gets no entry either. For example, with
+entries for rows A, B, C and D in that order, a loader write to B and the creation of E and
+F in one cycle leave C, D, E and F, because E takes the place of B and F replaces A.
+
+The cache's writes and line clears arrive too late in the cycle to choose places, so they
+take no part in the choice. An entry that a cache write or clear removes in the cycle of a
+creation frees its place only from the next cycle, and a creation for a cache row that is
+written or cleared in its cycle still takes its place, which it leaves empty. When the
+buffer is full, such a creation therefore removes the oldest entry and adds none. In the
+example above, a fill into C's row in place of the loader write to B leaves D, E and F,
+because E replaces A and F replaces B, and C's place is free from the next cycle.
 
 A new entry is pending until it is written back. In every cycle in which an entry is
 pending, the buffer offers one pending entry to its array as a full-row write, and it

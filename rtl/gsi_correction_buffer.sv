@@ -90,17 +90,41 @@ module gsi_correction_buffer
   end
 
   // The TCM row-write notice comes late from the TCM arbiter, so the entries that stay and the
-  // allocation are worked out for both of its values and the notice only picks one.
+  // allocation are worked out for both of its values and the notice only picks one. The cache
+  // writes and clears come later still, from the fill, so they take no part in the choice of
+  // slots. A slot chosen for a row that the cache writes in the same cycle is left empty, and an
+  // entry that the cache clears in that cycle frees its slot only from the next cycle.
+  ecc_notice_t           tcm_notice;
+  ecc_notice_t           cache_notice;
   slots_t                stay;
+  slots_t                cache_gone;
+  logic   [1:0]          cache_refused;
+  logic   [1:0]          alloc_chosen;
   slots_t [1:0]          stay_if;
   logic   [1:0][1:0]     keep_if;
   slots_t [1:0][1:0]     take_if;
+
+  always_comb begin
+    tcm_notice              = '0;
+    tcm_notice.tcm_valid    = i_notice.tcm_valid;
+    tcm_notice.tcm_loc      = i_notice.tcm_loc;
+    tcm_notice.tcm_init     = i_notice.tcm_init;
+    cache_notice            = i_notice;
+    cache_notice.tcm_valid  = 1'b0;
+    cache_notice.tcm_init   = 1'b0;
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      cache_gone[slot] = ecc_row_written(loc_r[slot], cache_notice);
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      cache_refused[lane] = ecc_row_written(i_alloc_loc[lane], cache_notice);
+    end
+  end
 
   for (genvar tcm_write = 0; tcm_write < 2; tcm_write++) begin : g_notice
     ecc_notice_t seen;
 
     always_comb begin
-      seen           = i_notice;
+      seen           = tcm_notice;
       seen.tcm_valid = 1'(tcm_write);
       for (int slot = 0; slot < ENTRIES; slot++) begin
         stay_if[tcm_write][slot] = valid_r[slot] && !ecc_row_written(loc_r[slot], seen);
@@ -113,9 +137,10 @@ module gsi_correction_buffer
     end
   end
 
-  assign stay       = stay_if[i_notice.tcm_valid];
-  assign alloc_keep = keep_if[i_notice.tcm_valid];
-  assign alloc_take = take_if[i_notice.tcm_valid];
+  assign stay         = stay_if[i_notice.tcm_valid] & ~cache_gone;
+  assign alloc_chosen = keep_if[i_notice.tcm_valid];
+  assign alloc_keep   = alloc_chosen & ~cache_refused;
+  assign alloc_take   = take_if[i_notice.tcm_valid];
 
   assign wb_taken = o_wb_valid && i_wb_grant;
 
@@ -154,13 +179,16 @@ module gsi_correction_buffer
 
   for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_entry
     logic [1:0] take;
+    logic [1:0] load;
 
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
       assign take[lane] = alloc_keep[lane] && alloc_take[lane][slot];
+      assign load[lane] = alloc_chosen[lane] && alloc_take[lane][slot];
     end
 
-    assign valid_nxt[slot] = (|take) || stay[slot];
-    assign pending_nxt[slot] = (|take) ||
+    // A loaded slot holds the new entry, or nothing when the cache wrote its row.
+    assign valid_nxt[slot] = (|load) ? (|take) : stay[slot];
+    assign pending_nxt[slot] = (|load) ? (|take) :
         (pending_r[slot] && stay[slot] && !(wb_taken && (wb_slot_r == SLOT_W'(slot))));
 
     always_ff @(posedge i_clk) begin
@@ -174,10 +202,10 @@ module gsi_correction_buffer
     end
 
     always_ff @(posedge i_clk) begin
-      if (take[1]) begin
+      if (load[1]) begin
         loc_r[slot] <= i_alloc_loc[1];
         row_r[slot] <= i_alloc_row[1];
-      end else if (take[0]) begin
+      end else if (load[0]) begin
         loc_r[slot] <= i_alloc_loc[0];
         row_r[slot] <= i_alloc_row[0];
       end
@@ -250,13 +278,18 @@ module gsi_correction_buffer
   always_comb begin
     for (int tcm_write = 0; tcm_write < 2; tcm_write++) begin
       for (int taken = 0; taken < 2; taken++) begin
+        slots_t loaded;
         slots_t fresh;
         slots_t pending_after;
+        loaded = '0;
         fresh = '0;
         for (int lane = 0; lane < 2; lane++) begin
-          if (keep_if[tcm_write][lane]) fresh = fresh | take_if[tcm_write][lane];
+          if (keep_if[tcm_write][lane]) loaded = loaded | take_if[tcm_write][lane];
+          if (keep_if[tcm_write][lane] && !cache_refused[lane]) begin
+            fresh = fresh | take_if[tcm_write][lane];
+          end
         end
-        pending_after = fresh | (pending_r & stay_if[tcm_write] &
+        pending_after = fresh | (pending_r & stay_if[tcm_write] & ~cache_gone & ~loaded &
                                  ~((taken != 0) ? (slots_t'(1) << wb_slot_r) : '0));
         wb_slot_next[tcm_write][taken] = wb_slot_r;
         for (int step = ENTRIES; step >= 1; step--) begin
