@@ -262,6 +262,7 @@ module tb_cbuf;
     int index;
     int live_count;
     bit held_before[2];
+    bit occupying[$];
     int next_lookup[2] [$];
 
     for (int entry = list.size() - 1; entry >= 0; entry--)
@@ -281,6 +282,17 @@ module tb_cbuf;
       end
     end
 
+    // Rows held when the cycle starts keep their entries, even one that lane 0 replaces or a
+    // write removes.
+    for (int lane = 0; lane < 2; lane++) held_before[lane] = find(alloc_loc[lane]) >= 0;
+
+    // Places are chosen as if the cache's writes and clears of this cycle had not come, so an
+    // entry that they remove still holds its place until the next cycle.
+    foreach (list[index_var]) begin
+      occupying.push_back(list[index_var].live &&
+                          !(!list[index_var].loc.cache && written(list[index_var].loc)));
+    end
+
     foreach (list[index_var]) begin
       if (list[index_var].live && written(list[index_var].loc)) begin
         list[index_var].live = 1'b0;
@@ -293,12 +305,10 @@ module tb_cbuf;
       reach("write-back");
     end
 
-    // Rows held when the cycle starts keep their entries, even one that lane 0 replaces.
-    for (int lane = 0; lane < 2; lane++) held_before[lane] = find(alloc_loc[lane]) >= 0;
 
     for (int lane = 0; lane < 2; lane++) begin
       if (!alloc_valid[lane]) continue;
-      if (written(alloc_loc[lane])) begin
+      if (!alloc_loc[lane].cache && written(alloc_loc[lane])) begin
         reach("allocation dropped");
         continue;
       end
@@ -307,21 +317,32 @@ module tb_cbuf;
         reach("allocation of a held row");
         continue;
       end
-      // a full buffer gives up its oldest entry
+      // a full buffer gives up the place of its oldest entry
       live_count = 0;
-      foreach (list[entry]) live_count += list[entry].live;
+      foreach (occupying[entry]) live_count += occupying[entry];
       if (live_count == ENTRIES) begin
         foreach (list[entry]) begin
-          if (list[entry].live) begin
-            list[entry].live = 1'b0;
-            reach(list[entry].pending ? "replaced pending" : "replaced");
+          if (occupying[entry]) begin
+            occupying[entry] = 1'b0;
+            if (list[entry].live) begin
+              list[entry].live = 1'b0;
+              reach(list[entry].pending ? "replaced pending" : "replaced");
+            end
             break;
           end
         end
       end else if (live_count > 0 && list.size() > live_count) begin
         reach("allocation into a freed slot");
       end
+      // A row that the cache writes in this cycle takes its place and leaves it empty.
+      if (written(alloc_loc[lane])) begin
+        reach("allocation dropped");
+        list.push_back('{1'b0, 1'b0, alloc_loc[lane], alloc_row[lane], cycle, 1'b0});
+        occupying.push_back(1'b1);
+        continue;
+      end
       list.push_back('{1'b1, 1'b1, alloc_loc[lane], alloc_row[lane], cycle, 1'b0});
+      occupying.push_back(1'b1);
     end
 
     // A lookup hit survives to L only if its entry does.
