@@ -490,17 +490,7 @@ module gsi_fetch
   endfunction
 
   function automatic logic row_hit(ecc_loc_t loc);
-    logic hit;
-    if (!loc.cache) return i_tcm_init_busy || (i_tcm_write_valid && (i_tcm_write_loc == loc));
-    hit = i_cache_clear_all || (i_cache_write_en[loc.unit][loc.half] &&
-                                (i_cache_write_set[loc.unit][loc.half] == loc.row[6:0]));
-    for (int port = 0; port < 3; port++) begin
-      if (i_cache_clear_valid[port] && (i_cache_clear_way[port] == loc.unit) &&
-          (i_cache_clear_set[port] == loc.row[6:0])) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
+    return ecc_row_written(loc, notice);
   endfunction
 
   // versions of the rows
