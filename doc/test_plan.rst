@@ -1016,8 +1016,9 @@ tags against the harness model, which is what makes their properties inductive.
    * - At most one entry holds a row, a row that another unit writes or
        clears has no entry in the next cycle, every use of an entry (the hit
        in L, the write-back, the probe) gives the row it was made from, and
-       an entry that no write removes is replaced only when a new entry finds
-       no free slot, never while an older entry stays (``ecc_cbuf``)
+       an entry that no write removes is replaced only when a creation finds
+       no slot free after the TCM writes, never while an older entry stays
+       (``ecc_cbuf``)
      - ``gsi_correction_buffer``
      - 4 entries, full rows, two tracked rows picked freely
      - smtbmc (bitwuzla)
@@ -1136,7 +1137,9 @@ fetch and the arrays guarantee: the two lanes never allocate one row in one cycl
 names a TCM row, and a grant comes only for an offer. Lookups, allocations, their data, holds,
 grants, writes and clears are otherwise free. A shadow register keeps the row last allocated for
 the first tracked row, and the order of the two rows' entries, which the job compares with the
-unit's age matrix.
+unit's age matrix. The replacement check counts free slots after the TCM writes alone and counts
+every creation, also one for a cache row written in its cycle, because the cache's writes and
+clears take no part in the choice of places.
 
 ``scrub_writeback`` tracks one row. The arrays grant only a request, the initialization holds
 every TCM half, and no other unit writes a half in the cycle that the scrubber is granted it. The

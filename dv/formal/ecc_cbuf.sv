@@ -101,12 +101,14 @@ module ecc_cbuf
   end
 
   // other units' writes and clears of a row, written out from the port descriptions
-  function automatic logic written(ecc_loc_t loc);
+  function automatic logic tcm_written(ecc_loc_t loc);
+    return !loc.cache && (i_tcm_init || (i_tcm_write_valid && (i_tcm_write_loc == loc)));
+  endfunction
+
+  function automatic logic cache_written(ecc_loc_t loc);
     logic hit;
     hit = 1'b0;
-    if (!loc.cache) begin
-      hit = i_tcm_init || (i_tcm_write_valid && (i_tcm_write_loc == loc));
-    end else begin
+    if (loc.cache) begin
       hit = i_cache_clear_all || (i_cache_write_en[loc.unit][loc.half] &&
                                   (i_cache_write_set[loc.unit][loc.half] == loc.row[6:0]));
       for (int port = 0; port < 3; port++) begin
@@ -119,32 +121,40 @@ module ecc_cbuf
     return hit;
   endfunction
 
-  // entries holding each tracked row, and the slots that stay through this cycle
+  function automatic logic written(ecc_loc_t loc);
+    return tcm_written(loc) || cache_written(loc);
+  endfunction
+
+  // Entries holding each tracked row, and the slots that the TCM writes leave taken. The cache's
+  // writes and clears take no part in the choice of places, so a slot that they empty in this
+  // cycle is still taken for the creations of the cycle.
   logic [ENTRIES-1:0] holds;
   logic [ENTRIES-1:0] other_holds;
-  logic [ENTRIES-1:0] stay;
+  logic [ENTRIES-1:0] taken;
   logic               held;
   logic               other_held;
 
   for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_holds
     assign holds[slot] = u_dut.valid_r[slot] && (u_dut.loc_r[slot] == tracked_r);
     assign other_holds[slot] = u_dut.valid_r[slot] && (u_dut.loc_r[slot] == other_r);
-    assign stay[slot] = u_dut.valid_r[slot] && !written(u_dut.loc_r[slot]);
+    assign taken[slot] = u_dut.valid_r[slot] && !tcm_written(u_dut.loc_r[slot]);
   end
 
   assign held       = |holds;
   assign other_held = |other_holds;
 
-  // New entries: an allocation of a row that another unit writes in the same cycle, or that has
-  // an entry, makes none.
+  // Creations and new entries. An allocation of a row that has an entry, or that the TCM writes
+  // in the same cycle, is no creation. A creation for a row that the cache writes in the same
+  // cycle still takes a place but leaves it empty, so it makes no new entry.
+  logic [1:0] alloc_place;
   logic [1:0] alloc_new;
   logic [1:0] tracked_alloc;
   logic [1:0] other_alloc;
   logic       tracked_written;
-  logic       other_written;
+  logic       other_kept;
 
   assign tracked_written = written(tracked_r);
-  assign other_written   = written(other_r);
+  assign other_kept      = other_held && !tcm_written(other_r);
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_new
     logic has_entry;
@@ -154,7 +164,8 @@ module ecc_cbuf
         if (u_dut.valid_r[slot] && (u_dut.loc_r[slot] == i_alloc_loc[lane])) has_entry = 1'b1;
       end
     end
-    assign alloc_new[lane] = i_alloc_valid[lane] && !written(i_alloc_loc[lane]) && !has_entry;
+    assign alloc_place[lane] = i_alloc_valid[lane] && !tcm_written(i_alloc_loc[lane]) && !has_entry;
+    assign alloc_new[lane] = alloc_place[lane] && !cache_written(i_alloc_loc[lane]);
     assign tracked_alloc[lane] = alloc_new[lane] && (i_alloc_loc[lane] == tracked_r);
     assign other_alloc[lane] = alloc_new[lane] && (i_alloc_loc[lane] == other_r);
   end
@@ -181,7 +192,7 @@ module ecc_cbuf
   logic       new_r;
   logic       stays_r;
   logic [2:0] free_r;
-  logic [1:0] new_count_r;
+  logic [1:0] place_count_r;
   logic       other_stays_older_r;
   logic       other_leaves;
 
@@ -192,10 +203,9 @@ module ecc_cbuf
     held_r <= held && !tracked_written;
     new_r <= |tracked_alloc;
     stays_r <= held && !tracked_written;
-    free_r <= 3'(ENTRIES - $countones(stay));
-    new_count_r <= 2'(alloc_new[0]) + 2'(alloc_new[1]);
-    other_stays_older_r <= other_held && !other_written && other_older_r && held &&
-        !tracked_written;
+    free_r <= 3'(ENTRIES - $countones(taken));
+    place_count_r <= 2'(alloc_place[0]) + 2'(alloc_place[1]);
+    other_stays_older_r <= other_kept && other_older_r && held && !tracked_written;
     // A cache lookup gives its way only in L.
     for (int lane = 0; lane < 2; lane++) begin
       looked_up_r[lane] <= i_lookup_valid[lane] &&
@@ -215,11 +225,11 @@ module ecc_cbuf
       if (live_r && written_r) assert (!held);
       if (live_r && new_r) assert (held);
 
-      // An entry that stays through the writes is replaced only by a new entry that found no
-      // free slot, and never while an older one stays.
+      // An entry that stays through the writes is replaced only by a creation that found no
+      // slot free after the TCM writes, and never while an older entry holds its slot.
       if (live_r && stays_r && !held) begin
-        assert (3'(new_count_r) > free_r);
-        if (other_stays_older_r) assert (other_leaves && (3'(new_count_r) >= free_r + 3'd2));
+        assert (3'(place_count_r) > free_r);
+        if (other_stays_older_r) assert (other_leaves && (3'(place_count_r) >= free_r + 3'd2));
       end
 
       // data of every use of the entry
