@@ -98,6 +98,7 @@ module axi_loader (
 
   // address of beat n of a 64-bit burst
   function automatic logic [31:0] beat_addr(logic [31:0] addr, int beats, bit wrap, int n);
+    /* verilator no_inline_task */
     logic [31:0] aligned;
     logic [31:0] span;
     logic [31:0] low;

@@ -149,6 +149,7 @@ package gsi_model_pkg;
   // Data bits 0 to 55 take the bytes of weight three in increasing order, bits 56 to 63 take
   // 0x1F rotated left by 0 to 7.
   function automatic bit [7:0] ecc_column(int unsigned data_bit);
+    /* verilator no_inline_task */
     bit [7:0] rotated;
     int unsigned found;
     if (data_bit >= 56) begin

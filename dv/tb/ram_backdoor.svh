@@ -61,11 +61,13 @@ int unsigned bd_unknown_words;
 
 // bit of a row for a word bit index
 function automatic int unsigned bd_row_bit(bit [31:0] addr, int unsigned bit_index);
+  /* verilator no_inline_task */
   if (bit_index < 64) return 64 * addr[3] + bit_index;
   return 128 + 8 * addr[3] + (bit_index - 64);
 endfunction
 
 function automatic bd_word_t bd_row_word(bd_row_t row, bit [31:0] addr);
+  /* verilator no_inline_task */
   return {row.check[8*addr[3]+:8], row.data[64*addr[3]+:64]};
 endfunction
 

@@ -453,6 +453,7 @@ module tb_top
   endfunction
 
   function automatic gen_cfg default_cfg();
+    /* verilator no_inline_task */
     gen_cfg cfg;
     cfg = new();
     cfg.decomp_en = DECOMP_EN;
@@ -647,6 +648,7 @@ module tb_top
   endfunction
 
   function automatic string ratio(int bundles, longint unsigned cycles);
+    /* verilator no_inline_task */
     if (cycles == 0) return "0";
     return $sformatf("%0.4f", real'(bundles) / real'(cycles));
   endfunction

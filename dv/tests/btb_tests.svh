@@ -19,6 +19,7 @@ typedef enum int {
 } false_hit_kind_e;
 
 function automatic string false_hit_name(input false_hit_kind_e kind);
+  /* verilator no_inline_task */
   case (kind)
     FALSE_HIT_TCM:    return "tcm";
     FALSE_HIT_HIT:    return "hit";
@@ -68,6 +69,7 @@ always @(posedge clk) begin
 end
 
 function automatic bit false_hit_usable(input int parcels, input bit transfer);
+  /* verilator no_inline_task */
   if (parcels < (transfer ? 3 : 2) || parcels > 9) return 1'b0;
   return DECOMP_EN || parcels % 2 == 1;
 endfunction
@@ -319,6 +321,7 @@ endtask
 // Lengths of the long bundle, longest first, two cases each. Shorter bundles need a later start
 // in the second packet to reach the next one.
 function automatic void false_hit_lengths(output int lengths[$]);
+  /* verilator no_inline_task */
   lengths.delete();
   for (int len = 9; len >= 2; len--) begin
     if (false_hit_usable(len, 1'b0)) lengths = {lengths, len, len};

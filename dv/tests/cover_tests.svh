@@ -4,12 +4,14 @@
 
 // byte lanes of one beat of a burst of size 1 << size at addr
 function automatic logic [7:0] cover_lanes(input logic [31:0] addr, input logic [2:0] size);
+  /* verilator no_inline_task */
   return 8'(((16'd1 << (1 << size)) - 16'd1) << addr[2:0]);
 endfunction
 
 // address of beat n of a WRAP burst
 function automatic logic [31:0] cover_wrap_beat(input logic [31:0] start, input int beats,
                                                 input logic [2:0] size, input int n);
+  /* verilator no_inline_task */
   logic [31:0] window;
   logic [31:0] low;
   window = 32'(beats) << size;

@@ -32,22 +32,27 @@ int unsigned     ecc_cover_stuck_cache[2][2][2];
 // place of a word in its array
 
 function automatic int unsigned ecc_tcm_bank(int unsigned addr);
+  /* verilator no_inline_task */
   return ((addr - TCM_BASE) / TCM_BANK_BYTES) & 1;
 endfunction
 
 function automatic int unsigned ecc_half(int unsigned addr);
+  /* verilator no_inline_task */
   return (addr >> 4) & 1;
 endfunction
 
 function automatic int unsigned ecc_tcm_row(int unsigned addr);
+  /* verilator no_inline_task */
   return ((addr - TCM_BASE) % TCM_BANK_BYTES) >> 5;
 endfunction
 
 function automatic int unsigned ecc_cache_set(int unsigned addr);
+  /* verilator no_inline_task */
   return (addr >> 5) & 127;
 endfunction
 
 function automatic int unsigned ecc_word_of(int unsigned addr);
+  /* verilator no_inline_task */
   return addr & ~32'd7;
 endfunction
 
@@ -198,6 +203,7 @@ function automatic bit ecc_uses(bundle_desc b, int unsigned word);
 endfunction
 
 function automatic int ecc_first_word(bundle_desc b);
+  /* verilator no_inline_task */
   return ecc_word_of(b.addr);
 endfunction
 
@@ -207,6 +213,7 @@ endfunction
 
 // the last bundle starting in the packet before the given bundle's first packet, or -1
 function automatic int ecc_block_lead(code_image p, int index);
+  /* verilator no_inline_task */
   int unsigned packet;
   int          found;
   packet = p.bundles[index].addr >> 4;
@@ -377,6 +384,7 @@ logic [143:0]    ecc_watch_data[$];  // row written, check bits above the data
 // The decode model's cycle number of the current clock edge, free of the order in which the
 // processes of one edge run
 function automatic longint unsigned ecc_now();
+  /* verilator no_inline_task */
   return longint'(($time + 5) / 10);
 endfunction
 
@@ -654,6 +662,7 @@ endtask
 
 // one swept bundle whose first word lies in the given half, from the n-th on
 function automatic int ecc_case_in_half(code_image p, int cases[$], int half, int n);
+  /* verilator no_inline_task */
   int seen;
   seen = 0;
   foreach (cases[k]) begin

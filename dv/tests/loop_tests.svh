@@ -16,6 +16,7 @@ class loop_shape;
 endclass
 
 function automatic loop_shape make_loop(input int count, input int bundles, input bit buffered = 1'b1);
+  /* verilator no_inline_task */
   loop_shape shape;
   shape = new();
   shape.count = count;
@@ -27,6 +28,7 @@ endfunction
 // an outer loop around inner, with lead plain bundles before it and tail after it (0 shares the end)
 function automatic loop_shape wrap_loop(input int count, input loop_shape inner, input int lead, input int tail,
                                         input bit buffered = 1'b1);
+  /* verilator no_inline_task */
   loop_shape shape;
   shape = make_loop(count, lead, buffered);
   shape.items.push_back(inner);
@@ -36,6 +38,7 @@ endfunction
 
 // bundles delivered by one run of the loop, its setup not included
 function automatic longint unsigned loop_bundles(input loop_shape shape);
+  /* verilator no_inline_task */
   longint unsigned body;
   body = 0;
   foreach (shape.items[i]) body += (shape.items[i] == null) ? 1 : 1 + loop_bundles(shape.items[i]);
@@ -44,6 +47,7 @@ endfunction
 
 // loop-backs of one run, every level counted
 function automatic longint unsigned loop_backs(input loop_shape shape);
+  /* verilator no_inline_task */
   longint unsigned inner;
   inner = 0;
   foreach (shape.items[i]) if (shape.items[i] != null) inner += loop_backs(shape.items[i]);
@@ -53,6 +57,7 @@ endfunction
 // Bubbles of the setups of nested loops run from fetch. A setup that loops corrects the front end
 // to its start, two bubbles.
 function automatic longint unsigned setup_bubbles(input loop_shape shape);
+  /* verilator no_inline_task */
   longint unsigned inner;
   inner = 0;
   foreach (shape.items[i]) begin
@@ -63,6 +68,7 @@ endfunction
 
 // bundles of the body as placed, each once
 function automatic int loop_body_size(input loop_shape shape);
+  /* verilator no_inline_task */
   int size;
   size = 0;
   foreach (shape.items[i]) size += (shape.items[i] == null) ? 1 : 1 + loop_body_size(shape.items[i]);
@@ -70,11 +76,13 @@ function automatic int loop_body_size(input loop_shape shape);
 endfunction
 
 function automatic loop_shape innermost(input loop_shape shape);
+  /* verilator no_inline_task */
   foreach (shape.items[i]) if (shape.items[i] != null) return innermost(shape.items[i]);
   return shape;
 endfunction
 
 function automatic void emit_loop(input gen_cfg cfg, input loop_shape shape);
+  /* verilator no_inline_task */
   bundle_desc b;
   b = prog.loop_setup(cfg, shape.count, shape.buffered);
   shape.setup_index = b.index;
@@ -575,6 +583,7 @@ function automatic void loop_core_random(input int ready_low, input int redirect
 endfunction
 
 function automatic void loop_run_measures(input string label);
+  /* verilator no_inline_task */
   tb_measure($sformatf("%s_bundles", label), $sformatf("%0d", u_core.checked));
   tb_measure($sformatf("%s_mispredicts", label), $sformatf("%0d", u_core.mispredicts));
   tb_measure($sformatf("%s_redirects", label), $sformatf("%0d", u_core.interrupts + u_core.agains + u_core.completed_redirects));

@@ -5,6 +5,7 @@ localparam logic [31:0] REG_CTRL_RESET = 32'h0000_0006;
 localparam int unsigned REG_EXT_CODE = TCM_BASE + 32'h0010_0000;
 
 function automatic logic [31:0] reg_build_value();
+  /* verilator no_inline_task */
   return {16'(TCM_BANK_BYTES / 1024), 13'd0, XIP_EN, DECOMP_EN, KEYSTREAM_EN};
 endfunction
 
@@ -463,6 +464,7 @@ reg_btb_training_t reg_btb_trainings[$];
 bit                reg_btb_gone[int unsigned];
 
 function automatic bit reg_btb_same_entry(input int unsigned a, input int unsigned b);
+  /* verilator no_inline_task */
   return a[22:1] == b[22:1];
 endfunction
 

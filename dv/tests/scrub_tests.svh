@@ -28,6 +28,7 @@ endfunction
 
 // a TCM address in the given bank and half, at a row and word
 function automatic int unsigned scrub_tcm_addr(input int bank, input int half, input int unsigned row, input int word);
+  /* verilator no_inline_task */
   return TCM_BASE + bank * TCM_BANK_BYTES + 32 * row + 16 * half + 8 * word;
 endfunction
 
@@ -170,11 +171,13 @@ endtask
 // A pass at interval 0 with nothing else using the macros: 8R cycles in the TCM, and 4 for
 // each valid and 2 for each invalid cache line. A corrected row adds one cycle.
 function automatic longint unsigned scrub_pass_cycles(input int valid_lines, input int corrected_rows);
+  /* verilator no_inline_task */
   return 8 * SCRUB_INIT_ROWS + (XIP_EN ? 4 * valid_lines + 2 * (256 - valid_lines) : 0) + corrected_rows;
 endfunction
 
 // longest expected pass with nothing else using the macros
 function automatic longint unsigned scrub_pass_bound(input int interval);
+  /* verilator no_inline_task */
   return longint'(SCRUB_TCM_ROWS + SCRUB_CACHE_ROWS) * (longint'(1) << (interval + 1)) + 200;
 endfunction
 
@@ -223,6 +226,7 @@ endtask
 
 function automatic logic [63:0] scrub_merge(input logic [63:0] old_data, input logic [63:0] new_data,
                                             input logic [7:0] strb);
+  /* verilator no_inline_task */
   logic [63:0] merged;
   merged = old_data;
   for (int b = 0; b < 8; b++) if (strb[b]) merged[8*b +: 8] = new_data[8*b +: 8];

@@ -87,6 +87,7 @@ always @(posedge clk) begin
 end
 
 function automatic bit stop_is_prefetch(input stop_ar_t read);
+  /* verilator no_inline_task */
   return read.id >= 2;
 endfunction
 
@@ -111,6 +112,7 @@ int unsigned stop_violations;
 int unsigned stop_trials;
 
 function automatic string stop_state_name(input stop_state_e state);
+  /* verilator no_inline_task */
   case (state)
     STOP_ALLOCATED: return "allocated";
     STOP_PRESENTED: return "presented";
@@ -1229,10 +1231,12 @@ string       inv_first_case;
 bit          inv_parked;
 
 function automatic string inv_kind_name(input bit all);
+  /* verilator no_inline_task */
   return all ? "all" : "line";
 endfunction
 
 function automatic string inv_state_name(input inv_state_e state);
+  /* verilator no_inline_task */
   case (state)
     INV_ALLOCATED: return "allocated";
     INV_PRESENTED: return "presented";
@@ -1242,6 +1246,7 @@ function automatic string inv_state_name(input inv_state_e state);
 endfunction
 
 function automatic bit inv_covers(input bit all, input logic [31:0] line, input stop_ar_t read);
+  /* verilator no_inline_task */
   return all || xip_line(read.addr) == line;
 endfunction
 

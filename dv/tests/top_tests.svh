@@ -6,6 +6,7 @@ bit traffic_stop;
 bit traffic_done;
 
 function automatic int unsigned packet_offset(int unsigned addr);
+  /* verilator no_inline_task */
   return (addr >> 1) & 7;
 endfunction
 

@@ -160,6 +160,7 @@ a_no_read_while_stopped: assert property (@(posedge clk) disable iff (!rst_n)
 // helpers
 
 function automatic logic [31:0] xip_line(input logic [31:0] addr);
+  /* verilator no_inline_task */
   return {addr[31:5], 5'd0};
 endfunction
 
@@ -406,6 +407,7 @@ endfunction
 
 // first plain bundle from index from on whose first parcel sits at a parcel offset of its line
 function automatic int xip_find_offset(input code_image p, input int offset, input int from);
+  /* verilator no_inline_task */
   for (int i = from; i < p.bundles.size(); i++) begin
     if (((p.bundles[i].addr >> 1) & 15) == offset && p.bundles[i].ctrl == CTRL_NONE) return i;
   end
@@ -1522,6 +1524,7 @@ endtask
 // key zeroize against a fill in flight
 
 function automatic logic [31:0] xip_key_status(input bit [1:0] loaded, input bit [1:0] zeroized);
+  /* verilator no_inline_task */
   return KEYSTREAM_EN ? {26'd0, zeroized, 2'd0, loaded} : 32'd0;
 endfunction
 
