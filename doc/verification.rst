@@ -126,6 +126,16 @@ other builds reach. Each setting still gives up the Verilator runs of the builds
 whose tests keep running on the simulator in ``make test``, so leaving them out is a
 choice for the project, not taken here.
 
+Most of the C++ of a top-level build is test code, because Verilator copies every function
+into each place that calls it. The testbench functions that use only their arguments are now
+kept out of line with ``/* verilator no_inline_task */``, above all the ECC column function
+that every test copied with the table it builds. This cut the C++ of the full coverage build
+(the build ``make coverage`` makes, on three loaded cores) from 231 to 157 MB and its build
+from 841 to 652 s of CPU (14.0 to 10.9 minutes), and the Verilator run times of ``smoke``,
+``random_dynamic`` and ``ecc_static_random`` stayed within 4% on loaded cores with the same
+output. Verilator refuses the same for code that touches state outside itself (the backdoor,
+the bus models' tasks, the random source), so those are still copied.
+
 Earlier runs of ``.ci/run`` and its targets:
 
 - Two cores (``taskset -c 0,1``), on the RTL and tests before ECC: passed in 92 minutes
