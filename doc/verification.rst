@@ -131,9 +131,9 @@ into each place that calls it. The testbench functions that use only their argum
 kept out of line with ``/* verilator no_inline_task */``, above all the ECC column function
 that every test copied with the table it builds. This cut the C++ of the full coverage build
 (the build ``make coverage`` makes, on three loaded cores) from 231 to 157 MB and its build
-from 841 to 652 s of CPU (14.0 to 10.9 minutes), and the Verilator run times of ``smoke``,
-``random_dynamic`` and ``ecc_static_random`` stayed within 4% on loaded cores with the same
-output. Verilator refuses the same for code that touches state outside itself (the backdoor,
+from 841 to 652 s of CPU (14.0 to 10.9 minutes). The CPU times of ``smoke``,
+``random_dynamic`` and ``ecc_static_random`` on that build went from 6.0, 11.8 and 4.0 s to
+6.3, 12.2 and 4.1 s on loaded cores, with the same output. Verilator refuses the same for code that touches state outside itself (the backdoor,
 the bus models' tasks, the random source), so those are still copied.
 
 Earlier runs of ``.ci/run`` and its targets:
