@@ -133,8 +133,9 @@ that every test copied with the table it builds. This cut the C++ of the full co
 (the build ``make coverage`` makes, on three loaded cores) from 231 to 157 MB and its build
 from 841 to 652 s of CPU (14.0 to 10.9 minutes). The CPU times of ``smoke``,
 ``random_dynamic`` and ``ecc_static_random`` on that build went from 6.0, 11.8 and 4.0 s to
-6.3, 12.2 and 4.1 s on loaded cores, with the same output. Verilator refuses the same for code that touches state outside itself (the backdoor,
-the bus models' tasks, the random source), so those are still copied.
+6.3, 12.2 and 4.1 s on loaded cores, with the same output. Verilator refuses the same for
+code that touches state outside itself (the backdoor, the bus models' tasks, the random
+source), so those are still copied.
 
 Earlier runs of ``.ci/run`` and its targets:
 
