@@ -578,10 +578,13 @@ bit          reg_call_return[int unsigned];
 // design, read here only to tell that case apart.
 bit          reg_front_fixed;
 
+// The netlist keeps no such name, and the gate-level run checks no returns.
+`ifndef GSI_NETLIST
 always @(posedge clk) begin
   if (!rst_n || exe_redirect === 1'b1) reg_front_fixed = 1'b0;
   else if (u_dut.fix_restart_valid === 1'b1) reg_front_fixed = 1'b1;
 end
+`endif
 
 // Sampled at the falling edge before the edge that delivers, while the core model still holds the
 // call stack from before the bundle.
