@@ -43,8 +43,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		|| { cat $(OUT)/elab/$*.log; echo "elab $*: failed"; exit 1; }
 	@if grep -E "$(ELAB_LOG_ERRORS)" $(OUT)/elab/$*.log; then echo "elab $*: warnings"; exit 1; fi
 
-# line, branch and cover-point coverage of the whole suite, on Verilator
-COVERAGE_BUILDS ?= full nokeystream nodecomp tcmonly
+# Line, branch and cover-point coverage on Verilator. CI builds the full configuration alone,
+# which with the unit testbenches reaches every line, branch and cover point that the other builds
+# reach, because four top-level builds do not fit the time that CI has on two cores.
+# COVERAGE_BUILDS="full nokeystream nodecomp tcmonly" measures every build.
+COVERAGE_BUILDS ?= full
 COVERAGE_SEEDS ?= 1
 
 coverage:
