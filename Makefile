@@ -44,8 +44,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@if grep -E "$(ELAB_LOG_ERRORS)" $(OUT)/elab/$*.log; then echo "elab $*: warnings"; exit 1; fi
 
 # Line, branch and cover-point coverage on Verilator. CI builds the full configuration alone,
-# which with the unit testbenches reaches every line, branch and cover point that the other builds
-# reach, because four top-level builds do not fit the time that CI has on two cores.
+# because four top-level builds do not fit the time that CI has on two cores (doc/test_plan.rst).
 # COVERAGE_BUILDS="full nokeystream nodecomp tcmonly" measures every build.
 COVERAGE_BUILDS ?= full
 COVERAGE_SEEDS ?= 1

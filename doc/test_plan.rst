@@ -1194,9 +1194,14 @@ was made from is ``ecc_cbuf``'s property.
 Coverage
 ========
 
-``make coverage`` runs every unit testbench and every top-level test of
+``make coverage`` runs every unit testbench and the top-level tests of
 ``dv/tests/tests.list`` on Verilator, one build per testbench and build list, and
-merges the coverage of each test. The model self-test holds no RTL and is not run
+merges the coverage of each test. CI builds the top-level testbench for the full build
+list alone, because a Verilator build of it takes about 11 minutes of CPU and four of
+them do not fit the time that CI has on two cores. On the data of a coverage run of all
+four builds, on the tree before the dictionary swap, the full build and the unit
+testbenches reached every line, branch and cover point that the other builds reached.
+The other builds' top-level tests run on the simulator in ``make test``. The model self-test holds no RTL and is not run
 there, and neither are the tests of the layout build (``full8k``), which differs from
 the full build only in the TCM's size and whose Verilator build would take about a
 quarter of the coverage run on two cores. A top-level test runs there on the first seed
@@ -1204,7 +1209,7 @@ that the test list gives it for each build, and its later seeds run only on the
 simulator, in ``make test`` or ``make regress``. On the data of a run of the first two
 seeds, the figures over all builds and the cover points hit were the same with the first
 seed alone. ``COVERAGE_BUILDS`` and ``COVERAGE_SEEDS`` set the builds and the number of
-seeds, and CI uses the four builds and one seed. The Verilator test of ``make test`` is built
+seeds, and CI uses the full build and one seed. The Verilator test of ``make test`` is built
 as the coverage build of the full configuration, in the same cache, so the two targets
 compile it once. The figures count ``rtl/*.sv`` only, for each build list (the unit
 testbenches together count as ``unit``) and over all of them together. The target is
