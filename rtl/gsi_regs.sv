@@ -154,6 +154,7 @@ module gsi_regs
   localparam int unsigned ECC_SOURCES = 5;
   localparam int unsigned ECC_COUNT_W = 32;
   localparam int unsigned ECC_WORDS_W = $clog2(ECC_SOURCES * ECC_EVENT_WORDS + 1);
+  localparam int unsigned ECC_LOW_W = ECC_WORDS_W + 1;
   localparam int unsigned TCM_LSB = $clog2(2 * TCM_BANK_BYTES);
 
   typedef enum logic [1:0] {
@@ -257,6 +258,9 @@ module gsi_regs
   logic           [ ECC_COUNT_W-1:0] ce_count_nxt;
   logic           [ ECC_COUNT_W-1:0] ce_count_base;
   logic           [   ECC_COUNT_W:0] ce_count_sum;
+  logic           [     ECC_LOW_W:0] ce_low_sum;
+  logic [ECC_COUNT_W-ECC_LOW_W-1:0] ce_high;
+  logic [ECC_COUNT_W-ECC_LOW_W-1:0] ce_high_next;
   logic           [ ECC_WORDS_W-1:0] ce_words;
   logic                              ue_addr_cache_r;
   logic                              ue_addr_scrub_r;
@@ -688,10 +692,16 @@ module gsi_regs
       && !ecc_flags_kept[FLAG_CACHE_UE];
 
   // corrected words, saturating
-  // A clearing write starts the count again from this cycle's words.
+  // A clearing write starts the count again from this cycle's words. The events arrive late, so
+  // they go through a short adder on the low bits alone, and its carry picks the high bits or
+  // their increment, which are worked out from registers.
   assign ce_count_base = (write_en && (select_r == SEL_ECC_COUNT)) ? '0 : ce_count_r;
-  assign ce_count_sum = {1'b0, ce_count_base} + (ECC_COUNT_W + 1)'(ce_words);
-  assign ce_count_nxt = ce_count_sum[ECC_COUNT_W] ? '1 : ce_count_sum[ECC_COUNT_W-1:0];
+  assign ce_low_sum    = {1'b0, ce_count_base[ECC_LOW_W-1:0]} + (ECC_LOW_W + 1)'(ce_words);
+  assign ce_high       = ce_count_base[ECC_COUNT_W-1:ECC_LOW_W];
+  assign ce_high_next  = ce_high + 1'b1;
+  assign ce_count_sum  = ce_low_sum[ECC_LOW_W] ? {(&ce_high), ce_high_next, ce_low_sum[ECC_LOW_W-1:0]}
+                                               : {1'b0, ce_high, ce_low_sum[ECC_LOW_W-1:0]};
+  assign ce_count_nxt  = ce_count_sum[ECC_COUNT_W] ? '1 : ce_count_sum[ECC_COUNT_W-1:0];
 
   // injection mask
   // A write in the cycle the TCM takes the old mask keeps the new one pending.
