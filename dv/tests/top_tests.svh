@@ -791,6 +791,7 @@ task automatic test_reset_mid_traffic();
   logic [31:0]     scratch;
   int              first_present;
   longint unsigned present_cycles;
+  longint unsigned expected_cycles;
 
   // two programs: one with compressed slots before the reset, one without after it, because
   // the dictionary is not defined after reset
@@ -891,9 +892,20 @@ task automatic test_reset_mid_traffic();
   end
   present_cycles = u_core.present_log[first_present].cycle - released;
   tb_measure("reset_mid_traffic_first_bundle_cycles", $sformatf("%0d", present_cycles));
-  if (present_cycles != INIT_ROWS + 3) begin
+
+  // The decode model's random interrupts stay on, so a redirect sampled in cycle t near the end
+  // of the initialization moves the earliest cut from R+1 to t+2.
+  expected_cycles = INIT_ROWS + 3;
+  foreach (u_core.redirect_log[i]) begin
+    if (u_core.redirect_log[i].cycle >= released &&
+        u_core.redirect_log[i].cycle < u_core.present_log[first_present].cycle &&
+        u_core.redirect_log[i].cycle - released + 4 > expected_cycles) begin
+      expected_cycles = u_core.redirect_log[i].cycle - released + 4;
+    end
+  end
+  if (present_cycles != expected_cycles) begin
     tb_fail($sformatf("first bundle after reset presented %0d cycles after the release, expected %0d",
-                      present_cycles, INIT_ROWS + 3));
+                      present_cycles, expected_cycles));
   end
 
   // the second program loaded again, and the stream after reset
