@@ -243,8 +243,9 @@ Features
        with fills outstanding, an access on every port in the first cycle after
        reset, the stream after reset. The TCM reads zero after its
        initialization, the loader takes its first address in cycle R, the first
-       bundle after a redirect in the first cycle comes in cycle R+3, and the
-       code is loaded again. The testbench's reset task reads
+       bundle after a redirect in the first cycle comes in cycle R+3, or in
+       t+4 when a random interrupt of the decode model is sampled in a cycle t
+       from R on, and the code is loaded again. The testbench's reset task reads
        ``ECC_STATUS.INIT_BUSY`` across cycle R, as 1 in cycle R-1 and 0 in R+1,
        or as 1 in R-2 and 0 in R, by seed.
      - written
