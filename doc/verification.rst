@@ -81,61 +81,24 @@ The whole profile took 5,759 s (96 minutes) on two cores. Coverage passed with 9
 the lines and 99.73% of the branches over 420 runs, with every cover point hit.
 
 The split of the test list takes 59 runs and 328 s of simulator time out of ``make
-test``. The Verilator build is then the longer of its two job slots, so ``make test``
-should take about 1,400 s on two cores. Coverage now runs the first seed of each
-top-level test and build, 255 top-level runs instead of 297. On the coverage data of the
-profile, the first seed alone gave the same figures, the same uncovered lines and
-branches and the same 271 cover points hit as the first two seeds, and the 42 runs left
-out took 390 s of its test time. The planted faults check their tests on the unchanged
-tree in parallel now, which saves part of the 124 s. We therefore expect about 90 minutes
-on two cores (5,759 s less about 130 s of ``make test``, 195 s of coverage and 20 s of
-the planted faults), still well above the aim, and about 40 minutes on eight cores,
-against 42 measured before the split, because there the Verilator builds set the time.
-The final times of ``.ci/run`` on two and on eight cores are to be measured on the merged
-tree.
+test``, and coverage now runs the first seed of each top-level test and build. On the
+coverage data of the profile, the first seed alone gave the same figures, the same
+uncovered lines and branches and the same cover points hit as the first two seeds.
 
-The aim of 60 minutes on two cores is out of reach while coverage builds four top-level
-configurations on Verilator, because those builds alone take about 90 minutes of CPU, 45
-on two cores. Running the coverage tests inside ``make test`` would only move that work
-from one target to the other, because CI runs both, and ``make test`` already shares its
-Verilator build of the full configuration with coverage. ``make coverage`` takes the
-builds and the number of seeds as settings, ``COVERAGE_BUILDS`` (all four by default) and
-``COVERAGE_SEEDS`` (1 by default), and with ``--report-only`` ``scripts/coverage.py``
-reports on a subset of the data of the last run, so the figures of a smaller setting can
-be read from one full run before CI changes. The savings below come from the profile's
-build times and its test times on Verilator.
+The profile's Verilator builds of the top-level testbench were its largest cost. The
+pure functions of the testbench are now kept out of line on Verilator (the
+``no_inline_task`` metacomment), which cut the generated code of the full coverage build
+from 230.8 MB to 156.7 MB and its build from 841 s to 652 s of CPU (three build jobs, a
+loaded machine). Four such builds still take about 44 minutes of CPU, 22 on two cores, so
+coverage in CI now builds the full configuration alone (``COVERAGE_BUILDS=full``). On the
+profile's data the full build and the unit testbenches reached every line, branch and
+cover point that the other three builds reached, with the same figures over all builds,
+and the other builds' top-level tests keep running on the simulator in ``make test``.
+``COVERAGE_BUILDS="full nokeystream nodecomp tcmonly"`` measures every build, and was last
+run in the profile, before the dictionary swap.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 16 34
-
-   * - Setting
-     - Saved (min)
-     - Expected two-core time (min)
-   * - ``COVERAGE_BUILDS="full tcmonly"``
-     - 27
-     - about 63
-   * - ``COVERAGE_BUILDS=full``
-     - 38
-     - about 52
-
-On the profile's data, with one seed, both settings pass with the same figures over all
-builds (99.94% of lines, 99.73% of branches) and every cover point hit, because the full
-build and the unit testbenches already reach every line, branch and cover point that the
-other builds reach. Each setting still gives up the Verilator runs of the builds left out,
-whose tests keep running on the simulator in ``make test``, so leaving them out is a
-choice for the project, not taken here.
-
-Most of the C++ of a top-level build is test code, because Verilator copies every function
-into each place that calls it. The testbench functions that use only their arguments are now
-kept out of line with ``/* verilator no_inline_task */``, above all the ECC column function
-that every test copied with the table it builds. This cut the C++ of the full coverage build
-(the build ``make coverage`` makes, on three loaded cores) from 231 to 157 MB and its build
-from 841 to 652 s of CPU (14.0 to 10.9 minutes). The CPU times of ``smoke``,
-``random_dynamic`` and ``ecc_static_random`` on that build went from 6.0, 11.8 and 4.0 s to
-6.3, 12.2 and 4.1 s on loaded cores, with the same output. Verilator refuses the same for
-code that touches state outside itself (the backdoor, the bus models' tasks, the random
-source), so those are still copied.
+On the final tree, ``.ci/run`` on a clean clone with an empty HOME took @CI2FULL@ on
+two cores (``taskset -c 0,1``) and @CI6FULL@.
 
 Earlier runs of ``.ci/run`` and its targets:
 
@@ -256,7 +219,7 @@ ECC came after the runs above. For it we ran:
   mispredicted, which the specification allows and the test now counts apart.
 
 The seed sweep, ``make gls``, ``make synth-lec`` and a two-core ``.ci/run`` were not run on
-the tree with ECC.
+that tree. They were run with the dictionary swap, as the next section gives.
 
 The row-version proof ``ecc_version``, its assertions in ``gsi_fetch``, the cover points of the
 units' ECC events and the exact ``INV_BUSY`` bound came after that run. For them we ran the new
@@ -268,6 +231,48 @@ in the simulator and in the coverage build, and the unit testbenches ``unit/cbuf
 Every one passed, and every new cover point was hit. The whole of ``make test``,
 ``make coverage``, ``make formal`` and ``make mutants`` was not run again, so the counts above
 (19 formal jobs, 271 cover points) leave these out.
+
+Dictionary swap and the closure of ECC
+--------------------------------------
+
+With the dictionary swap came the loader slave of the TCM in a module of its own
+(``gsi_tcm_loader``), one notice type and row check and one correction function in
+``gsi_ecc_pkg``, an exact ``ECC_CE_COUNT``, the row-version proof and the cover points of the
+units' ECC events, and a bound for ``CACHE_STATUS.INV_BUSY``. For them we ran:
+
+- the tests of each change while it was built, then ``make test`` on the merged tree (486
+  passed and the known ``model/strict_walsh``), and the ECC, scrubber and aligner tests
+  again after each later change of the RTL. The new test ``ecc_two_rows`` failed on the
+  RTL before the wider count (``ECC_CE_COUNT`` read 3 where the model counts 4) and passes
+  with it. The dictionary swap's tests, unit testbench and cover points were written from
+  the specification by someone who did not read its RTL, and the two never disagreed;
+  ``dict_swap_order`` saw in each seed 20 redirects before the arming write's completion,
+  4 in its cycle and 20 after it;
+- the TCM's split checked equal to the tree before it with the registers paired by name
+  (6,561 signals, 64-byte banks, outside the project's targets), and ``tcm_loader`` proved
+  again;
+- the planted faults M105 to M110, drawn with the script on the swap's new and changed lines
+  and committed before any run. The script's pattern for control logic matched none of
+  those lines, so all six are in data or decode logic and the half in control logic was
+  not met for the swap. Five are killed by ``unit/regs_decomp``, and M108 (the reset value
+  of ``alt_write_r``) is proved equivalent. The proofs of M47, M67 and M68 had been run with
+  an option that leaves out every bit where the unchanged design gives 0, which let a
+  planted fault that does differ pass. They are run without it now and pass;
+- synthesis, where the late inputs of three changes missed the clock, each fixed in the
+  RTL. The fetch side's decision took predecode's refetch flag, which comes after the header
+  decode (-23.9 ps into the FTG's checkpoint), and now takes the same flag from the cut's
+  registers, with an assertion that the two agree. With the swap's 8,192 further flops, the
+  cache's row-write notice through the correction buffer's choice of places into its rows
+  missed by 348.6 ps, and the cache's writes and clears now take no part in that choice
+  (the specification gives the rule and its example). The corrected-word count's 33-bit
+  adder set the port budget of every event source, which the TCM's layout could not meet,
+  and the late events now go through a short adder on the low bits alone. Runs of nearly
+  the same text still move by up to about 300 ps;
+- ``make synth-lec``, ``make gls``, ``make synth SYNTH_BUILD=full8k``, ``make pnr-budgets``
+  and ``make pnr`` of the changed units, with the figures in the README. @PNRTEXT@
+- the seed sweep and ``make regress`` below.
+
+@SWEEPTEXT@
 
 Layout and netlist checks
 -------------------------

@@ -54,6 +54,9 @@ SystemVerilog, and the specification is in `doc/`.
   stalls only on the half that fetch reads.
 - Fetch buffer and aligner that cut one bundle a cycle at any parcel alignment, and a dictionary
   decompressor with four read ports.
+- A second dictionary bank that firmware loads through `DICT_ALT` while code runs, exchanged with
+  the active bank in one cycle after the first execute redirect that follows the arming write to
+  `DICT_CTRL.SWAP` (`DICT_STATUS.PENDING` shows an armed swap).
 - Loop control with a three-level loop stack, a 64-bundle loop buffer captured on the first
   iteration and replayed with zero overhead, loop faults and loop-stack save and restore.
 - Instruction cache of 8 KiB, two ways, 32-byte lines, with hit under miss, two fill buffers,
@@ -83,11 +86,8 @@ installing what is missing. `make regress`, `make synth`, `make synth-lec`, `mak
 `make pnr-budgets`, `make pnr` and `make model` run outside CI. CI runs the top-level tests of
 `dv/tests/tests.list`, and `make regress` runs them together with the further seeds of
 `dv/tests/regress.list` on the final RTL of every change to `rtl/`. The tools, their versions and
-the tool behind each step are listed in `tools/README.rst`. With ECC, `.ci/run` passed on a clean
-clone in 42 minutes on eight cores. It was not timed as a whole on two cores with ECC. There its
-targets, timed one by one before the test list was split, took 96 minutes together, 64 of them in
-coverage (`doc/verification.rst`). Before ECC the whole run took 92 minutes on two cores, inside
-the 120 minutes that a CI run is given.
+the tool behind each step are listed in `tools/README.rst`. On the final tree `.ci/run` took
+@CI2@ on two cores and @CI6@ (`doc/verification.rst`).
 
 | Target | What it does |
 | --- | --- |
@@ -97,7 +97,7 @@ the 120 minutes that a CI run is given.
 | `make elab` | synthesis lint of each build: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make formal` | every SymbiYosys job in `dv/formal`, each of which must pass |
-| `make coverage` | the unit tests and the first seed of each top-level test and build on Verilator, less the layout build, with line, branch and cover-point coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`); `COVERAGE_BUILDS` and `COVERAGE_SEEDS` change the builds and seeds |
+| `make coverage` | the unit tests and the first seed of each top-level test of the full build on Verilator, with line, branch and cover-point coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`); `COVERAGE_BUILDS` adds the other builds and `COVERAGE_SEEDS` more seeds |
 | `make synth` | synthesis of the full build at 400 MHz, ASAP7 slow corner (`SYNTH_BUILD=full8k` for the layout build) |
 | `make synth-lec` | `make synth`, then the equivalence of its netlist with the RTL |
 | `make gls` | the synthesized netlist from an unknown start through reset, and the smoke test on it |
@@ -131,6 +131,11 @@ report their own figures.
 | Cost of a correctable error in a word a bundle uses, TCM and cache hit, every word, alignment and straddle | exactly 3 cycles, once | 3 cycles in each of 1,368 cases (full) and 912 (TCM-only), data and check bits, and nothing on the next fetch of the row | `make test` (`ecc_single`) |
 | Stuck data or check bit (DR-12) | one retry, later fetches of the row cost nothing | one retry, then six fetches at the released cost before and after the write-back, in every TCM bank and half and cache way and half | `make test` (`ecc_stuck`) |
 | Every bundle's cycle in the TCM-only static mode with random correctable and uncorrectable errors | the timing model's cycle, retries included | every bundle on the model's cycle, 141 to 198 retries a run | `make test` (`ecc_static_random`) |
+| `ECC_CE_COUNT` after one retry with a correctable error in each of the four words of two rows | 4 | 4, as the model counts | `make test` (`ecc_two_rows`) |
+| `CACHE_STATUS.INV_BUSY` against the specification's bound | set until the last covered beat reaches the cache, clear from the cycle the specification gives | as specified in each of 768 trials, short latencies and reordered, interleaved replies among them, where the earlier 16-cycle allowance would have failed | `make test` (`inv_busy_clears`) |
+| Released figures with dictionary swaps and `DICT_ALT` writes running | unchanged | throughput 1.0000, first bundle 4 cycles after a redirect at all 16 offsets, wake 3 cycles, 0 extra loop cycles at depths 1 to 3, 65,535 cycles for a count of 65,535 | `make test` (`dict_targets`) |
+| Every bundle's cycle in the TCM-only static mode with swaps | the timing model's cycle | every bundle on the model's cycle, 257 swaps armed and 255 exchanged (full), 309 and 307 (TCM-only) | `make test` (`dict_static`) |
+| Arming write against the synchronizing redirect (DR-20) | the model's stream in both orders | the stream equal in every case, 20 redirects before the write's completion, 4 in its cycle and 20 after it, each seed | `make test` (`dict_swap_order`) |
 | TCM initialization after reset | 2,048 cycles (256 with 8 KiB banks) | first loader address in cycle 2,048 (256), first bundle of a redirect at release in cycle 2,051 (259) | `make test` (`ecc_regs`, `ecc_init_partial`) |
 | Macro enables of the TCM and cache during a loop replay, scrubber at its shortest interval (DR-16) | none | none in 35,261 sampled replay cycles | `make test` (`scrub_replay`) |
 | Released figures with the scrubber at its shortest interval | unchanged | throughput 1.0000, redirect, wake and loop figures unchanged | `make test` (`scrub_targets`, `scrub_busy`) |
