@@ -914,5 +914,6 @@ specification's section on the dictionary swap gives the rules.
        ``dict_swap_loops`` (swaps at redirects with bundles in every stage),
        with the assertions that X is empty in the exchange cycle and the
        cycle after it
-     - The tests pass (``make test``). ``make synth`` has not been run on
-       the swap yet.
+     - Pass (``make test``; ``make synth`` reports 12,019 endpoints of
+       ``i_exe_redirect``, none of them a dictionary flop, and fails if one
+       is).
