@@ -6,13 +6,13 @@
 
 # port, first bit, last bit, direction, maximum, minimum, origin
 set port_budgets {
-  i_demand_waiting - - input  665     65      timed
-  i_outstanding    - - input  900     55      timed
+  i_demand_waiting - - input  440     65      timed
+  i_outstanding    - - input  925     55      timed
   i_qreq_n         - - input  default default untimed
-  i_rst_n          - - input  875     90      timed
+  i_rst_n          - - input  890     100     timed
   o_qaccept_n      - - output 750     50      timed
   o_qactive        - - output 750     50      timed
   o_qdeny          - - output default default untimed
-  o_run            - - output 1725    10      timed
-  o_stopped        - - output 1695    50      timed
+  o_run            - - output 1685    20      timed
+  o_stopped        - - output 1800    65      timed
 }
