@@ -279,6 +279,13 @@ module tb_fetch_ecc;
     int          ce_words;
   } outcome_t;
 
+  // A directed case sets the packets, the cut and the pc itself, with no notice or flush.
+  bit         directed;
+  logic [3:0] directed_beats;
+  pc_t        directed_pc;
+  outcome_t   last_expected;
+  logic [1:0] last_alloc;
+
   // a retried bundle comes back as the next one in X
   bit        retry_pending;
   pc_t       retry_pc;
@@ -294,6 +301,10 @@ module tb_fetch_ecc;
                                       pc_t pc);
     outcome_t   result;
     logic [3:0] used;
+    logic [3:0] entry_used;
+    int         entry_kind[4];
+    header_t    header;
+    int         stop;
     int         head;
     bit         head_ue;
     bit         retry_ce;
@@ -321,6 +332,24 @@ module tb_fetch_ecc;
       if ((kind[beat] == 2) && !stale[beat] && (first_ue < 0)) first_ue = beat;
     end
     if (head_ue) first_ue = head;
+
+    // A correctable header is corrected before its length picks the rows for the entries.
+    entry_used = used;
+    if (kind[head] == 1) begin
+      header = header_t'(pkt_case[0].clean[64*head+16*pc[1:0]+:16]);
+      stop = 4 * head + int'(pc[1:0]) + int'(bundle_len(header));
+      entry_used = '0;
+      for (int beat = head; beat <= (stop - 1) / 4; beat++) entry_used[beat] = 1'b1;
+      for (int beat = 0; beat < 4; beat++) begin
+        if (entry_used[beat] && faulted[beat]) begin
+          for (int later = beat; later < 4; later++) entry_used[later] = 1'b0;
+          break;
+        end
+      end
+    end
+    for (int beat = 0; beat < 4; beat++) begin
+      entry_kind[beat] = entry_used[beat] ? word_kind(beat / 2, beat % 2) : 0;
+    end
     result.ue_beat = (first_ue < 0) ? 0 : first_ue;
     if (head_ue || (!retry_ce && first_ue >= 0)) begin
       if (pkt_case[first_ue/2].cache && !(ue_seen && ue_pc == pc &&
@@ -336,7 +365,7 @@ module tb_fetch_ecc;
       result.retry = 1'b1;
       for (int packet = 0; packet < 2; packet++) begin
         for (int word = 0; word < 2; word++) begin
-          if ((kind[2*packet+word] == 1) && !stale[2*packet+word]) result.alloc[packet] = 1'b1;
+          if ((entry_kind[2*packet+word] == 1) && !stale[2*packet+word]) result.alloc[packet] = 1'b1;
         end
         if (result.alloc[packet]) begin
           result.ce_words += (word_kind(packet, 0) == 1) + (word_kind(packet, 1) == 1);
@@ -394,11 +423,14 @@ module tb_fetch_ecc;
     // packets, sometimes a retried bundle again to reach the second cache rule
     // The same line also comes back after a hand-on or a flush has ended the record, when it must
     // be retried again rather than faulted.
-    same_line = ue_known && (!retry_pending || (retry_pc == ue_pc)) && ($urandom_range(0, 1) == 0);
-    make_packet(0, same_line);
-    make_packet(1, 1'b0);
-    pkt_case[0].pkt = pkt_addr_t'({$urandom(), $urandom()});
-    pkt_case[1].pkt = pkt_case[0].pkt + 1'b1;
+    same_line = !directed && ue_known && (!retry_pending || (retry_pc == ue_pc)) &&
+                ($urandom_range(0, 1) == 0);
+    if (!directed) begin
+      make_packet(0, same_line);
+      make_packet(1, 1'b0);
+      pkt_case[0].pkt = pkt_addr_t'({$urandom(), $urandom()});
+      pkt_case[1].pkt = pkt_case[0].pkt + 1'b1;
+    end
     if (same_line) begin
       pkt_case[0].way = ue_way;
       pkt_case[0].pkt[7:1] = ue_set;
@@ -424,13 +456,21 @@ module tb_fetch_ecc;
       beats = 4'b0001;
       faulted = '0;
     end
+    if (directed) begin
+      check_on = 1'b1;
+      wait_cycles = 0;
+      pc = directed_pc;
+      head_beat = pc[2];
+      beats = directed_beats;
+      faulted = '0;
+    end
 
     // A notice in the cycle before the landing, which the lanes see as a read in A
     @(negedge clk);
     quiet_inputs();
     // Only a cache line clear can meet a packet in its A cycle, because fetch owns the macro.
     for (int packet = 0; packet < 2; packet++) begin
-      if (pkt_case[packet].cache && ($urandom_range(0, 7) == 0)) begin
+      if (!directed && pkt_case[packet].cache && ($urandom_range(0, 7) == 0)) begin
         aim_notice(packet, 1'($urandom()));
         cache_write_en = '0;
       end
@@ -447,7 +487,7 @@ module tb_fetch_ecc;
       l_cache[packet] = pkt_case[packet].cache;
       l_way[packet]   = pkt_case[packet].way;
       l_pkt[packet]   = pkt_case[packet].pkt;
-      if ($urandom_range(0, 5) == 0) aim_notice(packet, 1'($urandom()));
+      if (!directed && ($urandom_range(0, 5) == 0)) aim_notice(packet, 1'($urandom()));
     end
     mark_stale();
     head = slot_head;
@@ -481,10 +521,12 @@ module tb_fetch_ecc;
     // first X cycle, with a notice that must not change the decision
     x_first = 1'b1;
     x_pc = pc;
-    flush = ($urandom_range(0, 49) == 0);
-    if ($urandom_range(0, 3) == 0) aim_notice($urandom_range(0, 1), 1'b1);
+    flush = !directed && ($urandom_range(0, 49) == 0);
+    if (!directed && ($urandom_range(0, 3) == 0)) aim_notice($urandom_range(0, 1), 1'b1);
     expected = decide(beats, head_beat, faulted, pc);
     #1;
+    last_expected = expected;
+    last_alloc = alloc_valid;
     cases++;
     if (retry !== expected.retry) report("retry", retry, expected.retry);
     if (fault !== expected.fault) report("fault", fault, expected.fault);
@@ -560,6 +602,52 @@ module tb_fetch_ecc;
     end
   endtask
 
+  // A TCM header at the start of the packet's second word, with one flipped length bit and a
+  // correctable word at the start of the next packet. The aligner cuts by the header as read, and
+  // the entries must follow the corrected header: its second row only when it really reaches it.
+  task automatic header_case(string label, logic [15:0] header, int flip_bit, logic [3:0] cut,
+                             logic [1:0] want_alloc, int want_words);
+    directed = 1'b1;
+    make_packet(0, 1'b0);
+    make_packet(1, 1'b0);
+    for (int packet = 0; packet < 2; packet++) begin
+      pkt_case[packet].cache = 1'b0;
+      pkt_case[packet].macro = 1'b1;
+      pkt_case[packet].flip  = '0;
+    end
+    pkt_case[0].clean[64+:16] = header;
+    pkt_case[0].clean_check[8+:8] = ecc_encode(pkt_case[0].clean[64+:64]);
+    pkt_case[0].flip[1] = 72'd1 << flip_bit;
+    pkt_case[1].flip[0] = 72'd1 << 40;
+    pkt_case[0].pkt = pkt_addr_t'({$urandom(), $urandom()});
+    pkt_case[1].pkt = pkt_case[0].pkt + 1'b1;
+    directed_pc = {pkt_case[0].pkt, 3'd4};
+    directed_beats = cut;
+    retry_pending = 1'b0;
+    ue_known = 1'b0;
+    run_case();
+    if (!last_expected.retry || (last_expected.alloc != want_alloc) || (last_expected.ce_words != want_words)) begin
+      report({label, ": reference entries"}, last_expected.alloc, want_alloc);
+    end
+    if (last_alloc !== want_alloc) report({label, ": entries"}, last_alloc, want_alloc);
+    directed = 1'b0;
+
+    // the next case is another bundle, as after a redirect
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+  endtask
+
+  task automatic header_length_cases();
+    // two parcels read as six, so the cut runs into the next packet
+    header_case("longer as read", 16'h8404, 1, 4'b0110, 2'b01, 1);
+    // six parcels read as two, so the cut stops in the first packet
+    header_case("shorter as read", 16'h8406, 1, 4'b0010, 2'b11, 2);
+    // a flipped bit outside the length leaves the rows as cut
+    header_case("length unchanged", 16'h8404, 12, 4'b0010, 2'b01, 1);
+  endtask
+
   initial begin
     errors = 0;
     cases = 0;
@@ -567,12 +655,20 @@ module tb_fetch_ecc;
     ue_seen = 1'b0;
     ue_known = 1'b0;
     retry_pending = 1'b0;
+    directed = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     quiet_inputs();
     check_on = 1'b1;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    if (test_name == "header_length") begin
+      header_length_cases();
+      $display("%0d cases, %0d errors", cases, errors);
+      if (errors != 0) $fatal(1, "%s: FAILED with %0d errors", test_name, errors);
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end
     for (int index = 0; index < CASES; index++) run_case();
     foreach (reached[path]) $display("%s: %0d", path, reached[path]);
     foreach (reached[path]) if (reached[path] < 20) begin
