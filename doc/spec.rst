@@ -1420,7 +1420,9 @@ not checked. A word's error matters only when a bundle that would be delivered u
 of its bytes, and the decision is taken from registers alone when the bundle is first in
 X. The words a bundle uses are those that hold its parcels, up to but not including the
 first word with a bus-error, key or region fault, because the bundle delivers that fault
-anyway. The rules apply in this order:
+anyway. When the header's word is correctable, the parcels follow from the corrected
+header, so a flipped length bit neither adds a row that the bundle does not use nor
+leaves out one that it does. The rules apply in this order:
 
 #. The header's word is uncorrectable and not stale. From the TCM, the bundle is
    delivered with fault 6. From the cache, the line is invalidated and the bundle is

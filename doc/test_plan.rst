@@ -711,6 +711,14 @@ Unit testbenches
        second uncorrectable error of one cache line. Each outcome must be
        reached.
      - written
+   * - ``unit/fetch_ecc/header_length``
+     - A TCM header with one flipped bit, read longer than it is (two
+       parcels read as six), shorter (six read as two) and with the length
+       unchanged, and a correctable word at the start of the next packet. The
+       cut follows the header as read, and the entries must follow the
+       corrected header, so the next packet's row is entered only when the
+       bundle really reaches it.
+     - written
    * - ``unit/aligner/ecc_timing``
      - The fetch unit with its ECC decision and correction buffer on a random
        TCM program, with single-bit errors in 3% of the words, 30% of them
