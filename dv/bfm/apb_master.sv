@@ -41,6 +41,8 @@ module apb_master (
                           input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
                           output bit timed_out);
     int unsigned waited;
+    // Test processes share the port, so a transfer waits for the one under way.
+    while (busy) @(posedge i_clk);
     busy = 1'b1;
     @(negedge i_clk);
     o_psel    = 1'b1;
