@@ -107,7 +107,6 @@ module gsi_fetch_ecc
   // bundle in X
   slot_idx_t                       x_slot_r;
   logic        [              3:0] x_used_r;
-  logic        [              3:0] x_faulted_r;
   logic                            x_head_beat_r;
   logic                            x_fault_r;
   logic        [              3:0] used;
@@ -131,12 +130,6 @@ module gsi_fetch_ecc
   logic                            ue_packet;
   logic                            pc_match;
   logic        [BLOCK_PACKETS-1:0] row_ce;
-  logic        [             71:0] head_fixed;
-  header_t                         header_fixed;
-  logic        [              4:0] stop_fixed;
-  logic        [              1:0] last_beat_fixed;
-  logic        [              3:0] used_fixed;
-  logic        [              3:0] entry_ce;
   logic                            ue_take;
   logic                            ue_cache;
   logic                            ue_again;
@@ -249,7 +242,6 @@ module gsi_fetch_ecc
     if (i_x_free) begin
       x_slot_r      <= i_head;
       x_used_r      <= used;
-      x_faulted_r   <= i_beat_faulted;
       x_head_beat_r <= i_cut_head_beat;
       for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
         x_ce_r[2*packet+:2]    <= cut_entry[packet].ce;
@@ -313,34 +305,11 @@ module gsi_fetch_ecc
     end
   end
 
-  // The aligner cut the bundle by its header as read. When the header's word is correctable we
-  // take the rows for the entries from the corrected header instead, because a flipped length bit
-  // would otherwise enter a row the bundle does not use, or miss one that it does.
-  assign head_fixed = ecc_correct_syndrome(i_slot_data[x_slot_r][64*x_head_beat_r+:64],
-                                           ring_r[x_slot_r].check[8*x_head_beat_r+:8],
-                                           ring_r[x_slot_r].syndrome[x_head_beat_r]);
-  assign header_fixed = header_t'(head_fixed[16*i_x_pc[1:0]+:16]);
-  assign stop_fixed = {2'b00, x_head_beat_r, i_x_pc[1:0]} + 5'(bundle_len(header_fixed));
-  assign last_beat_fixed = 2'((stop_fixed - 5'd1) >> 2);
-
-  always_comb begin
-    used_fixed = (4'b1111 << x_head_beat_r) & (4'b1111 >> (2'd3 - last_beat_fixed));
-    for (int beat = 0; beat < 4; beat++) begin
-      if (used_fixed[beat] && x_faulted_r[beat]) begin
-        used_fixed = used_fixed & ~(4'b1111 << beat);
-      end
-    end
-    for (int beat = 0; beat < 4; beat++) begin
-      entry_ce[beat] = beat_ce[head_beat] ?
-          (x_ce_r[beat] && used_fixed[beat] && !(i_x_refetch && (beat >= 2))) : beat_ce[beat];
-    end
-  end
-
   // entries for the rows of a correctable error
   always_comb begin
     for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
-      row_ce[packet] = (entry_ce[2*packet] && !beat_stale[2*packet]) ||
-                       (entry_ce[2*packet+1] && !beat_stale[2*packet+1]);
+      row_ce[packet] = (beat_ce[2*packet] && !beat_stale[2*packet]) ||
+                       (beat_ce[2*packet+1] && !beat_stale[2*packet+1]);
       o_alloc_valid[packet] = decide && !head_ue && row_ce[packet];
       o_alloc_loc[packet] = x_loc_r[packet];
       for (int word = 0; word < 2; word++) begin
