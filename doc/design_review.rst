@@ -788,6 +788,48 @@ before its fix.
      - ``unit/icache/inv_next``, ``inv_busy_clears``
      - Pass.
 
+Faults found by seed sweeps of the ECC tests
+============================================
+
+Sweeps of the aligner testbench's and the top-level tests' seeds, run on the tree with ECC,
+found two faults of the fetch side's ECC decision that no listed seed had reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - S7-1
+     - A BTB false hit whose bundle runs into a packet that does not follow
+       its first one is cut from the wrong bytes and fetched again. The ECC
+       decision still judged the second packet's words, so a correctable
+       error there retried the bundle, entered a row it never used and kept
+       the false BTB entry for one more pass.
+     - cost
+     - The decision leaves out the second packet of such a cut, taking the
+       flag from the cut's registers, with an assertion that predecode
+       refetches exactly these cuts.
+     - ``unit/aligner/ecc_refetch`` (failed before on both simulators),
+       ``unit/aligner/ecc_random``
+     - Pass.
+   * - S7-2
+     - A correctable error in a bundle's header word changes its length as
+       read. The retry enters the rows of that length, so a row the bundle
+       does not use gets an entry and the next bundle comes 3 cycles early,
+       or a row it uses is missed and a second retry follows.
+     - cost
+     - None in this tree. A fix that recomputed the rows from the corrected
+       header in X read the second packet's flags when the cut had not
+       taken that packet, which the row-version proof rejected. The rows
+       must be worked out at the cut instead.
+     - ``ecc_static_random`` seed 611812, ``unit/fetch_ecc/header_length``
+     - Open, listed as known failures.
+
 Review of the ECC and scrubbing plan
 ====================================
 
