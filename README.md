@@ -86,8 +86,9 @@ installing what is missing. `make regress`, `make synth`, `make synth-lec`, `mak
 `make pnr-budgets`, `make pnr` and `make model` run outside CI. CI runs the top-level tests of
 `dv/tests/tests.list`, and `make regress` runs them together with the further seeds of
 `dv/tests/regress.list` on the final RTL of every change to `rtl/`. The tools, their versions and
-the tool behind each step are listed in `tools/README.rst`. On the final tree `.ci/run` took
-@CI2@ on two cores and @CI6@ (`doc/verification.rst`).
+the tool behind each step are listed in `tools/README.rst`. On a clean clone `.ci/run`
+took 20 minutes on six cores with the final tree and 36 minutes on two cores with the tree
+before its last fixes (`doc/verification.rst`); eight cores were not timed.
 
 | Target | What it does |
 | --- | --- |
@@ -140,31 +141,35 @@ report their own figures.
 | Macro enables of the TCM and cache during a loop replay, scrubber at its shortest interval (DR-16) | none | none in 35,261 sampled replay cycles | `make test` (`scrub_replay`) |
 | Released figures with the scrubber at its shortest interval | unchanged | throughput 1.0000, redirect, wake and loop figures unchanged | `make test` (`scrub_targets`, `scrub_busy`) |
 | Scrub pass at the shortest interval with no other traffic | 8R cycles in the TCM plus 4 a valid and 2 an invalid cache line, at most 17,408 with 64 KiB banks | exactly the rule's length with one corrected row: 16,897 cycles (full) and 2,561 (8 KiB banks) | `make test` (`scrub_drop`, `scrub_counts`) |
-| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | +30.6 ps, from the loop replay's `rep_r` into the correction buffer's rows (`u_fetch.u_cbuf.row_r`) | `make synth` |
-| Worst setup slack, 8 KiB-bank build | 0 ps or more | not run with ECC; +73.1 ps before it | `make synth SYNTH_BUILD=full8k` |
-| Cells, area and memories of the full build | | 278,827 cells, 101,993 um2, 32 x fakeram_256x128 for the TCM and 4 for the cache data, each with a fakeram7_256x32 for its check bits (36), and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, dictionary, cache tags and BTB stay in flops | `make synth` |
-| Synthesized full design against its RTL | equal | not run with ECC; equal before it | `make synth-lec` |
-| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.94% of lines and 99.73% of branches over 420 tests, by build full 99.39% and 98.28%, nodecomp 97.30% and 95.19%, nokeystream 96.01% and 94.06%, tcmonly 97.88% and 96.56%, unit testbenches 99.09% and 98.54%. The layout build's tests are not run there. 32 exclusions with reasons. 25 minutes inside the eight-core `.ci/run` | `make coverage` |
-| Cover points of the test plan | every point hit | all 271 cover points hit, the ECC port and RAM-wrapper points included | `make coverage` |
-| Formal proofs | every job passes | 19 of 19 pass in 165 s inside the eight-core `.ci/run`: 13 unbounded (k-induction or PDR, `ecc_cbuf` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
-| Planted faults (102 rows of `dv/mutants/mutants.tsv`, M75 to M104 on the ECC lines) | every row killed or proved equivalent, at most two waived | 95 killed, 5 proved equivalent (M24 and M57 with eqy, M47, M67 and M68 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
-| Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | not run with ECC; passed before it | `make gls` |
-| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | all 14 units pass (the scrubber is new), worst setup +7.5 ps (cache, WC), worst hold +12.7 ps (loop control, BC), with the port budgets of this tree, about 40 minutes with `make -j3 pnr` beside other runs | `make pnr` |
+| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | missed: -64.4 ps on the final RTL, from the cache's zeroize register (`u_icache.zeroize_r`) into the keystream's kill flags (`u_keystream.killed_r`), a path this change did not touch. The runs of this change gave -23.9, -102.4, +16.0, -348.6, -28.4, -244.0 and -64.4 ps (and +15.7 with a fix that was taken out again), the RTL was changed on three of the paths that missed (`doc/verification.rst`), and runs of nearly the same text move by up to about 300 ps | `make synth` |
+| Worst setup slack, 8 KiB-bank build | 0 ps or more | missed: -139.7 ps on the final RTL, from the cache fill's cover flags (`u_fill.fb_covered_r`) through the cache's clear notice into the correction buffer's write-back pointer (`u_cbuf.wb_slot_r`); +65.7 ps on the tree before the count's adder was split | `make synth SYNTH_BUILD=full8k` |
+| Cells, area and memories of the full build | | 311,398 cells, 107,448 um2, 32 x fakeram_256x128 for the TCM and 4 for the cache data, each with a fakeram7_256x32 for its check bits (36), and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, both dictionary banks, cache tags and BTB stay in flops | `make synth` |
+| Paths from `i_exe_redirect` into the dictionary (DR-21) | none | none among its 12,019 endpoints | `make synth` |
+| Synthesized full design against its RTL | equal | equal on the final RTL (229 s with the synthesis, two threads) | `make synth-lec` |
+| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.94% of lines and 99.73% of branches over 250 tests (the full build's top-level tests, 99.56% and 98.55%, and the unit testbenches, 99.09% and 98.55%), 33 exclusions with reasons, in CI, which builds the full configuration alone | `make coverage` |
+| Cover points of the test plan | every point hit | all 299 cover points hit, the ECC unit events and the dictionary swap's points included | `make coverage` |
+| Formal proofs | every job passes | 20 of 20 pass in 91 s inside the six-core `.ci/run`: 14 unbounded (k-induction or PDR, `ecc_cbuf`, `ecc_version` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
+| Planted faults (108 rows of `dv/mutants/mutants.tsv`, M105 to M110 on the dictionary swap's lines) | every row killed or proved equivalent, at most two waived | 100 killed, 6 proved equivalent (M24 and M57 with eqy, M47, M67, M68 and M108 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
+| Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | passes on the final RTL's netlist | `make gls` |
+| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | the five changed units pass with the budgets of the final RTL: regs +196.4 ps, fetch +87.3, tcm +110.8 (core utilization 35%), decomp +281.9 and scrub +435.0 worst setup at WC, worst hold +18.3 ps (regs, BC). The other nine units' RTL did not change, and they passed before with the budgets of the tree before | `make pnr` |
 | Protocol models | each under 5 minutes | 902,907 and 15,284 states, no error, 36 s and 12 s, run on release 1.0; the models read no RTL, did not change and were not run again | `make model` |
 
 The layout figures of each unit are in `doc/verification.rst`.
 
 ## Release status
 
-This is release 1.0 with two of the later features, 128-bit PRESENT key slots and ECC with
-scrubbing on the TCM and the cache, and with the cache, loop control and FTG split into modules of
-their own. On the final RTL lint, the tests, elaboration, planted faults, formal proofs, coverage,
-`make synth`, `make pnr-budgets` and `make pnr` with its equivalence runs pass. `make synth-lec`,
-`make gls` and the 8 KiB-bank synthesis were not run again after ECC was added. No data
-corruption or hang is known. The other known issues are
-performance notes and one check of the reference documents that their own S-box does not meet.
-The two-bundle mode, integrity tags on encrypted lines, branch trace and a dictionary swap in
-operation are not built.
+This is release 1.0 with three of the later features: 128-bit PRESENT key slots, ECC with
+scrubbing on the TCM and the cache, and a dictionary swap in operation. The cache, loop control,
+FTG and TCM controller are split into modules of their own. On the final RTL lint, the tests,
+elaboration, planted faults, formal proofs, coverage, `make synth`, `make synth-lec`,
+`make gls` and the layouts of the five units that changed pass. `make synth` misses by 64.4 ps
+and the 8 KiB-bank synthesis by 139.7 ps, and `make pnr-budgets` wrote the budgets with a wider
+tolerance than its agreement check allows. No data corruption or hang is known. One design fault
+against the specification is known: a correctable error in a header word that changes the
+bundle's length makes its retry enter the rows of the wrong length, which costs or saves one
+retry and never delivers wrong data. The other known issues are performance notes, limits of the
+checks and one check of the reference documents that their own S-box does not meet. The
+two-bundle mode, integrity tags on encrypted lines and branch trace are not built.
 
 What was run, and the limits of the checks, are in `doc/verification.rst`.
 
@@ -174,14 +179,27 @@ Each line is a missed target or a performance note, with its reason. `dv/tests/k
 lists the tests that fail and do not fail CI.
 
 - Synthesis results move by 100 to 300 ps between runs of nearly the same text, before layout with
-  ideal clocks, so the +30.6 ps of the full build is no margin for the next change. The paths to
-  watch and the history of the figure are in `doc/verification.rst`.
-- `.ci/run` took 42 minutes on eight cores with ECC, above the aim of half an hour, and was not
-  timed on two cores, where it took 92 minutes before ECC. ECC added 43 top-level runs and four unit
-  testbenches; the bring-up now fills the TCM through a testbench backdoor instead of 16,384 loader
-  beats, which takes much of that back, but the two-core time is not known.
-- The cache unit is now 50,377 cells in the layout build's synthesis, above the 40,000 that the
-  layout runs otherwise keep a unit under. Its layout passes, with +7.5 ps of setup slack.
+  ideal clocks. The full build misses by 64.4 ps on a path that this change did not touch, and the
+  8 KiB-bank build by 139.7 ps into the correction buffer's write-back pointer, whose cache terms
+  this change moved, after runs of the same change between -348.6 and +16.0 ps. The
+  paths to watch and the history of the figure are in `doc/verification.rst`.
+- ECC: when a correctable error in a bundle's header word changes its length, the retry enters the
+  correction-buffer rows of the length as read, against the specification, so a row it does not
+  use can get an entry (the next bundle then comes 3 cycles early) or a row it uses is missed (a
+  second retry). Data is correct either way. `ecc_static_random` seed 611812 and
+  `unit/fetch_ecc/header_length` fail on it and are listed.
+- Coverage in CI builds the top-level testbench for the full configuration alone, because four
+  Verilator builds do not fit two cores. `make coverage COVERAGE_BUILDS="full nokeystream nodecomp
+  tcmonly"` measures every build, and was last run before the dictionary swap.
+- `make pnr-budgets` missed its own agreement check (51.9 ps of port timing against 104.6 ps of
+  synthesis, where 25 ps are allowed) and its budgets were written with a 60 ps tolerance. Only the
+  five units whose RTL changed were laid out again with them.
+- The cache unit is 50,377 cells in the layout build's synthesis, and the decompressor with its
+  second bank 42,286, above the 40,000 that the layout runs otherwise keep a unit under. Both
+  layouts pass, with +7.5 ps and +281.9 ps of setup slack.
+- `dict_targets.full.1161` fails on the Verilator coverage build only: a `DICT_ALT` read in cycle
+  136,389 returns the right data with `PSLVERR` set. The same seed passes on the simulator. Its
+  cause was not found, so a design fault is not ruled out (`dv/tests/known_issues.txt`).
 - One seed of a test can run different stimulus in the simulator and in Verilator, because models
   and test processes that act at the same clock edge run in the simulator's own order, and the unit
   testbenches draw from the simulator's own random source (`doc/verification.rst`).
@@ -211,6 +229,20 @@ lists the tests that fail and do not fail CI.
 - The loader slave keeps one read and one write burst open at a time (a gap of about a cycle
   between bursts), and fetch has priority on a TCM half. The loader proof (`tcm_loader`) bounds the
   wait in free cycles of the half, not in clock cycles.
+- ECC: the cache's row writes and line clears take no part in the correction buffer's choice of
+  places, because they arrive late. A place that they free is reused from the next cycle, and a
+  creation for a cache row written in its cycle takes a place and leaves it empty, so when the
+  buffer is full the oldest entry can be lost for nothing. This costs at most a later retry.
+- ECC: a retry's corrected words are counted at its decision, also for a row whose entry the
+  correction buffer refuses in that cycle, because another unit writes the row or it has an entry.
+- `interrupt_returns` reads the design's internal front-end correction signal to tell a return
+  that a correction left mispredicted, which the specification allows, from one that it does not.
+- The planted faults of the dictionary swap (M105 to M110) are all in data or decode lines, because
+  the drawing script's pattern for control logic matched none of the swap's lines.
+- A swap fires at the first execute redirect after the arming write, a mispredicted branch or an
+  interrupt included, so code between the arming write and the synchronizing bundle, and any
+  handler that can run there, must use full slots or words that are the same in both banks. The
+  specification states the sequence.
 - ECC: a `CACHE_INV` of one line removes every cache entry of the correction buffer and marks
   every held cache packet stale, which costs retries only where errors are. A correction
   write-back waits while any loader row write waits, because the halves share one write bus.
