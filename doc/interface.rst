@@ -123,7 +123,7 @@ Bundle port
      - out
      - 3
      - Fault code: 0 none, 1 bus error, 2 key, 3 region, 4 loop, 5 illegal
-       encoding.
+       encoding, 6 uncorrectable ECC error.
      - any
 
 A bundle is delivered in a cycle in which ``o_bundle_valid`` and ``i_bundle_ready``

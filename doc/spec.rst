@@ -250,9 +250,10 @@ Fetch blocks
 
 A fetch block is the 32-byte window that starts at a packet boundary. After a
 redirect or a taken exit it starts at the packet that holds the target, and otherwise
-it is the previous block plus 32 bytes. The fetch reads exactly the two packets of the
-block, and the BTB lookup covers exactly the same two packets. A bundle of at most 18
-bytes that starts in the first packet always ends in the second, so the first read
+it is the previous block plus 32 bytes. The BTB lookup covers the two packets of the
+block. The fetch reads both, except that it reads the first alone when the block's
+prediction is resolved before that read and ends the block with a taken exit in the first
+packet. A bundle of at most 18 bytes that starts in the first packet always ends in the second, so the first read
 after a redirect always holds the whole first bundle.
 
 Stages
@@ -356,6 +357,9 @@ bundle length, alignment and compression.
    * - Unpredicted direct jump or call, or a BTB hit that matches no bundle,
        in dynamic mode
      - 2 bubbles
+   * - A BTB hit inside a bundle whose bytes run into a packet that does not
+       follow its first packet (the bundle is fetched again)
+     - 3 bubbles
    * - Wake while parked, to the successor presented
      - 3 cycles
 

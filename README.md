@@ -221,8 +221,8 @@ lists the tests that fail and do not fail CI.
   costs 2 bubbles, and in dynamic mode a BTB-predicted transfer that leaves loop levels costs 2.
 - Front-end corrections and loop restarts restore only the return stack's pointer and top entry. A
   dropped capture marks its levels as run from fetch only until the next redirect. A BTB false hit
-  whose bundle runs into the target's packet is fetched again, 3 cycles late, as the target of a
-  correction to its own address.
+  whose bundle runs into the target's packet costs 3 bubbles, as the cost table of the specification
+  gives.
 - The wake latch holds one wake, as the specification gives. A wake in the first parked cycle of a
   park that also finds the latch set is used up with it, and a redirect that drops two released
   wait bundles gives back one wake, so firmware that counts wakes sees one fewer park released.
