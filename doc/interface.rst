@@ -133,8 +133,9 @@ until the bundle is delivered or dropped by a redirect. ``o_bundle_valid`` does 
 depend on ``i_bundle_ready`` in the same cycle. For a faulted bundle only
 ``o_bundle_addr`` and ``o_bundle_fault`` are defined.
 
-A delivered bundle is unresolved from the next cycle until the execute port resolves
-it. ``o_bundle_valid`` stays low while 16 bundles are unresolved.
+A delivered bundle is unresolved from the next cycle up to and including the cycle in
+which the execute port resolves it. ``o_bundle_valid`` stays low while 16 bundles are
+unresolved.
 
 Execute port
 ------------
@@ -244,7 +245,8 @@ outermost, and levels are filled from 0 upward. Within a level:
      - Iterations left, the current one included.
 
 ``o_loop_stack`` is loaded in the cycle after a save and holds its value until the
-next save.
+next save. The other fields of a level whose valid bit is clear are free in
+``o_loop_stack``.
 
 Loader AXI4 slave
 -----------------

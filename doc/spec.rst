@@ -209,7 +209,8 @@ slot 0x040C_0064. At address 0x0000_0200 the body runs from 0x0000_0206 to
 Address map and regions
 =======================
 
-Addresses are 32-bit byte addresses, and code addresses have bit 0 clear. The TCM
+Addresses are 32-bit byte addresses, and code addresses have bit 0 clear. Fetch
+addresses wrap from 0xFFFF_FFFE to 0x0000_0000. The TCM
 holds ``2 * TCM_BANK_BYTES`` bytes (128 KiB by default) from ``TCM_BASE``, which must
 be aligned to the TCM size. Address bit log2(``TCM_BANK_BYTES``), bit 16 by default,
 selects the bank. Every other address belongs to the external window, which is
@@ -621,7 +622,8 @@ M up to 65,535.
 In cycle terms, from the last bundle of the first iteration to the fall-through
 bundle, every bundle is presented in the cycle after its predecessor is accepted, and
 the replay holds while decode is not ready. The bundles after the fall-through follow
-the cut rules as if the fall-through had been cut two cycles before it was presented.
+the cut rules as if the fall-through had been cut two cycles before it was presented,
+or before it could have been presented, when only the in-flight limit held it back.
 
 A buffered setup delivered while a capture or a replay is active belongs to it. Its
 body is captured with the enclosing loop, and it replays from the same capture, so
@@ -664,8 +666,9 @@ Wait bundles in replay
 
 A replayed sleep or wait-for-frame bundle parks the replay sequencer, and the front end
 stays held. The park begins one cycle after the bundle before it is first presented,
-which is where a fetched wait bundle would be in X, so replayed and fetched wait
-bundles follow the same rules in `Sleep and wake`_. A wake in cycle w from then on, or
+or could first have been presented, when only the in-flight limit holds it back. That
+is where a fetched wait bundle would be in X, so replayed and fetched wait bundles
+follow the same rules in `Sleep and wake`_. A wake in cycle w from then on, or
 the latched wake in the first parked cycle, releases it. The successor (the next
 replayed bundle, or the fall-through at the exit) is presented in cycle w+3, or in the
 cycle after the wait bundle is accepted if that is later. A redirect that drops a
@@ -906,6 +909,8 @@ cycle after the write. With the write's access phase in cycle w, and c the cycle
 the last of these reads hands its last beat to the cache, ``INV_BUSY`` is set in every
 cycle from w+1 to c and is clear from cycle c+1, or from w+2 if that is later. A covered
 line whose beats are all in by then but which is not yet installed holds it in w+1 only.
+With no covered read issued and no covered line waiting to be installed, ``INV_BUSY``
+stays clear.
 The external port hands a beat to the cache in the cycle after its R handshake, so
 normally ``INV_BUSY`` clears two cycles after the last R beat. For example, a write in
 cycle 100 that covers a read whose last beat is accepted in cycle 110 reads as set from
@@ -1376,8 +1381,9 @@ narrow beats that reads one word with a flipped bit four times counts four corre
 words.
 
 ``ECC_INJECT`` holds a 16-bit mask that is XORed into the 16 check bits of the next row
-that the loader writes, fresh and copied words alike, after which the register reads
-zero. Bits 7:0 of the mask belong to the lower word of the row. A burst whose beats all
+that the loader writes, fresh and copied words alike, and a partly written word kept for
+an uncorrectable error too, after which the register reads zero. Bits 7:0 of the mask
+belong to the lower word of the row. A burst whose beats all
 fall outside the TCM writes no row and does not take the mask, and initialization never
 takes it. The mask lets firmware test its error handlers, for example 0x0001 gives a
 correctable error and 0x0003 an uncorrectable one in the lower word.
@@ -1488,7 +1494,10 @@ Under backpressure the retry's cycles are absorbed like those of a correction. W
 retried bundle is the fall-through of a buffered loop, it is decided before the replay
 starts, and its read waits until the replay ends, as every fetch does. With the last
 replayed bundle accepted in cycle r, the fall-through is cut in r+2 and presented in r+4
-instead of r+1, so that loop exit costs 3 cycles. The buffer holds four entries and
+instead of r+1, so that loop exit costs 3 cycles. When the last replayed bundle is a wait
+bundle, the retried fall-through is presented 3 cycles after the cycle that `Wait
+bundles in replay`_ gives it, for example in w+6 for a wake in cycle w. The buffer holds
+four entries and
 replaces the oldest, so a loop body whose errors lie in more than four rows pays the
 retry again for each row whose entry was replaced.
 
@@ -1853,8 +1862,9 @@ in any other cycle is latched. A parked front end with the latch set releases in
 first parked cycle and clears the latch, so a wait bundle that finds a wake pending
 costs two bubbles like a correction. A redirect that drops a wait bundle whose park
 has been released, by the latched wake or by a wake in a parked cycle, sets the latch
-again, because the wait bundle will be delivered again and must find its wake. This
-holds also when the park is released in the cycle of the redirect. A redirect that
+again, because the wait bundle will be delivered again and must find its wake. So does
+a redirect with ``i_exe_again`` that resolves such a wait bundle. This holds also when
+the park is released in the cycle of the redirect. A redirect that
 drops a wait bundle whose park has not been released, or has not begun, leaves the
 latch as it is. The latch holds one wake, so a redirect that drops two released wait
 bundles sets it once: the first wait bundle is released by it when delivered again, and
@@ -1889,8 +1899,9 @@ A demand miss while the request is pending, granted or exiting waits, and
 meanwhile.
 
 The channel leaves reset stopped, with the synchronizer holding a request. With
-``i_qreq_n`` high at the end of reset, ``o_qaccept_n`` rises three cycles later, and
-the first read can be presented in that cycle.
+``i_qreq_n`` high at the end of reset, ``o_qaccept_n`` rises in cycle 3, counting the
+first cycle with ``i_rst_n`` high as cycle 0, and the first read can be presented in
+that cycle.
 
 Configuration writes
 --------------------
