@@ -1295,8 +1295,12 @@ fault code are defined. When the header parcel itself is faulted, the bundle add
 is that of the header parcel.
 
 A faulted bundle is the last one delivered until the next redirect, and it changes no
-loop, history or return-stack state. The address and code of the last delivered fault
-are kept in ``FAULT_ADDR`` and ``FAULT_INFO``.
+loop, history or return-stack state. Behind a bundle with a fetch fault or an illegal
+encoding nothing is cut and no ECC decision is taken, but behind a loop fault the aligner
+cuts on until the redirect, and the bundles cut there take their ECC decisions as usual,
+so a correctable word in one of them is retried, entered into the correction buffer and
+counted. The address and code of the last delivered fault are kept in ``FAULT_ADDR`` and
+``FAULT_INFO``.
 
 
 ECC and scrubbing
@@ -1368,7 +1372,10 @@ A row with both words set in full is written without a read in one cycle in whic
 half is free. Any other row takes a read, one merge cycle and a write, the read and the
 write each in a cycle in which its half is free, as before. A row with an error costs
 no extra cycle, so a closed row is still written by the third cycle in which its half
-is free. For example, a one-beat write of bytes 2 to 5 into a word with a single
+is free. The event of a merge reaches the registers two cycles after the row's read,
+which is made in the first cycle after the row's last W handshake in which its half is
+free. With that handshake in cycle h and the half free in h+1, the event reaches them in
+h+3. For example, a one-beat write of bytes 2 to 5 into a word with a single
 flipped bit writes the corrected word with the four new bytes and answers ``OKAY``, and
 the same write into a word with two flipped bits changes nothing in that word and
 answers ``SLVERR``.
@@ -1376,7 +1383,11 @@ answers ``SLVERR``.
 Loader reads are corrected in the read pipeline with the same latency. Every beat
 decodes the whole word it reads from. A beat whose word is uncorrectable answers
 ``SLVERR`` with zero data and is recorded with its word's address, and a beat whose word
-is corrected answers ``OKAY`` with the corrected bytes and is counted once. A burst of
+is corrected answers ``OKAY`` with the corrected bytes and is counted once. The event of
+a read beat reaches the registers two cycles after the beat's row read, which is the first
+cycle in which the beat can be presented on R. With ``RREADY`` held high that is the cycle
+of the beat's R handshake, and under R backpressure the event comes before the handshake.
+A burst of
 narrow beats that reads one word with a flipped bit four times counts four corrected
 words.
 
@@ -1531,11 +1542,13 @@ Counting
 ~~~~~~~~
 
 A retry that enters rows reports the correctable words of those rows, used or not, so a
-retry that enters two rows reports up to four. The count follows the retry's decision, so
-a row is counted also when the correction buffer keeps no entry for it, because another
-unit writes the row in the decision cycle or the row already has an entry. A retry on a
-path that a later redirect drops is counted as well, because the decision comes first. A
-retry for stale words alone enters no row and adds nothing to the count.
+retry that enters two rows reports up to four. A retry or a cache invalidation decided in
+the bundle's first X cycle x reaches the registers in cycle x+1. The count follows the
+retry's decision, so a row is counted also when the correction buffer keeps no entry for
+it, because another unit writes the row in the decision cycle or the row already has an
+entry. A retry on a path that a later redirect drops is counted as well, because the
+decision comes first. A retry for stale words alone enters no row and adds nothing to the
+count.
 
 Stale reads
 ~~~~~~~~~~~
