@@ -933,6 +933,117 @@ module tb_icache;
     latency_max = 12;
   endtask
 
+  // A killed request of this ID must stay off the port from now on, and the beats of its buffer
+  // must all carry the key fault once they are complete.
+  task automatic expect_killed_off_port(int id, string what);
+    logic shown;
+    logic complete;
+    shown    = 1'b0;
+    complete = 1'b0;
+    fork
+      begin
+        forever begin
+          @(posedge clk);
+          if (req_valid[id]) shown = 1'b1;
+          if ((fwd_valid[id] == '1) && !complete) begin
+            complete = 1'b1;
+            for (int index = 0; index < LINE_BEATS; index++) begin
+              if (fwd_fault[id][index] != FAULT_KEY) begin
+                errors++;
+                $error("cycle %0d: %s: beat %0d of ID %0d has fault %s, expected KEY", cycle,
+                       what, index, id, fwd_fault[id][index].name());
+              end
+            end
+          end
+        end
+      end
+      wait_quiet();
+    join_any
+    disable fork;
+    if (shown) begin
+      errors++;
+      $error("cycle %0d: %s: killed request on ID %0d shown to the port again", cycle, what, id);
+    end
+    if (!complete) begin
+      errors++;
+      $error("cycle %0d: %s: beats of ID %0d never completed", cycle, what, id);
+    end
+  endtask
+
+  // The last packet of one encrypted line and the first of the next miss together. The port takes
+  // the first read at once and shows the second one without taking it, as the spacing of
+  // encrypted reads does, and the slot is zeroized one to three cycles after the first read
+  // issued. The second read must leave the port in the cycle after the write and never issue.
+  task automatic test_zeroize_shown(int gap);
+    line_addr_t line;
+    line          = pool_line(52, 0);
+    latency_min   = 20;
+    latency_max   = 20;
+    issue_percent = 100;
+    do_lookup({line, 1'b1}, 1'b1, 2, 3'd5);
+    #1;
+    issue_percent = 0;
+    if (!((reads[0].state == READ_ISSUED) && (reads[0].read.beat == 2'd3))) begin
+      errors++;
+      $error("cycle %0d: zeroize shown: first read not issued on ID 0 from beat 3", cycle);
+    end
+    @(negedge clk);
+    expect_shown(1, 1'b1, "second read waiting on the port");
+    idle(gap);
+    zeroize_slot(1);
+    key_loaded[1] = 1'b0;
+    expect_shown(1, 1'b0, "cycle after the zeroize");
+    issue_percent = 100;
+    expect_killed_off_port(1, "zeroize shown");
+    expect_reads(line, 1, "zeroize shown, read ahead");
+    expect_reads(line + 1'b1, 0, "zeroize shown, read never issued");
+  endtask
+
+  // A miss looked up in the cycle of the zeroize write gets a buffer, but its read would be shown
+  // only after the slot is empty, so it never goes on the bus.
+  task automatic test_zeroize_alloc();
+    line_addr_t line;
+    line          = pool_line(54, 0);
+    issue_percent = 100;
+    while (!lookup_ok) @(negedge clk);
+    lookup           = 2'b01;
+    lookup_pkt       = {line, 1'b0};
+    lookup_attr[0]   = plain_attr(2);
+    lookup_entry     = '0;
+    zeroize[1]       = 1'b1;
+    loose_slot[1]    = 1'b1;
+    @(negedge clk);
+    lookup        = '0;
+    zeroize[1]    = 1'b0;
+    key_loaded[1] = 1'b0;
+    expect_shown(0, 1'b0, "miss in the cycle of the zeroize");
+    expect_killed_off_port(0, "zeroize alloc");
+    expect_reads(line, 0, "zeroize alloc, read never issued");
+  endtask
+
+  // The same two reads, with the second one presented and held on AR when the zeroize comes. It
+  // stays on AR and issues, and its beats come back killed.
+  task automatic test_zeroize_held();
+    line_addr_t line;
+    line          = pool_line(56, 0);
+    latency_min   = 20;
+    latency_max   = 20;
+    issue_percent = 100;
+    do_lookup({line, 1'b1}, 1'b1, 2, 3'd5);
+    #1;
+    issue_percent = 0;
+    idle(5);
+    req_held[1] = 1'b1;
+    zeroize_slot(1);
+    key_loaded[1] = 1'b0;
+    expect_shown(1, 1'b1, "held read in the cycle after the zeroize");
+    issue_held(1);
+    issue_percent = 100;
+    wait_quiet();
+    expect_reads(line, 1, "zeroize held, read ahead");
+    expect_reads(line + 1'b1, 1, "zeroize held, held read issued");
+  endtask
+
   // a miss waits while the Q-Channel is not in run
   task automatic test_quiesce();
     line_addr_t line;
@@ -2411,6 +2522,16 @@ module tb_icache;
         end
       end
       "zeroize": test_zeroize();
+      "zeroize_shown": begin
+        for (int gap = 0; gap < 3; gap++) begin
+          start_reset();
+          test_zeroize_shown(gap);
+        end
+        start_reset();
+        test_zeroize_alloc();
+        start_reset();
+        test_zeroize_held();
+      end
       "defer": test_defer();
       "prefetch": test_prefetch();
       "prefetch_stop": test_prefetch_stop();
