@@ -196,8 +196,10 @@ module gsi_icache_fill
   // The beats of a next read stay in the port until the read has moved into its buffer.
   assign o_beat_hold = nx_valid_r;
 
-  // Prefetch stops. A request that the port is holding on AR stays, a killed one takes the kill
-  // path, and any other is dropped. A Q-Channel stop keeps a read that the fetch waits for, but a
+  // Prefetch stops and kills. A request that the port is holding on AR stays. A killed request of
+  // either kind leaves the port and takes the kill path, because the port can hold a shown read
+  // back for the spacing of encrypted reads and would then issue it under an empty slot. Any other
+  // prefetch request is dropped. A Q-Channel stop keeps a read that the fetch waits for, but a
   // park keeps none, and no lookup can join a read that it drops.
   always_comb begin
     for (int id = 0; id < XREADS; id++) begin
@@ -212,9 +214,10 @@ module gsi_icache_fill
           req_join[id] = 1'b1;
         end
       end
-      req_gate[id] = (id >= DEMAND) && !i_req_held[id] &&
-                     (i_pf_stop || late_drop_r[id] || req_killed[id] ||
-                      (!i_run && !req_wanted[id]));
+      req_gate[id] = !i_req_held[id] &&
+                     (req_killed[id] || ((id >= DEMAND) &&
+                                         (i_pf_stop || late_drop_r[id] ||
+                                          (!i_run && !req_wanted[id]))));
       // A read that moves into its buffer in this cycle is dropped in the next one instead, which
       // keeps the move off the lookup compare. That drop is kept when the stop ends in between.
       late_drop_nxt[id] = (id >= DEMAND) && i_pf_stop && fb_req_r[id] && !i_req_held[id] &&
@@ -310,9 +313,10 @@ module gsi_icache_fill
       end
     end
 
-    // A killed read that the external port cannot be presenting (a hidden request, or a deferred
-    // miss just given its buffer) never goes on the bus. Its beats complete here with the key
-    // fault, so the bundles waiting for it see the fault and no read appears under an empty slot.
+    // A killed read that the external port is not holding on AR (a request taken off the port, or
+    // a deferred miss just given its buffer) never goes on the bus. Its beats complete here with
+    // the key fault, so the bundles waiting for it see the fault and no read appears under an empty
+    // slot.
     for (int id = 0; id < XREADS; id++) begin
       if (fb_cancel[id]) begin
         fb_req_nxt[id]     = 1'b0;
@@ -539,11 +543,18 @@ module gsi_icache_fill
 `ifndef SYNTHESIS
   for (genvar id = 0; id < XREADS; id++) begin : g_read_checks
     if (id < DEMAND) begin : g_demand
+      // A shown request stays until it issues unless a kill takes it off the port.
       a_req_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_req_valid[id] && !i_req_issued[id]) |=> (o_req_valid[id] && $stable(
+        (o_req_valid[id] && !i_req_issued[id]) |=>
+        ((o_req_valid[id] && $stable(
           o_req[id]
-      )));
+      )) || (req_killed[id] && !i_req_held[id])));
+      a_killed_cancelled :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (fb_req_r[id] && req_killed[id] && !i_req_held[id]) |=>
+        (!o_req_valid[id] && !fb_req_r[id] && fb_killed_r[id] && fb_full[id] &&
+         (fb_bfault_r[id] == {LINE_BEATS{FAULT_KEY}})));
     end else begin : g_prefetch
       a_presented_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -553,9 +564,6 @@ module gsi_icache_fill
       a_stop_presents_nothing_new :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_pf_stop && !i_req_held[id]) |-> !o_req_valid[id]);
-      a_killed_presents_nothing_new :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (req_killed[id] && !i_req_held[id]) |-> !o_req_valid[id]);
       a_stop_drops_unpresented :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_pf_stop && fb_req_r[id] && !i_req_held[id] && !req_killed[id] && !nx_move[id]) |=>
@@ -579,6 +587,9 @@ module gsi_icache_fill
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_beat_valid && (i_beat.id == xid_t'(id))) |-> !nx_valid_r[id]);
     end
+    a_killed_presents_nothing_new :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (req_killed[id] && !i_req_held[id]) |-> !o_req_valid[id]);
     a_issue_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_issued[id] |-> o_req_valid[id]);
     a_alloc_free :
