@@ -159,6 +159,20 @@ Corner cases
      - Zeroize at every beat position of a fill, of the other slot, then
        quiesce.
      - written
+   * - A key zeroize while a demand read waits out the spacing of
+       encrypted reads
+     - ``xip_zeroize_spacing``
+     - Prefetch off, a cold cache, first beats 20 cycles after each
+       handshake and ``ARREADY`` high. A redirect in cycle r to 0x0082_045A,
+       in an encrypted region under slot 1, misses both lines of its block,
+       and a bundle runs from the first line into the second. The
+       ``KEY_ZEROIZE`` write of slot 1 has its access phase in r+2 to r+6, one
+       bring-up each. The first line's read (ID 0 at 0x0082_0458) must be
+       accepted in r+2 and complete on the bus. No read of the region may be
+       accepted after the write, so up to r+5 the second line is never read.
+       The straddling bundle and the next one, sent there by the fault, must
+       be delivered with the key fault (code 2).
+     - written
    * - Quiesce while the loop buffer keeps replaying
      - ``quiesce_replay``
      - Request and accept during replay, exit during replay, replay count
@@ -1428,6 +1442,17 @@ Prefetch stops, wake after replay and live loop buffer enable
        ID's latest read. Demand reads per line, bundles and bytes per cycle are
        measured beside the rate that the bus limit of 8 bytes a cycle allows.
      - written
+   * - Prefetch in the last page of the address space
+     - ``prefetch_page_top``
+     - Region 0 covers the page at 0xFFFF_F000, plaintext in one bring-up and
+       encrypted under a loaded slot in the other, with prefetch on. Straight
+       code from about 0xFFFF_FE00 ends in a hinted jump back within the last
+       two lines and runs six laps from a cold cache, so the prefetcher
+       follows L into the last lines, where the line two after L wraps to
+       0x0000_0000 in the TCM. The model checks the stream. Every read must
+       lie in the page, each line of the code is read once and the last line
+       of the page at least once, and no assertion may fail.
+     - written
    * - ``CACHE_STATUS.INV_BUSY`` falls once the covered reads that had issued
        have handed their last beats to the cache
      - ``inv_busy_clears``
@@ -1903,6 +1928,18 @@ the loader off the bank it spins in.
        into the next, with a flipped bit in both words of each row. The one
        retry enters both rows, and ``ECC_CE_COUNT`` must read the model's
        count, which is 4.
+     - written
+   * - A corrected header that changes the bundle's length
+     - ``ecc_header_length``
+     - Static TCM code from 0x7F0 under the timing model: four bundles of a
+       header and one full slot, then a bundle of three full slots at 0x808
+       whose header word holds ``slots_m1`` bit 1 inverted under the check
+       bits of the true header (flipped through the backdoor), and a check
+       bit of the word at 0x810 inverted by a row write with ``ECC_INJECT``
+       0x0001. After a redirect in cycle t the
+       bundles come in t+4 to t+7, the long one in t+11 after one retry that
+       enters both rows, and the next two in t+12 and t+13. ``ECC_CE_COUNT``
+       must read 2.
      - written
 
 The fault cover point counts fault 6 as well. The other cover points of these tests are in

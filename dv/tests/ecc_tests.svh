@@ -1667,6 +1667,110 @@ task automatic test_ecc_two_rows();
   ecc_expect_status("two rows", ECC_STATUS_TCM_CE);
 endtask
 
+// a corrected header that changes the bundle's length
+
+// Four bundles of a header and one full slot from 0x7F0, then a bundle B of three full slots at
+// 0x808 across rows 0x800 and 0x810. Bit 1 of slots_m1 is stored clear in B's header word with
+// check bits that correct it, so the header as read gives one slot, and check bit 0 of the word
+// at 0x810 is flipped. The retry must enter both rows and count both words, and B comes 3 cycles
+// late, with no second retry.
+localparam logic [31:0] ECC_LENGTH_CODE = TCM_BASE + 32'h7F0;
+
+task automatic test_ecc_header_length();
+  code_image       p;
+  bundle_desc      b;
+  int unsigned     addr;
+  int unsigned     header_word;
+  int unsigned     count;
+  int unsigned     expected_rel[7];
+  int              first;
+  int              waited;
+  longint unsigned t;
+  bd_word_t        stored;
+  logic [63:0]     data[$];
+  logic [7:0]      strb[$];
+
+  p = new();
+  addr = ECC_LENGTH_CODE;
+  for (int i = 0; i < 7; i++) begin
+    b = new();
+    b.slots = (i == 4) ? 3 : 1;
+    b.addr = addr;
+    b.decode = 2'(rng32());
+    p.add_placed(b);
+    addr += 2 * b.len();
+  end
+  void'(ecc_add_jump(p, addr, BANK1 + ECC_SPIN_OFFSET));
+  p.base = ECC_LENGTH_CODE;
+  p.entry = ECC_LENGTH_CODE;
+  header_word = p.bundles[4].addr;
+  if (header_word != TCM_BASE + 32'h808) tb_fail("ecc_header_length: B is not at 0x808");
+  prog = p;
+
+  use_core_defaults();
+  bring_up(p, 1'b1, 1'b0);
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  u_core.timing_check = 1'b1;
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+
+  // row 0x810 written again as it is, with check bit 0 of its low word inverted
+  ecc_write_inject(16'h0001);
+  data = {model.image_word(header_word + 8), model.image_word(header_word + 16)};
+  strb = {8'hFF, 8'hFF};
+  ecc_loader_burst("row 0x810", header_word + 8, data, strb);
+
+  // slots_m1 bit 1, data bit 1 of the header word, stored inverted
+  @(negedge clk);
+  bd_tcm_flip(header_word, 1);
+  stored = bd_tcm_peek(header_word);
+  if (stored[1] !== 1'b0 || stored[71:64] !== ecc_encode(model.image_word(header_word))) begin
+    tb_fail("ecc_header_length: B's header word is not stored with slots_m1 bit 1 clear under its own check bits");
+  end
+  $display("ecc_header_length: B at 0x%08h header 0x%04h, stored as 0x%04h", header_word,
+           p.bundles[4].header(), stored[15:0]);
+  stored = bd_tcm_peek(header_word + 8);
+  if (stored[63:0] !== model.image_word(header_word + 8) || stored[71:64] !== (ecc_encode(stored[63:0]) ^ 8'h01)) begin
+    tb_fail("ecc_header_length: the word at 0x810 does not hold the planted check-bit error");
+  end
+
+  // t is the redirect cycle, and B comes in t+11 instead of t+8
+  expected_rel = '{4, 5, 6, 7, 11, 12, 13};
+  u_core.clear_logs();
+  u_core.redirect(p.entry);
+  t = u_core.last_redirect;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+    first = present_after(t);
+  end while ((first < 0 || u_core.present_log.size() - first < 7) && waited < 80);
+  if (first < 0 || u_core.present_log.size() - first < 7) tb_fail("ecc_header_length: fewer than 7 bundles presented");
+  for (int i = 0; i < 7; i++) begin
+    if (u_core.present_log[first + i].addr != p.bundles[i].addr
+        || u_core.present_log[first + i].cycle - t != expected_rel[i]) begin
+      tb_fail($sformatf("ecc_header_length: bundle 0x%08h presented in t+%0d, expected 0x%08h in t+%0d",
+                        u_core.present_log[first + i].addr, u_core.present_log[first + i].cycle - t,
+                        p.bundles[i].addr, expected_rel[i]));
+    end
+  end
+  repeat (20) @(posedge clk);
+  ecc_park();
+  repeat (12) @(posedge clk);
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+
+  ecc_ce_count(count);
+  tb_measure("ecc_header_length_retries", $sformatf("%0d", timing.retries));
+  tb_measure("ecc_header_length_corrected", $sformatf("%0d", count));
+  if (timing.retries != 1) tb_fail($sformatf("ecc_header_length: the timing model counts %0d retries, not one", timing.retries));
+  if (model.ecc_ce_count != 2) tb_fail($sformatf("ecc_header_length: the model counts %0d corrected words, not 2", model.ecc_ce_count));
+  if (count != 2) tb_fail($sformatf("ecc_header_length: ECC_CE_COUNT %0d, expected 2", count));
+  ecc_expect_status("header length", ECC_STATUS_TCM_CE);
+endtask
+
 // dispatch
 
 task automatic run_ecc_test(input string test, output bit found);
@@ -1679,6 +1783,7 @@ task automatic run_ecc_test(input string test, output bit found);
     "ecc_stale": fork test_ecc_stale(); join
     "ecc_special": fork test_ecc_special(); join
     "ecc_two_rows": fork test_ecc_two_rows(); join
+    "ecc_header_length": fork test_ecc_header_length(); join
     default: found = 1'b0;
   endcase
 endtask

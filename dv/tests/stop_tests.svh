@@ -789,6 +789,90 @@ task automatic test_prefetch_ahead();
   end
 endtask
 
+// prefetch in the last page
+
+localparam logic [31:0] TOP_PAGE = 32'hFFFF_F000;
+localparam logic [31:0] TOP_LAST_LINE = 32'hFFFF_FFE0;
+
+// Straight code from near 0xFFFF_FE00 up to a hinted jump back that ends within the last two
+// lines of the page, run for several laps with prefetch on. With L at 0xFFFF_FFC0 the prefetcher
+// may offer 0xFFFF_FFE0 only, because the line after it wraps to 0x0000_0000, which is in the
+// TCM. Every read must stay in the page. Line loops count lines, since a line address would wrap.
+task automatic page_top_trial(input bit encrypted);
+  code_image   p;
+  logic [31:0] start;
+  logic [31:0] line;
+  int unsigned reads;
+  int unsigned code_lines;
+  int unsigned prefetches;
+  int          from;
+  string       label;
+  string       name;
+
+  label = encrypted ? "prefetch_page_top encrypted" : "prefetch_page_top plaintext";
+  name = encrypted ? "prefetch_page_top_encrypted" : "prefetch_page_top_plaintext";
+  p = new();
+  start = TOP_PAGE + 32'hE00 + 2 * rng_range(0, 15);
+  void'(xip_segment(p, start, TOP_PAGE + 32'hFC8 + 2 * rng_range(0, 11), start));
+  p.base = start;
+  p.entry = start;
+  if (p.limit < TOP_LAST_LINE - 32'h20 || p.limit > 32'hFFFF_FFFE) begin
+    tb_fail($sformatf("%s: the code ends at 0x%08h, not in the last two lines", label, p.limit));
+  end
+
+  xip_clear_env();
+  xip_set_region(0, TOP_PAGE, 32'hFFFF_FFFF, 1'b1, 1'b0, encrypted, 1'b0, rng32());
+  if (encrypted) xip_set_key(0, xip_random_key());
+  xip_ext_images = {p};
+  use_core_defaults();
+  u_core.watchdog_limit = 1000;
+  u_xmem.latency_min = 4;
+  u_xmem.latency_max = 12;
+  xip_setup(p, 32'd0);
+  u_core.prog = p;
+  repeat (20) @(posedge clk);
+
+  u_xmem.clear_stats();
+  from = stop_ar_log.size();
+  xip_redirect(p.entry);
+  xip_run(6 * p.bundles.size());
+  xip_park();
+
+  // every read in the page
+  for (int i = from; i < stop_ar_log.size(); i++) begin
+    if (stop_ar_log[i].addr[31:12] != TOP_PAGE[31:12]) begin
+      tb_fail($sformatf("%s: read ID %0d at 0x%08h presented in cycle %0d, outside the region", label,
+                        stop_ar_log[i].id, stop_ar_log[i].addr, stop_ar_log[i].presented));
+    end
+  end
+
+  // each line of the code read once, the lines after it at most once, the last one read
+  code_lines = (xip_line(p.limit - 1) - xip_line(start)) / 32 + 1;
+  line = xip_line(start);
+  for (int n = 0; n < int'((TOP_LAST_LINE - xip_line(start)) / 32) + 1; n++) begin
+    reads = u_xmem.reads_of_line(line);
+    if (n < int'(code_lines) ? reads != 1 : reads > 1) begin
+      tb_fail($sformatf("%s: line 0x%08h read %0d times", label, line, reads));
+    end
+    line += 32;
+  end
+  if (u_xmem.reads_of_line(TOP_LAST_LINE) == 0) tb_fail({label, ": the last line of the page was never read"});
+  prefetches = u_xmem.id_reads[2] + u_xmem.id_reads[3];
+  foreach (u_xmem.log[i]) begin
+    if (xip_line(u_xmem.log[i].addr) == TOP_LAST_LINE) begin
+      $display("%s: last line read by ID %0d at 0x%08h", label, u_xmem.log[i].id, u_xmem.log[i].addr);
+    end
+  end
+  tb_measure({name, "_prefetch_reads"}, $sformatf("%0d", prefetches));
+  if (prefetches == 0) tb_fail({label, ": no prefetch read"});
+  stop_core();
+endtask
+
+task automatic test_prefetch_page_top();
+  page_top_trial(1'b0);
+  page_top_trial(1'b1);
+endtask
+
 // wake after replay
 
 // A buffered loop whose fall-through is a wait bundle, in static TCM code, so the timing model
@@ -1599,6 +1683,7 @@ task automatic run_stop_test(input string test, output bit found);
     "prefetch_stop_qchannel": fork test_prefetch_stop_qchannel(); join
     "prefetch_stop_zeroize":  fork test_prefetch_stop_zeroize(); join
     "prefetch_ahead":         fork test_prefetch_ahead(); join
+    "prefetch_page_top":      fork test_prefetch_page_top(); join
     "wake_after_replay":      fork test_wake_after_replay(); join
     "lbuf_en_live":           fork test_lbuf_en_live(1'b0); join
     "lbuf_en_live_backpressure": fork test_lbuf_en_live(1'b1); join

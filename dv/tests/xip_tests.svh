@@ -1656,6 +1656,169 @@ task automatic test_xip_zeroize128();
   for (int kind = 0; kind < 8; kind++) xip_zeroize_case(kind, 1'b1);
 endtask
 
+// Zeroize while the second line of a block waits out the spacing of encrypted reads
+
+localparam logic [31:0] SPACING_REGION = 32'h0082_0000;
+localparam logic [31:0] SPACING_TARGET = 32'h0082_045A;
+localparam logic [2:0]  SPACING_KEY_FAULT = 3'd2;
+
+// first fault code delivered at each address while a trial watches, and the failed checks of
+// all trials, which are reported together at the end so that every offset is seen
+bit          spacing_watch;
+logic [2:0]  spacing_fault[logic [31:0]];
+int unsigned spacing_errors;
+
+function automatic void spacing_error(input string reason);
+  $display("xip_zeroize_spacing: %s", reason);
+  spacing_errors++;
+endfunction
+
+always @(posedge clk) begin
+  if (spacing_watch && bundle_valid === 1'b1 && bundle_ready === 1'b1 && exe_redirect !== 1'b1
+      && !spacing_fault.exists(bundle_addr)) begin
+    spacing_fault[bundle_addr] = bundle_fault;
+  end
+end
+
+// The redirect in cycle r misses both lines of its block. The read of the first line is accepted
+// in r+2 and the read of the second may not issue before r+6, so a zeroize in r+3 to r+5 finds
+// it held back by the port, and it must never go on the bus. A zeroize in r+2 meets the first
+// handshake and one in r+6 the second. ARREADY is always high, so a read is accepted in the
+// cycle it is presented, and any handshake of the region after the zeroize is one too many.
+task automatic xip_spacing_trial(input int offset, output int unsigned second_reads);
+  code_image       p;
+  bundle_desc      b;
+  int unsigned     next_addr;
+  logic [31:0]     first_line;
+  logic [31:0]     second_line;
+  longint unsigned r;
+  longint unsigned z;
+  longint          bus_shift;
+  longint unsigned issued;
+  int              first_reads;
+  int              waited;
+  int unsigned     faults;
+  string           label;
+
+  label = $sformatf("xip_zeroize_spacing r+%0d", offset);
+  first_line = xip_line(SPACING_TARGET);
+  second_line = first_line + 32;
+
+  // a bundle from the last packet of its line into the next one, then straight code
+  p = new();
+  b = new();
+  if (!p.shape(b, rng_range(5, 9), 1'b0, DECOMP_EN)) void'(p.shape(b, 5, 1'b0, DECOMP_EN));
+  b.addr = SPACING_TARGET;
+  b.decode = 2'(rng32());
+  p.add_placed(b);
+  void'(xip_segment(p, SPACING_TARGET + 2 * b.len(), SPACING_TARGET + 32'h60, SPACING_TARGET));
+  p.base = SPACING_TARGET;
+  p.entry = SPACING_TARGET;
+  next_addr = p.bundles[1].addr;
+  if (xip_line(next_addr) != second_line) tb_fail({label, ": the second bundle is not in the second line"});
+
+  xip_clear_env();
+  xip_set_region(0, SPACING_REGION, SPACING_REGION + 32'hFFFF, 1'b1, 1'b0, 1'b1, 1'b1, rng32());
+  xip_set_key(1, xip_random_key());
+  xip_ext_images = {p};
+  xip_prefetch = 1'b0;
+  use_core_defaults();
+  u_core.watchdog_limit = 2000;
+  u_xmem.latency_min = 20;
+  u_xmem.latency_max = 20;
+  xip_setup(p, 32'd0);
+  u_core.prog = p;
+  repeat (20) @(posedge clk);
+
+  // The fault of the straddling bundle sends the core to the bundle after it, in the second line,
+  // and that fault to the spin loop.
+  u_core.fault_targets = {next_addr};
+  u_xmem.clear_stats();
+  spacing_fault.delete();
+  spacing_watch = 1'b1;
+  faults = u_core.faults;
+
+  // redirect, then the zeroize with its access phase in r+offset
+  u_core.redirect(SPACING_TARGET);
+  #1;
+  r = (exe_redirect === 1'b1) ? xip_cycle + 1 : xip_redirect_cycle;
+  z = r + offset;
+  if (xip_cycle + 2 > z) tb_fail($sformatf("%s: the write for cycle %0d is issued too late", label, z));
+  while (xip_cycle + 2 < z) begin
+    @(posedge clk);
+    #1;
+  end
+  bus_shift = longint'(u_xmem.cycle) - longint'(xip_cycle);
+  u_apb.write_expect(REG_KEY_ZEROIZE, 32'h2, 1'b0);
+  // the model follows at the falling edge, after the monitors have seen this edge
+  @(negedge clk);
+  model.zeroize_key(1);
+  if (xip_zeroize_cycle != z) begin
+    tb_fail($sformatf("%s: the zeroize access phase is in cycle %0d, planned for %0d", label, xip_zeroize_cycle, z));
+  end
+
+  waited = 0;
+  while (u_core.faults < faults + 2 && waited < 600) begin
+    @(posedge clk);
+    waited++;
+  end
+  xip_park();
+  spacing_watch = 1'b0;
+  u_core.fault_targets.delete();
+
+  // the bus
+  first_reads = 0;
+  second_reads = 0;
+  foreach (u_xmem.log[i]) begin
+    issued = u_xmem.log[i].issued - bus_shift;
+    if (xip_line(u_xmem.log[i].addr) == first_line) begin
+      first_reads++;
+      if (u_xmem.log[i].id != 0 || u_xmem.log[i].addr != {SPACING_TARGET[31:3], 3'b000} || issued != r + 2) begin
+        spacing_error($sformatf("%s: first line read ID %0d at 0x%08h in cycle %0d, expected ID 0 at 0x%08h in cycle %0d",
+                          label, u_xmem.log[i].id, u_xmem.log[i].addr, issued, {SPACING_TARGET[31:3], 3'b000},
+                          r + 2));
+      end
+      if (!u_xmem.log[i].done) spacing_error({label, ": the read of the first line did not complete on the bus"});
+    end else if (xip_line(u_xmem.log[i].addr) == second_line) begin
+      second_reads++;
+    end else begin
+      spacing_error($sformatf("%s: read ID %0d at 0x%08h outside the block", label, u_xmem.log[i].id, u_xmem.log[i].addr));
+    end
+    if (issued > z) begin
+      spacing_error($sformatf("%s: read ID %0d at 0x%08h accepted in cycle %0d, after the zeroize of its slot in cycle %0d (redirect in %0d)",
+                        label, u_xmem.log[i].id, u_xmem.log[i].addr, issued, z, r));
+    end
+  end
+  if (first_reads != 1) spacing_error($sformatf("%s: the first line was read %0d times", label, first_reads));
+  if (offset <= 5 && second_reads != 0) spacing_error($sformatf("%s: the second line was read on the bus", label));
+
+  // the bundles
+  if (!spacing_fault.exists(SPACING_TARGET) || spacing_fault[SPACING_TARGET] !== SPACING_KEY_FAULT) begin
+    spacing_error($sformatf("%s: bundle 0x%08h not delivered with the key fault", label, SPACING_TARGET));
+  end
+  if (!spacing_fault.exists(next_addr) || spacing_fault[next_addr] !== SPACING_KEY_FAULT) begin
+    spacing_error($sformatf("%s: bundle 0x%08h not delivered with the key fault", label, next_addr));
+  end
+  foreach (spacing_fault[a]) begin
+    if (!model.in_tcm(a) && a != SPACING_TARGET && a != next_addr) begin
+      spacing_error($sformatf("%s: bundle 0x%08h delivered after the faults", label, a));
+    end
+  end
+  u_apb.read_expect(REG_KEY_STATUS, xip_key_status(2'b00, 2'b10), 1'b0);
+  check_apb(label);
+  stop_core();
+endtask
+
+task automatic test_xip_zeroize_spacing();
+  int unsigned second_reads;
+  spacing_errors = 0;
+  for (int offset = 2; offset <= 6; offset++) begin
+    xip_spacing_trial(offset, second_reads);
+    tb_measure($sformatf("xip_zeroize_spacing_r%0d_second_line_reads", offset), $sformatf("%0d", second_reads));
+  end
+  if (spacing_errors != 0) tb_fail($sformatf("%0d checks failed over the five zeroize offsets", spacing_errors));
+endtask
+
 // key slots through APB: lock, write-only words, zeroize, reset, the paper's keys
 
 task automatic test_xip_keys();
@@ -2361,6 +2524,7 @@ task automatic run_xip_test(input string test, output bit found);
     "xip_quiesce_wake":   fork test_xip_quiesce_wake(); join
     "xip_zeroize":        fork test_xip_zeroize(); join
     "xip_zeroize128":     fork test_xip_zeroize128(); join
+    "xip_zeroize_spacing": fork test_xip_zeroize_spacing(); join
     "xip_keys":           fork test_xip_keys(); join
     "xip_cache_invalidate": fork test_xip_cache_invalidate(); join
     "xip_region_boundary": fork test_xip_region_boundary(); join
