@@ -183,9 +183,13 @@ module gsi_prefetch
 `ifndef SYNTHESIS
   a_done_needs_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_done |-> o_pf_valid);
+  // The window is checked as a line difference, because cur_line_r + 2 wraps to line 0 when L is
+  // one of the last lines of the address space. No offer wraps, because the top of the address
+  // space ends the region of L.
   a_offer_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pf_valid |-> ((o_pf.line > cur_line_r) && (o_pf.line <= cur_line_r + line_addr_t'(2))));
+    o_pf_valid |-> ((o_pf.line > cur_line_r) &&
+                    ((o_pf.line - cur_line_r) <= line_addr_t'(2))));
   a_no_offer_while_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r |-> !o_pf_valid);
   a_no_offer_from_park :

@@ -1292,6 +1292,46 @@ module tb_icache;
     packets_checked++;
   endtask
 
+  // The last page of the address space as region 0 and page 0 as region 3. L+2 of the line before
+  // the last one wraps to line 0, which is in another region and must not be offered.
+  task automatic test_prefetch_top();
+    line_addr_t none[$];
+    pf_setup();
+    pf_region_cfg[0].base   = 20'hFFFFF;
+    pf_region_cfg[0].limit  = 20'hFFFFF;
+    pf_region_cfg[3].enable = 1'b1;
+    pf_region_cfg[3].base   = 20'h00000;
+    pf_region_cfg[3].limit  = 20'h00000;
+    @(negedge clk);
+
+    pf_look(32'hFFFF_FF80, 0);
+    pf_expect("three lines before the top", '{line_at(32'hFFFF_FFA0), line_at(32'hFFFF_FFC0)});
+    pf_look(32'hFFFF_FFA0, 0);
+    pf_expect("two lines before the top", '{line_at(32'hFFFF_FFC0), line_at(32'hFFFF_FFE0)});
+    pf_look(32'hFFFF_FFC0, 0);
+    pf_expect("one line before the top", '{line_at(32'hFFFF_FFE0)});
+    pf_look(32'hFFFF_FFE0, 0);
+    pf_expect("last line", none);
+
+    // a two-packet lookup whose second packet wraps to line 0
+    pf_offered.delete();
+    pf_lookup = 2'b11;
+    pf_lookup_pkt = 28'hFFF_FFFF;
+    pf_lookup_attr = '0;
+    pf_lookup_attr[0].hit = 1'b1;
+    pf_lookup_attr[1].hit = 1'b1;
+    pf_lookup_attr[1].region = REGION_IDX_W'(3);
+    @(negedge clk);
+    pf_lookup = '0;
+    repeat (8) @(negedge clk);
+    pf_expect("second packet in line 0", '{line_at(32'h0000_0020), line_at(32'h0000_0040)});
+
+    // back to the line before the top from line 0
+    pf_look(32'hFFFF_FFC0, 0);
+    pf_expect("one line before the top again", '{line_at(32'hFFFF_FFE0)});
+    packets_checked++;
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // prefetch stops and prefetch reads queued behind a complete line
 
@@ -2413,6 +2453,7 @@ module tb_icache;
       "zeroize": test_zeroize();
       "defer": test_defer();
       "prefetch": test_prefetch();
+      "prefetch_top": test_prefetch_top();
       "prefetch_stop": test_prefetch_stop();
       "park_release": test_park_release();
       "park_release_held": test_park_release_held();
