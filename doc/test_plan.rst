@@ -1131,6 +1131,13 @@ LRU and victim rules, and the data written into the macros. They also take the c
 as given and prove no progress. That a held read's beats are let go once the line before has left
 is checked only in simulation (``unit/icache/prefetch_next``).
 
+The three cache jobs look up lines 0 to 4 only, so in them no second packet wraps past
+0xFFFF_FFFF to line 0. The cache does no arithmetic and no order comparison on line addresses,
+and it gets the second packet from its port, so a window around the top of the address space
+(lines 0x7FF_FFFE to 2) has the same line and set equalities. That window makes ``xip_install``
+take 238 s against 132 s for lines 0 to 4, run side by side, which is too close to the 300 s
+limit of ``make formal``, so the jobs keep lines 0 to 4.
+
 ECC
 ---
 
