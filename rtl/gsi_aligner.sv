@@ -68,7 +68,9 @@ module gsi_aligner
     output logic                               o_x_free,
     output logic                               o_x_first,
     output logic        [      3:0]            o_cut_beats,
-    output logic                               o_cut_head_beat,
+    output parcel_idx_t                        o_cut_start,
+    output len_code_t                          o_cut_len_code,
+    output logic                               o_cut_next,
     output logic        [      3:0]            o_beat_faulted,
     output logic                               o_x_refetch,
     input  logic                               i_ecc_retry,
@@ -77,20 +79,6 @@ module gsi_aligner
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [1:0] slot_idx_t;
-
-  // length code: the compressed mask and slot count in the low bits of a header
-  localparam int unsigned LEN_CODE_W = 6;
-  typedef logic [LEN_CODE_W-1:0] len_code_t;
-
-  function automatic logic [4:0] code_stop(parcel_idx_t parcel, len_code_t code);
-    return 5'(parcel) + 5'(bundle_len(header_t'(code)));
-  endfunction
-
-  function automatic logic [3:0] stop_beats(logic second_beat, logic [4:0] stop);
-    logic [1:0] last_beat;
-    last_beat = 2'((stop - 5'd1) >> 2);
-    return (4'b1111 << second_beat) & (4'b1111 >> (2'd3 - last_beat));
-  endfunction
 
   typedef struct packed {
     pkt_addr_t   pkt;
@@ -152,6 +140,7 @@ module gsi_aligner
   pkt_addr_t   [               2:0]      head_pkt_step;
   pkt_addr_t                             seq_pkt;
   logic                                  straddle;
+  logic                                  contig;
   logic                                  cut_fault;
   logic                                  data_ready;
   logic                                  x_free;
@@ -277,6 +266,7 @@ module gsi_aligner
   assign stop_pos   = head_stop[start];
   assign straddle   = stop_pos > 5'd8;
   assign cut_beats  = head_beats[start];
+  assign contig     = window_meta[1].pkt == window_meta[0].pkt + 1'b1;
 
   // The address after the bundle is registered beside it, so predecode's loop-end compare starts
   // from a register. The bundle ends at most two packets on, and stop_pos picks the packet.
@@ -500,7 +490,7 @@ module gsi_aligner
 
       x_last_r <= stop_pos[3:0] - 1'b1;
       x_seq_next_r <= {seq_pkt, stop_pos[2:0]};
-      x_contig_r <= window_meta[1].pkt == window_meta[0].pkt + 1'b1;
+      x_contig_r <= contig;
       x_head_fault_r <= head_fault;
       x_last_ptr_r <= straddle ? window_meta[1].ptr : window_meta[0].ptr;
       x_known_r <= known0 || known1;
@@ -590,7 +580,9 @@ module gsi_aligner
   // predecode's own flag comes after the header decode and is too late for it.
   assign o_x_refetch = !x_head_fault_r && x_last_r[3] && !x_contig_r;
   assign o_cut_beats     = cut_beats;
-  assign o_cut_head_beat = start[2];
+  assign o_cut_start     = start;
+  assign o_cut_len_code  = head_code[start];
+  assign o_cut_next      = have1 && contig;
 
   always_comb begin
     for (int beat = 0; beat < 4; beat++) begin

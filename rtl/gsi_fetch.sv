@@ -139,7 +139,9 @@ module gsi_fetch
   logic                               x_free;
   logic                               x_first;
   logic        [      3:0]            cut_beats;
-  logic                               cut_head_beat;
+  parcel_idx_t                        cut_start;
+  len_code_t                          cut_len_code;
+  logic                               cut_next;
   logic        [      3:0]            beat_faulted;
   logic                               ecc_retry;
   logic                               x_refetch;
@@ -355,7 +357,9 @@ module gsi_fetch
       .o_x_free         (x_free),
       .o_x_first        (x_first),
       .o_cut_beats      (cut_beats),
-      .o_cut_head_beat  (cut_head_beat),
+      .o_cut_start      (cut_start),
+      .o_cut_len_code   (cut_len_code),
+      .o_cut_next       (cut_next),
       .o_beat_faulted   (beat_faulted),
       .o_x_refetch      (x_refetch),
       .i_ecc_retry      (ecc_retry),
@@ -398,7 +402,9 @@ module gsi_fetch
       .i_slot_data        (ring_data),
       .i_x_free           (x_free),
       .i_cut_beats        (cut_beats),
-      .i_cut_head_beat    (cut_head_beat),
+      .i_cut_start        (cut_start),
+      .i_cut_len_code     (cut_len_code),
+      .i_cut_next         (cut_next),
       .i_beat_faulted     (beat_faulted),
       .i_x_first          (x_first),
       .i_x_refetch        (x_refetch),

@@ -6,7 +6,8 @@
 // register, taken from the ring or from the lanes landing in that cycle, so the first X cycle
 // judges it from a few gates: a correctable or stale error retries the bundle and enters its rows
 // into the correction buffer, an uncorrectable TCM word faults it, and an uncorrectable cache line
-// is invalidated and the bundle retried.
+// is invalidated and the bundle retried. The rows entered follow the header's length after
+// correction, which is also worked out at the cut.
 module gsi_fetch_ecc
   import gsi_pkg::*;
   import gsi_ecc_pkg::*;
@@ -35,7 +36,9 @@ module gsi_fetch_ecc
     input  packet_t        [  BUF_PACKETS-1:0]   i_slot_data,
     input  logic                                 i_x_free,
     input  logic           [              3:0]   i_cut_beats,
-    input  logic                                 i_cut_head_beat,
+    input  parcel_idx_t                          i_cut_start,
+    input  len_code_t                            i_cut_len_code,
+    input  logic                                 i_cut_next,
     input  logic           [              3:0]   i_beat_faulted,
     // bundle in X
     input  logic                                 i_x_first,
@@ -104,9 +107,18 @@ module gsi_fetch_ecc
   logic                            line_way;
   logic        [              6:0] line_set;
 
+  // words of the bundle by its corrected length
+  logic        [              7:0]      head_syndrome;
+  logic        [   LEN_CODE_W-1:0]      code_flip;
+  logic        [   LEN_CODE_W-1:0][3:0] flip_beats;
+  logic        [              3:0]      fixed_beats;
+  logic        [              3:0]      entry_used;
+
   // bundle in X
   slot_idx_t                       x_slot_r;
   logic        [              3:0] x_used_r;
+  logic        [              3:0] x_entry_used_r;
+  logic                            x_next_r;
   logic                            x_head_beat_r;
   logic                            x_fault_r;
   logic        [              3:0] used;
@@ -129,6 +141,7 @@ module gsi_fetch_ecc
   logic        [              1:0] ue_beat;
   logic                            ue_packet;
   logic                            pc_match;
+  logic        [              3:0] entry_ce;
   logic        [BLOCK_PACKETS-1:0] row_ce;
   logic                            ue_take;
   logic                            ue_cache;
@@ -238,11 +251,50 @@ module gsi_fetch_ecc
     end
   end
 
+  // A single flipped data bit of the header's length code is found by comparing the header
+  // word's syndrome with the columns of those six bits. Each flip's beats come from the code as
+  // read, so the syndrome only picks one of seven masks and the path into X stays short.
+  assign head_syndrome = cut_entry[0].syndrome[i_cut_start[2]];
+
+  always_comb begin
+    code_flip = '0;
+    for (int parcel = 0; parcel < 4; parcel++) begin
+      if (i_cut_start[1:0] == 2'(parcel)) begin
+        for (int code_bit = 0; code_bit < LEN_CODE_W; code_bit++) begin
+          code_flip[code_bit] = head_syndrome == ECC_COLUMNS[PARCEL_BITS*parcel+code_bit];
+        end
+      end
+    end
+    for (int code_bit = 0; code_bit < LEN_CODE_W; code_bit++) begin
+      flip_beats[code_bit] = stop_beats(
+          i_cut_start[2], code_stop(i_cut_start, i_cut_len_code ^ len_code_t'(1 << code_bit)));
+    end
+  end
+
+  // A corrected length that runs past the cut reaches the next packet, whose row is entered only
+  // when that packet is held and follows the first one. Otherwise its slot can hold an older
+  // version or a packet of another path.
+  always_comb begin
+    fixed_beats = (code_flip == '0) ? i_cut_beats : '0;
+    for (int code_bit = 0; code_bit < LEN_CODE_W; code_bit++) begin
+      fixed_beats = fixed_beats | (flip_beats[code_bit] & {4{code_flip[code_bit]}});
+    end
+    fixed_beats = fixed_beats & {{2{i_cut_next}}, 2'b11};
+    entry_used  = fixed_beats;
+    for (int beat = 0; beat < 4; beat++) begin
+      if (fixed_beats[beat] && i_beat_faulted[beat]) begin
+        entry_used = entry_used & ~(4'b1111 << beat);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_x_free) begin
-      x_slot_r      <= i_head;
-      x_used_r      <= used;
-      x_head_beat_r <= i_cut_head_beat;
+      x_slot_r       <= i_head;
+      x_used_r       <= used;
+      x_entry_used_r <= entry_used;
+      x_next_r       <= i_cut_next;
+      x_head_beat_r  <= i_cut_start[2];
       for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
         x_ce_r[2*packet+:2]    <= cut_entry[packet].ce;
         x_ue_r[2*packet+:2]    <= cut_entry[packet].ue;
@@ -307,9 +359,11 @@ module gsi_fetch_ecc
 
   // entries for the rows of a correctable error
   always_comb begin
+    for (int beat = 0; beat < 4; beat++) begin
+      entry_ce[beat] = x_ce_r[beat] && x_entry_used_r[beat] && !beat_stale[beat];
+    end
     for (int packet = 0; packet < BLOCK_PACKETS; packet++) begin
-      row_ce[packet] = (beat_ce[2*packet] && !beat_stale[2*packet]) ||
-                       (beat_ce[2*packet+1] && !beat_stale[2*packet+1]);
+      row_ce[packet] = entry_ce[2*packet] || entry_ce[2*packet+1];
       o_alloc_valid[packet] = decide && !head_ue && row_ce[packet];
       o_alloc_loc[packet] = x_loc_r[packet];
       for (int word = 0; word < 2; word++) begin
@@ -394,6 +448,19 @@ module gsi_fetch_ecc
   a_fault_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_x_first && !i_flush && !i_x_free) |=> (o_fault == $past(o_fault)));
+
+  // entries by the corrected length
+  a_entry_of_used_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_valid[1] |-> (x_entry_used_r[3:2] != '0));
+  a_second_row_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid[1] |-> x_next_r);
+  a_refetch_enters_first_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_x_first && i_x_refetch) |-> (x_entry_used_r[3:2] == '0));
+  a_length_as_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_x_free && (code_flip == '0) && i_cut_next) |-> (entry_used == used));
 `endif
 
 endmodule

@@ -320,6 +320,21 @@ package gsi_pkg;
     return len;
   endfunction
 
+  // length code: the compressed mask and slot count in the low bits of a header
+  localparam int unsigned LEN_CODE_W = 6;
+  typedef logic [LEN_CODE_W-1:0] len_code_t;
+
+  function automatic logic [4:0] code_stop(parcel_idx_t parcel, len_code_t code);
+    return 5'(parcel) + 5'(bundle_len(header_t'(code)));
+  endfunction
+
+  // beats of a two-packet window from the header's beat up to the one holding parcel stop-1
+  function automatic logic [3:0] stop_beats(logic second_beat, logic [4:0] stop);
+    logic [1:0] last_beat;
+    last_beat = 2'((stop - 5'd1) >> 2);
+    return (4'b1111 << second_beat) & (4'b1111 >> (2'd3 - last_beat));
+  endfunction
+
   function automatic logic is_direct(ctrl_kind_e k);
     return (k == CTRL_BRANCH) || (k == CTRL_JUMP) || (k == CTRL_CALL);
   endfunction

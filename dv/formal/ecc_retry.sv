@@ -52,7 +52,9 @@ module ecc_retry_bound
   logic                         x_free;
   logic                         x_first;
   logic        [3:0]            cut_beats;
-  logic                         cut_head_beat;
+  parcel_idx_t                  cut_start;
+  len_code_t                    cut_len_code;
+  logic                         cut_next;
   logic        [3:0]            beat_faulted;
   logic                         x_refetch;
 
@@ -131,7 +133,9 @@ module ecc_retry_bound
       .o_x_free         (x_free),
       .o_x_first        (x_first),
       .o_cut_beats      (cut_beats),
-      .o_cut_head_beat  (cut_head_beat),
+      .o_cut_start      (cut_start),
+      .o_cut_len_code   (cut_len_code),
+      .o_cut_next       (cut_next),
       .o_beat_faulted   (beat_faulted),
       .o_x_refetch      (x_refetch),
       .i_ecc_retry      (ecc_retry),
@@ -160,7 +164,9 @@ module ecc_retry_bound
       .i_slot_data        (ring_data),
       .i_x_free           (x_free),
       .i_cut_beats        (cut_beats),
-      .i_cut_head_beat    (cut_head_beat),
+      .i_cut_start        (cut_start),
+      .i_cut_len_code     (cut_len_code),
+      .i_cut_next         (cut_next),
       .i_beat_faulted     (beat_faulted),
       .i_x_first          (x_first),
       .i_x_refetch        (x_refetch),
@@ -280,6 +286,8 @@ module ecc_retry_bound
     end
   end
 
+  // A row held in an entry reads as its correction left it. Three or more flipped check bits can
+  // alias a data column, and the entry then holds that data bit flipped, header bits included.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int parcel = 0; parcel < PACKET_PARCELS; parcel++) begin
@@ -287,8 +295,14 @@ module ecc_retry_bound
           image_r[parcel][15:14], 8'h00, image_r[parcel][5:0]
         };
       end
-      l_check[lane] = ecc_encode_row(l_data[lane]) ^
-                      (l_hit_r[lane] ? '0 : error_r[flight_pkt_r[lane][0]]);
+      l_check[lane] = ecc_encode_row(l_data[lane]) ^ error_r[flight_pkt_r[lane][0]];
+      if (l_hit_r[lane]) begin
+        for (int word = 0; word < 2; word++) begin
+          {l_check[lane][8*word+:8], l_data[lane][64*word+:64]} = ecc_correct_syndrome(
+              l_data[lane][64*word+:64], l_check[lane][8*word+:8],
+              error_r[flight_pkt_r[lane][0]][8*word+:8]);
+        end
+      end
     end
   end
 

@@ -26,6 +26,9 @@ module ecc_version
     // fetch buffer and X
     input logic                     i_cut,
     input logic                     i_head_beat,
+    input logic           [1:0]     i_head_parcel,
+    input len_code_t                i_len_code,
+    input logic                     i_next_follows,
     input logic           [1:0]     i_end_beat,
     input logic                     i_end_at_edge,
     input logic           [1:0]     i_drop,
@@ -93,6 +96,7 @@ module ecc_version
   logic                        x_free;
   logic                        x_first;
   logic      [3:0]             cut_beats;
+  logic                        cut_next;
   logic                        cut;
   logic                        hand_on;
 
@@ -127,7 +131,9 @@ module ecc_version
       .i_slot_data        (slot_data_r),
       .i_x_free           (x_free),
       .i_cut_beats        (cut_beats),
-      .i_cut_head_beat    (i_head_beat),
+      .i_cut_start        ({i_head_beat, i_head_parcel}),
+      .i_cut_len_code     (i_len_code),
+      .i_cut_next         (cut_next),
       .i_beat_faulted     (i_beat_faulted),
       .i_x_first          (x_first),
       .i_x_refetch        (i_x_refetch),
@@ -308,6 +314,8 @@ module ecc_version
     end
   end
 
+  // The packet after the head is held, and the solver says whether it follows the first one.
+  assign cut_next  = (held >= 3'd2) && i_next_follows;
   assign cut_fault = (cut_beats & i_beat_faulted) != '0;
   assign cut = i_cut && x_free && !restart && (held != 3'd0) && (i_end_beat >= 2'(i_head_beat)) &&
                ((i_end_beat < 2'd2) || (held >= 3'd2));
@@ -341,6 +349,7 @@ module ecc_version
   version_t [BUF_PACKETS-1:0] slot_version_r;
   version_t [1:0]             x_version_r;
   logic     [3:0]             x_beats_r;
+  logic                       x_next_r;
   version_t [1:0]             cut_version;
 
   always_ff @(posedge i_clk) begin
@@ -367,6 +376,7 @@ module ecc_version
     if (x_free) begin
       x_version_r <= cut_version;
       x_beats_r   <= cut_beats;
+      x_next_r    <= cut_next;
     end
   end
 
@@ -414,11 +424,15 @@ module ecc_version
           end
         end
       end
+      // A packet past the cut that was held at the cut counts as well, because a corrected
+      // length can enter its row.
       if (x_first) begin
         for (int packet = 0; packet < 2; packet++) begin
-          if (x_beats_r[2*packet+:2] != '0) assert (in_range(u_ecc.x_loc_r[packet]));
-          if ((x_beats_r[2*packet+:2] != '0) && !u_ecc.x_stale_r[packet]) begin
-            assert (x_version_r[packet] == version_r[row_of(u_ecc.x_loc_r[packet])]);
+          if ((x_beats_r[2*packet+:2] != '0) || ((packet == 1) && x_next_r)) begin
+            assert (in_range(u_ecc.x_loc_r[packet]));
+            if (!u_ecc.x_stale_r[packet]) begin
+              assert (x_version_r[packet] == version_r[row_of(u_ecc.x_loc_r[packet])]);
+            end
           end
         end
       end

@@ -40,6 +40,9 @@ module tb_fetch_ecc;
   logic                          x_free;
   logic            [3:0]         cut_beats;
   logic                          cut_head_beat;
+  parcel_idx_t                   cut_start;
+  len_code_t                     cut_len_code;
+  logic                          cut_next;
   logic            [3:0]         beat_faulted;
   logic                          x_first;
   pc_t                           x_pc;
@@ -98,7 +101,9 @@ module tb_fetch_ecc;
       .i_slot_data        (slot_data),
       .i_x_free           (x_free),
       .i_cut_beats        (cut_beats),
-      .i_cut_head_beat    (cut_head_beat),
+      .i_cut_start        (cut_start),
+      .i_cut_len_code     (cut_len_code),
+      .i_cut_next         (cut_next),
       .i_beat_faulted     (beat_faulted),
       .i_x_first          (x_first),
       .i_x_refetch        (1'b0),
@@ -283,6 +288,7 @@ module tb_fetch_ecc;
   bit         directed;
   logic [3:0] directed_beats;
   pc_t        directed_pc;
+  bit         directed_next;
   outcome_t   last_expected;
   logic [1:0] last_alloc;
 
@@ -297,14 +303,22 @@ module tb_fetch_ecc;
   bit        ue_way;
   bit [6:0]  ue_set;
 
+  // beats of the two packets that hold the parcels of a bundle starting at pc
+  function automatic logic [3:0] bundle_beats(pc_t pc, header_t header);
+    logic [3:0] beats;
+    int         stop;
+    beats = '0;
+    stop  = int'(pc[2:0]) + int'(bundle_len(header));
+    for (int beat = pc[2]; beat <= (stop - 1) / 4; beat++) beats[beat] = 1'b1;
+    return beats;
+  endfunction
+
   function automatic outcome_t decide(logic [3:0] beats, logic head_beat, logic [3:0] faulted,
-                                      pc_t pc);
+                                      pc_t pc, bit next_held);
     outcome_t   result;
     logic [3:0] used;
     logic [3:0] entry_used;
     int         entry_kind[4];
-    header_t    header;
-    int         stop;
     int         head;
     bit         head_ue;
     bit         retry_ce;
@@ -333,15 +347,12 @@ module tb_fetch_ecc;
     end
     if (head_ue) first_ue = head;
 
-    // A correctable header is corrected before its length picks the rows for the entries. The
-    // design still takes the length as read (dv/tests/known_issues.txt), so only the directed case
-    // checks this rule and the random cases keep the length as read.
+    // A correctable header is corrected before its length picks the rows for the entries. A
+    // second packet that was not held at the cut, or does not follow the first, gets no entry.
     entry_used = used;
-    if ((kind[head] == 1) && directed) begin
-      header = header_t'(pkt_case[0].clean[64*head+16*pc[1:0]+:16]);
-      stop = 4 * head + int'(pc[1:0]) + int'(bundle_len(header));
-      entry_used = '0;
-      for (int beat = head; beat <= (stop - 1) / 4; beat++) entry_used[beat] = 1'b1;
+    if (kind[head] == 1) begin
+      entry_used = bundle_beats(pc, header_t'(pkt_case[0].clean[64*head+16*pc[1:0]+:16]));
+      if (!next_held) entry_used[3:2] = 2'b00;
       for (int beat = 0; beat < 4; beat++) begin
         if (entry_used[beat] && faulted[beat]) begin
           for (int later = beat; later < 4; later++) entry_used[later] = 1'b0;
@@ -352,6 +363,7 @@ module tb_fetch_ecc;
     for (int beat = 0; beat < 4; beat++) begin
       entry_kind[beat] = entry_used[beat] ? word_kind(beat / 2, beat % 2) : 0;
     end
+    if ((kind[head] == 1) && (entry_used != used)) count("entries by a corrected length");
     result.ue_beat = (first_ue < 0) ? 0 : first_ue;
     if (head_ue || (!retry_ce && first_ue >= 0)) begin
       if (pkt_case[first_ue/2].cache && !(ue_seen && ue_pc == pc &&
@@ -394,6 +406,9 @@ module tb_fetch_ecc;
     x_free        = 1'b0;
     cut_beats     = '0;
     cut_head_beat = 1'b0;
+    cut_start     = '0;
+    cut_len_code  = '0;
+    cut_next      = 1'b0;
     beat_faulted  = '0;
     x_first       = 1'b0;
     x_pc          = '0;
@@ -418,6 +433,8 @@ module tb_fetch_ecc;
     logic       head_beat;
     logic [3:0] faulted;
     pc_t        pc;
+    header_t    read_header;
+    bit         next_held;
     outcome_t   expected;
     bit         same_line;
     bit         case_flush;
@@ -444,15 +461,14 @@ module tb_fetch_ecc;
     slot_head = 2'($urandom());
     wait_cycles = $urandom_range(0, 2);
 
-    // cut: a head beat, a run of beats from it, and beats with a fetch fault
-    head_beat = 1'($urandom());
-    beats = '0;
-    for (int beat = head_beat; beat < 4; beat++) begin
-      if (beat == head_beat || $urandom_range(0, 2) != 0) beats[beat] = 1'b1;
-      else break;
-    end
+    // cut: the aligner cuts by the header as read, and some beats carry a fetch fault
+    // A retried bundle comes back at its own pc, whose packet this case makes up afresh.
     faulted = ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'd0;
     pc = same_line ? ue_pc : retry_pending ? retry_pc : {pkt_case[0].pkt, 3'($urandom())};
+    head_beat = pc[2];
+    read_header = header_t'(read_data(0)[64*head_beat+16*pc[1:0]+:16]);
+    beats = bundle_beats(pc, read_header);
+    next_held = 1'b1;
     if (same_line) begin
       head_beat = 1'b0;
       beats = 4'b0001;
@@ -463,9 +479,15 @@ module tb_fetch_ecc;
       wait_cycles = 0;
       pc = directed_pc;
       head_beat = pc[2];
+      read_header = header_t'(read_data(0)[64*head_beat+16*pc[1:0]+:16]);
       beats = directed_beats;
       faulted = '0;
+      next_held = directed_next;
     end
+
+    // The packet after the first has not arrived, or is of another path, only when the cut does
+    // not reach it.
+    if (!directed && (beats[3:2] == 2'b00) && ($urandom_range(0, 2) == 0)) next_held = 1'b0;
 
     // A notice in the cycle before the landing, which the lanes see as a read in A
     @(negedge clk);
@@ -501,6 +523,9 @@ module tb_fetch_ecc;
         x_free        = 1'b1;
         cut_beats     = beats;
         cut_head_beat = head_beat;
+        cut_start     = {head_beat, pc[1:0]};
+        cut_len_code  = len_code_t'(read_header);
+        cut_next      = next_held;
         beat_faulted  = faulted;
       end
       @(negedge clk);
@@ -525,7 +550,7 @@ module tb_fetch_ecc;
     x_pc = pc;
     flush = !directed && ($urandom_range(0, 49) == 0);
     if (!directed && ($urandom_range(0, 3) == 0)) aim_notice($urandom_range(0, 1), 1'b1);
-    expected = decide(beats, head_beat, faulted, pc);
+    expected = decide(beats, head_beat, faulted, pc, next_held);
     #1;
     last_expected = expected;
     last_alloc = alloc_valid;
@@ -608,7 +633,7 @@ module tb_fetch_ecc;
   // correctable word at the start of the next packet. The aligner cuts by the header as read, and
   // the entries must follow the corrected header: its second row only when it really reaches it.
   task automatic header_case(string label, logic [15:0] header, int flip_bit, logic [3:0] cut,
-                             logic [1:0] want_alloc, int want_words);
+                             bit next_held, logic [1:0] want_alloc, int want_words);
     directed = 1'b1;
     make_packet(0, 1'b0);
     make_packet(1, 1'b0);
@@ -625,6 +650,7 @@ module tb_fetch_ecc;
     pkt_case[1].pkt = pkt_case[0].pkt + 1'b1;
     directed_pc = {pkt_case[0].pkt, 3'd4};
     directed_beats = cut;
+    directed_next = next_held;
     retry_pending = 1'b0;
     ue_known = 1'b0;
     run_case();
@@ -643,11 +669,13 @@ module tb_fetch_ecc;
 
   task automatic header_length_cases();
     // two parcels read as six, so the cut runs into the next packet
-    header_case("longer as read", 16'h8404, 1, 4'b0110, 2'b01, 1);
+    header_case("longer as read", 16'h8404, 1, 4'b0110, 1'b1, 2'b01, 1);
     // six parcels read as two, so the cut stops in the first packet
-    header_case("shorter as read", 16'h8406, 1, 4'b0010, 2'b11, 2);
+    header_case("shorter as read", 16'h8406, 1, 4'b0010, 1'b1, 2'b11, 2);
+    // the same with the next packet not yet held, whose row waits for a second retry
+    header_case("shorter, next not held", 16'h8406, 1, 4'b0010, 1'b0, 2'b01, 1);
     // a flipped bit outside the length leaves the rows as cut
-    header_case("length unchanged", 16'h8404, 12, 4'b0010, 2'b01, 1);
+    header_case("length unchanged", 16'h8404, 12, 4'b0010, 1'b1, 2'b01, 1);
   endtask
 
   initial begin
