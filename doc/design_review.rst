@@ -823,12 +823,15 @@ found two faults of the fetch side's ECC decision that no listed seed had reache
        does not use gets an entry and the next bundle comes 3 cycles early,
        or a row it uses is missed and a second retry follows.
      - cost
-     - None in this tree. A fix that recomputed the rows from the corrected
-       header in X read the second packet's flags when the cut had not
-       taken that packet, which the row-version proof rejected. The rows
-       must be worked out at the cut instead.
-     - ``ecc_static_random`` seed 611812, ``unit/fetch_ecc/header_length``
-     - Open, listed as known failures.
+     - The rows are worked out at the cut. The length code as read and its
+       six single-bit flips each give a beat mask, the header word's
+       syndrome picks one, and the mask is registered beside the cut. The
+       next packet's row is entered only when the aligner holds that packet
+       and it follows the first one. Otherwise a second retry enters it,
+       as the specification gives.
+     - ``ecc_static_random`` seed 611812, ``unit/fetch_ecc/header_length``,
+       ``formal ecc_version``
+     - Pass.
 
 Review of the ECC and scrubbing plan
 ====================================

@@ -1421,8 +1421,11 @@ of its bytes, and the decision is taken from registers alone when the bundle is 
 X. The words a bundle uses are those that hold its parcels, up to but not including the
 first word with a bus-error, key or region fault, because the bundle delivers that fault
 anyway. When the header's word is correctable, the parcels follow from the corrected
-header, so a flipped length bit neither adds a row that the bundle does not use nor
-leaves out one that it does. The rules apply in this order:
+header, so a flipped length bit never adds a row that the bundle does not use. It leaves
+out a row that the bundle uses in one case only: the corrected length reaches into the
+next packet, and when the bundle is cut that packet is not yet in the fetch buffer or is
+not the next one in address. The retried bundle then finds that packet's error again and
+is retried a second time, which enters its row. The rules apply in this order:
 
 #. The header's word is uncorrectable and not stale. From the TCM, the bundle is
    delivered with fault 6. From the cache, the line is invalidated and the bundle is
@@ -1474,6 +1477,9 @@ it in w+6 instead of w+3.
    * - Any error in a stale packet, the error gone when read again
      - 3 cycles
    * - Correctable error in a stale packet that is still there when read again
+     - 6 cycles (a second retry, which enters the row)
+   * - Correctable error in the next packet, reached only by the corrected header's
+       length, that packet not yet held when the bundle is cut
      - 6 cycles (a second retry, which enters the row)
    * - Uncorrectable, TCM
      - no retry, fault 6

@@ -703,8 +703,10 @@ Unit testbenches
        corrected and uncorrectable words, held in the fetch buffer for a
        random number of cycles. Row writes and clears meet a packet, or only
        come near it, in A, in L and while it waits, and one more in the first
-       X cycle must not change the decision. The cut takes a random run of
-       beats, some with a fetch fault. The retry, the fault, the entries with
+       X cycle must not change the decision. The cut follows the header as
+       read, some beats carry a fetch fault, and when the cut stays in the
+       first packet the next one is sometimes not held. The retry, the fault,
+       the entries with
        their rows and the cache invalidate are compared with a reference
        decision written from the specification, and the events one cycle
        later. A retried bundle sometimes comes again, to reach the rule for a
@@ -713,11 +715,12 @@ Unit testbenches
      - written
    * - ``unit/fetch_ecc/header_length``
      - A TCM header with one flipped bit, read longer than it is (two
-       parcels read as six), shorter (six read as two) and with the length
-       unchanged, and a correctable word at the start of the next packet. The
-       cut follows the header as read, and the entries must follow the
-       corrected header, so the next packet's row is entered only when the
-       bundle really reaches it.
+       parcels read as six), shorter (six read as two), shorter with the
+       next packet not yet held, and with the length unchanged, and a
+       correctable word at the start of the next packet. The cut follows the
+       header as read, and the entries must follow the corrected header, so
+       the next packet's row is entered only when the bundle really reaches
+       it and that packet is held.
      - written
    * - ``unit/aligner/ecc_timing``
      - The fetch unit with its ECC decision and correction buffer on a random
@@ -1165,7 +1168,9 @@ cycle and repeated in every packet. Only their decode bits, slot count and compr
 free, so bundles of every length occur, illegal ones included, but no transfer, loop, hint or
 wait. One free check-bit error pattern applies to every even packet and one to every odd packet,
 so a word can be clean, correctable or uncorrectable. The harness models the correction buffer as
-four entries replaced oldest first, and a row that has an entry reads clean. There are no row
+four entries replaced oldest first, and a row that has an entry reads as its correction left it.
+A pattern of three or more check bits that aliases a data column therefore comes back with that
+data bit flipped, as the correction buffer would hold it. There are no row
 writes, so no packet is stale. There is no initialization, cache packet, beat fault or prediction
 either, decode is always ready, and flushes are free.
 
@@ -1193,11 +1198,13 @@ The harness plays the aligner as the unit's ports see it. Packets land behind th
 takes the bundle's one or two packets from the head as a run of beats from the header's beat, X
 holds while decode is not ready, and a flush, a retry or any other front-end correction empties the
 buffer and drops the packets in flight. The cut, its length, taken exits, beat faults and decode
-are free within these rules. Data and check bits in L are free, so any word can be clean,
+are free within these rules, and so is whether the packet after the head follows it when two
+packets are held. Data and check bits in L are free, so any word can be clean,
 correctable or not, and a lane that hits an entry takes the entry's row. The two lanes never
 enter one row in one cycle, because a bundle's two packets are consecutive. To make the induction
 close, the job also asserts that a packet in the fetch buffer or in X that is not marked stale
-holds the current version of its row. It checks versions only. That an entry holds the data it
+holds the current version of its row. In X this includes the packet after a one-packet cut when
+it was held and followed, because a corrected length can enter its row. It checks versions only. That an entry holds the data it
 was made from is ``ecc_cbuf``'s property.
 
 Coverage

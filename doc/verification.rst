@@ -281,12 +281,7 @@ units' ECC events, and a bound for ``CACHE_STATUS.INV_BUSY``. For them we ran:
   layouts at both corners with every routed netlist equal to its RTL; with the budgets of
   the RTL before the count's adder was split, the TCM had missed by 24.8 to 128.2 ps at
   utilizations of 35 to 70%;
-- the seed sweep and ``make regress`` below;
-- a fix of the header case below, with synthesis (+15.7 ps) and the fetch unit's layout after
-  it (+140.9 ps). The CI run on it failed ``ecc_retry`` and ``ecc_version``: the fix read the
-  second packet's flags when the cut had not taken that packet, and could enter a row whose
-  packet was never read. It is taken out again, so the final RTL is that of the adder split,
-  with ``make synth`` at -64.4 ps and the 8 KiB-bank synthesis at -139.7 ps.
+- the seed sweep and ``make regress`` below.
 
 The seed sweep took the eighteen tests above, ``ecc_static_random``, ``dict_swap_random``
 and ``dict_static``, 100 new seeds each (610001 to 612100), half of each test's seeds on
@@ -305,15 +300,41 @@ of the same list on the tree before the correction buffer's change all passed.
   retry entered the rows of the length as read, so the next bundle took an entry that its
   retry had not earned and was presented 3 cycles before the timing model's cycle. Read
   the other way, a header that reads shorter misses a row and pays a second retry. Data is
-  correct in both cases. The fix above was taken out, so this seed and the directed case
-  ``unit/fetch_ecc/header_length`` stay listed as known failures.
+  correct in both cases. The fix and its checks are in the section below.
 
 Both seeds fail the same way on the tree before this work, and both are listed in
 ``dv/tests/tests.list``. The sweep was not run again on the final RTL, which differs from
-the swept tree by the count's adder. On the final tree, ``make regress`` passed in two parts: the 353 rows of
+the swept tree by the count's adder and the header fix. On the tree before the header fix,
+``make regress`` passed in two parts: the 353 rows of
 ``dv/tests/tests.list`` ran in the six-core ``.ci/run``, where every one passed but the
 listed ``ecc_static_random`` seed 611812, and the 59 rows of ``dv/tests/regress.list`` ran on
 two cores and passed.
+
+Rows of a retry by the corrected header
+---------------------------------------
+
+A retry now enters the rows of the header's length after correction. At the cut the fetch side
+takes a beat mask for the length code as read and one for each of its six single-bit flips, the
+header word's syndrome picks one, and the mask is registered beside the cut, so the decision in X
+still reads registers only. The next packet's row is entered only when the aligner holds that
+packet and it follows the first one (``a_second_row_held``). For this change we ran:
+
+- ``make lint``, which passed;
+- ``unit/fetch_ecc``, ``unit/aligner`` and ``unit/cbuf``, 29 tests, which passed, with
+  ``unit/fetch_ecc/header_length`` among them;
+- the 43 top-level ``ecc_*`` and ``scrub_*`` rows of ``dv/tests/tests.list`` on their listed
+  builds, which passed, seed 611812 of ``ecc_static_random`` included;
+- ``ecc_static_random`` with its five listed seeds and seeds 620001 to 620020 on the TCM-only
+  and the full build, 45 runs, which passed;
+- the formal jobs ``ecc_version`` (16 s), ``ecc_retry`` (213 s), ``ecc_cbuf`` (6 s),
+  ``aligner`` (92 s) and ``aligner_fix`` (36 s), which passed. With the next-packet condition
+  left out on a copy of the RTL, ``ecc_version`` fails in its base case.
+
+``ecc_version``'s harness gained a free input for whether the packet after the head follows it,
+and asserts the version of that packet in X as well. ``ecc_retry``'s harness reads a row held
+in an entry as its correction left it, so a check-bit pattern that aliases a length bit comes
+back with the corrected length. The change was not synthesized or laid out, and coverage, the
+planted faults and ``make regress`` were not run on it.
 
 Layout and netlist checks
 -------------------------
@@ -625,14 +646,17 @@ ECC
   ``a_no_fetch_in_init`` checks in simulation.
 - ``ecc_version`` plays the aligner's fetch buffer and X register in its harness, so it
   proves the stale marks and the correction buffer against the aligner's interface and
-  not against the aligner itself. It checks row versions, not data, and assumes that the
+  not against the aligner itself. That the aligner flags the next packet as held only when it
+  has landed is its own code, read and not proved. It checks row versions, not data, and assumes that the
   two packets of a bundle never enter one row in one cycle, which the correction buffer's
   ``a_cbuf_alloc_rows_differ`` checks in simulation.
 - ``ecc_retry`` is bounded at 12 cycles and assumes no row writes, so it has no stale
   packet. It also runs on TCM packets only, with plain headers and decode always
   ready. The three-cycle cost of a retry is no RTL assertion. The timing checks of
   ``unit/aligner/ecc_timing``, ``ecc_single``, ``ecc_stuck`` and ``ecc_static_random``
-  check it in simulation.
+  check it in simulation. The second retry that the specification gives when the packet
+  reached by a corrected length is not yet held did not occur within the bound, and only
+  ``unit/fetch_ecc/header_length`` checks it, at the unit's ports.
 - A double error stuck in a cache row is delivered clean after each refill, because the
   retried bundle takes its words from the line buffer. Fault 6 from the cache, which
   needs a second uncorrectable error of the same line on the same bundle, is therefore

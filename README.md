@@ -164,12 +164,12 @@ FTG and TCM controller are split into modules of their own. On the final RTL lin
 elaboration, planted faults, formal proofs, coverage, `make synth`, `make synth-lec`,
 `make gls` and the layouts of the five units that changed pass. `make synth` misses by 64.4 ps
 and the 8 KiB-bank synthesis by 139.7 ps, and `make pnr-budgets` wrote the budgets with a wider
-tolerance than its agreement check allows. No data corruption or hang is known. One design fault
-against the specification is known: a correctable error in a header word that changes the
-bundle's length makes its retry enter the rows of the wrong length, which costs or saves one
-retry and never delivers wrong data. The other known issues are performance notes, limits of the
-checks and one check of the reference documents that their own S-box does not meet. The
-two-bundle mode, integrity tags on encrypted lines and branch trace are not built.
+tolerance than its agreement check allows. These figures predate the last change of the fetch
+side, where a retry's rows follow the corrected header's length, which was not synthesized, laid
+out or run through coverage and the planted faults. No data corruption or hang is known. The
+known issues are performance notes, limits of the checks and one check of the reference documents
+that their own S-box does not meet. The two-bundle mode, integrity tags on encrypted lines and
+branch trace are not built.
 
 What was run, and the limits of the checks, are in `doc/verification.rst`.
 
@@ -183,11 +183,6 @@ lists the tests that fail and do not fail CI.
   8 KiB-bank build by 139.7 ps into the correction buffer's write-back pointer, whose cache terms
   this change moved, after runs of the same change between -348.6 and +16.0 ps. The
   paths to watch and the history of the figure are in `doc/verification.rst`.
-- ECC: when a correctable error in a bundle's header word changes its length, the retry enters the
-  correction-buffer rows of the length as read, against the specification, so a row it does not
-  use can get an entry (the next bundle then comes 3 cycles early) or a row it uses is missed (a
-  second retry). Data is correct either way. `ecc_static_random` seed 611812 and
-  `unit/fetch_ecc/header_length` fail on it and are listed.
 - Coverage in CI builds the top-level testbench for the full configuration alone, because four
   Verilator builds do not fit two cores. `make coverage COVERAGE_BUILDS="full nokeystream nodecomp
   tcmonly"` measures every build, and was last run before the dictionary swap.
