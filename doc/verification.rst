@@ -371,20 +371,42 @@ timing is the ``make synth`` figure. A unit that is split into modules of its ow
 cache, loop control, the FTG and the TCM controller) is laid out whole, with its
 submodules.
 
-A unit laid out alone must meet the timing it has inside the whole design, so every port
-bit has its own budget: the latest and earliest arrival at an input pin, and the longest
-and shortest path beyond an output pin, taken from the synthesized 8 KiB-bank design
-with each laid-out unit kept as its own module. Maximum delays come from the slow corner
-and minimum delays from the fast corner, in 5 ps steps. ``make pnr-budgets`` writes them
-into ``syn/pnr/budgets/``, and the SDC reads the unit's file and fails on a port without
-a budget. A bit that the full design does not time (a constant input, an output that
-nothing reads) has no path outside the unit and takes 0 ps. The glue logic of the top
-level is in no unit layout. ``make synth-lec`` proves the whole synthesized netlist equal
-to the RTL, which covers that logic before layout. The flow's own steps run in order
-(``-j1``), because its makefile stops with no rule for the floorplan SDC under a parallel
-make, so ``make -j3 pnr`` lays out three units side by side.
+Every port bit of a unit has its own budget, taken from the synthesized 8 KiB-bank design
+with each laid-out unit kept as its own module. At each unit pin we read the arrival at the
+driver of its net and the requirement of the loads on the far side of the pin, and the
+budget is the midpoint of the two, so that the two ends of a path from one unit to another
+share its slack. For example, a bit that the cache drives at 1,000 ps and that the fetch
+unit needs by 1,800 ps has 800 ps of slack. The cache's layout must then present it by
+1,400 ps (a maximum output delay of 1,100 ps), and the fetch unit's layout takes it to
+arrive at 1,400 ps. Hold is split in the same way, between the earliest arrival and the
+latest hold requirement. Maximum delays come from the slow corner and minimum delays from
+the fast corner, in 5 ps steps rounded toward the tighter budget. ``make pnr-budgets``
+writes them into ``syn/pnr/budgets/``, and the SDC reads the unit's file and fails on a
+port without a budget. A bit that the full design does not time (a constant input, an
+output that nothing reads) has no path outside the unit and takes 0 ps.
+
+The same timing run lists the crossings: every unit output bit with the unit input bits
+that it reaches, on the same net or through combinational glue of the top level or of
+``gsi_xip``, and the longest and shortest glue delay between the two pins. The budget
+script then times each crossing from its two budgets alone. The latest time at which the
+driving unit may present the bit, plus the longest glue delay, must not be later than the
+input budget of the receiving unit, and the earliest time plus the shortest glue delay
+must not be earlier than its minimum input budget. A crossing that misses either fails
+``make pnr-budgets`` with the two pins named. Note that the timing run keeps rise and fall
+apart and a budget does not, so before the midpoints are taken the arrival at each
+crossing's input and the requirement at its output are moved to cover the glue delay of
+either edge (by up to 30.7 ps in ``make pnr-budgets`` on the current RTL). A crossing with
+negative slack in synthesis gives both ends a negative share and still fits, so the script
+prints the worst setup and hold crossing and how its slack was split.
+
+The glue logic of the top level is in no unit layout. ``make synth-lec`` proves the whole
+synthesized netlist equal to the RTL, which covers that logic before layout. The flow's own
+steps run in order (``-j1``), because its makefile stops with no rule for the floorplan SDC
+under a parallel make, so ``make -j3 pnr`` lays out three units side by side.
 
 The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-budgets``).
+Every row was laid out with budgets that gave each end of a crossing its whole slack. The
+budgets now in ``syn/pnr/budgets/`` split it, and no unit has been laid out with them yet.
 The rows of regs, fetch, tcm, decomp and scrub are from the final RTL with the dictionary
 swap and its budgets. The other nine units' RTL did not change, and their rows are from
 the tree before, laid out with that tree's budgets. The budgets of the final tree moved

@@ -102,7 +102,7 @@ before its last fixes (`doc/verification.rst`); eight cores were not timed.
 | `make synth` | synthesis of the full build at 400 MHz, ASAP7 slow corner (`SYNTH_BUILD=full8k` for the layout build) |
 | `make synth-lec` | `make synth`, then the equivalence of its netlist with the RTL |
 | `make gls` | the synthesized netlist from an unknown start through reset, and the smoke test on it |
-| `make pnr-budgets` | the port budgets of each laid-out unit, from the timing at its pins in the synthesized 8 KiB-bank build (`syn/pnr/budgets/`) |
+| `make pnr-budgets` | the port budgets of each laid-out unit, from the timing at its pins in the synthesized 8 KiB-bank build, with the slack of every crossing between units split between its two ends and the check that the two budgets fit it (`syn/pnr/budgets/`) |
 | `make pnr` | layout of each unit of the 8 KiB-bank build at both corners, the report check and the equivalence of each routed netlist, then `make gls` |
 | `make model` | protocol models of the external fetch path |
 
@@ -151,7 +151,7 @@ report their own figures.
 | Formal proofs | every job passes | 20 of 20 pass in 91 s inside the six-core `.ci/run`: 14 unbounded (k-induction or PDR, `ecc_cbuf`, `ecc_version` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
 | Planted faults (108 rows of `dv/mutants/mutants.tsv`, M105 to M110 on the dictionary swap's lines) | every row killed or proved equivalent, at most two waived | 100 killed, 6 proved equivalent (M24 and M57 with eqy, M47, M67, M68 and M108 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
 | Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | passes on the final RTL's netlist | `make gls` |
-| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | the five changed units pass with the budgets of the final RTL: regs +196.4 ps, fetch +87.3, tcm +110.8 (core utilization 35%), decomp +281.9 and scrub +435.0 worst setup at WC, worst hold +18.3 ps (regs, BC). The other nine units' RTL did not change, and they passed before with the budgets of the tree before | `make pnr` |
+| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | the five changed units pass with the budgets of the final RTL: regs +196.4 ps, fetch +87.3, tcm +110.8 (core utilization 35%), decomp +281.9 and scrub +435.0 worst setup at WC, worst hold +18.3 ps (regs, BC). The other nine units' RTL did not change, and they passed before with the budgets of the tree before. No unit has been laid out with the split budgets now committed | `make pnr` |
 | Protocol models | each under 5 minutes | 902,907 and 15,284 states, no error, 36 s and 12 s, run on release 1.0; the models read no RTL, did not change and were not run again | `make model` |
 
 The layout figures of each unit are in `doc/verification.rst`.
@@ -192,8 +192,8 @@ lists the tests that fail and do not fail CI.
   Verilator builds do not fit two cores. `make coverage COVERAGE_BUILDS="full nokeystream nodecomp
   tcmonly"` measures every build, and was last run before the dictionary swap.
 - `make pnr-budgets` missed its own agreement check (51.9 ps of port timing against 104.6 ps of
-  synthesis, where 25 ps are allowed) and its budgets were written with a 60 ps tolerance. Only the
-  five units whose RTL changed were laid out again with them.
+  synthesis, where 25 ps are allowed) and its budgets were written with a 60 ps tolerance. No unit
+  has been laid out with the budgets that split each crossing's slack.
 - The cache unit is 50,377 cells in the layout build's synthesis, and the decompressor with its
   second bank 42,286, above the 40,000 that the layout runs otherwise keep a unit under. Both
   layouts pass, with +7.5 ps and +281.9 ps of setup slack.
