@@ -962,3 +962,61 @@ specification's section on the dictionary swap gives the rules.
      - Pass (``make test``; ``make synth`` reports 12,019 endpoints of
        ``i_exe_redirect``, none of them a dictionary flop, and fails if one
        is).
+
+Faults found in the laid-out design
+===================================
+
+Reading the RTL and the layout flow of the laid-out design found three faults against the
+specification and one in the port budgets of the unit layouts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 27 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - S8-1
+     - A demand miss of an encrypted line waits for the four-cycle spacing
+       of encrypted reads, and a ``KEY_ZEROIZE`` of its slot comes in that
+       wait. The request stays shown and goes on the bus when the spacing
+       ends, under an empty slot.
+     - protocol
+     - A killed request of either kind leaves the external port unless the
+       port holds it on AR, and its beats complete with the key fault.
+     - ``xip_zeroize_spacing``, ``unit/icache/zeroize_shown`` (both failed
+       before the fix)
+     - Pass (``make test``).
+   * - S8-2
+     - Region 0 covers the page 0xFFFF_F000 with prefetch on. With L at
+       0xFFFF_FFC0 the legal offer of 0xFFFF_FFE0 fails the prefetcher's
+       offer-window assertion, because L+2 wraps to line 0.
+     - check
+     - The assertion compares the difference of the two line addresses.
+       The other address checks and proofs were read for the same wrap.
+     - ``prefetch_page_top``, ``unit/icache/prefetch_top`` (both failed
+       before the fix)
+     - Pass (``make test``).
+   * - S8-3
+     - A correctable header error that changes the length (the directed
+       case of S7-2 at the ports): B is presented in t+14 after two
+       retries instead of t+11 after one.
+     - cost
+     - As S7-2.
+     - ``ecc_header_length`` (failed before the fix)
+     - Pass (``make test``).
+   * - S8-4
+     - The unit budgets gave each end of a crossing between units its whole
+       slack, so two layouts that each pass could together miss the period
+       (the cache's ``o_clear_valid[1]`` with 580 ps beyond the pin and the
+       fetch unit's ``i_cache_clear_valid[1]`` arriving at 1,515 ps allowed
+       2,905 ps against 2,500).
+     - timing
+     - Each pin is budgeted at the midpoint of its slack for setup and hold,
+       and the budget script times every crossing from its two budgets and
+       fails on one that does not fit.
+     - ``make pnr-budgets`` on the final RTL (every timed crossing fits)
+     - Fixed in the budgets. The units were not laid out again with them.

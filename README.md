@@ -164,12 +164,15 @@ FTG and TCM controller are split into modules of their own. On the final RTL lin
 elaboration, planted faults, formal proofs, coverage, `make synth`, `make synth-lec`,
 `make gls` and the layouts of the five units that changed pass. `make synth` misses by 64.4 ps
 and the 8 KiB-bank synthesis by 139.7 ps, and `make pnr-budgets` wrote the budgets with a wider
-tolerance than its agreement check allows. These figures predate the last change of the fetch
-side, where a retry's rows follow the corrected header's length, which was not synthesized, laid
-out or run through coverage and the planted faults. No data corruption or hang is known. The
-known issues are performance notes, limits of the checks and one check of the reference documents
-that their own S-box does not meet. The two-bundle mode, integrity tags on encrypted lines and
-branch trace are not built.
+tolerance than its agreement check allows. These figures predate the last change, which mends
+three faults against the specification (a killed demand read held by the spacing of encrypted
+reads, the rows of a retry whose header length is corrected, and the prefetcher's offer window at
+the top of the address space) and splits each crossing's slack between the budgets of its two
+units. `make pnr-budgets` was run on the final RTL and the budgets written from it, but the units
+were not laid out again with them, and `make synth`, `make synth-lec`, `make gls` and `make
+regress` were not run on it. No data corruption or hang is known. The known issues are performance
+notes, limits of the checks and one check of the reference documents that their own S-box does not
+meet. The two-bundle mode, integrity tags on encrypted lines and branch trace are not built.
 
 What was run, and the limits of the checks, are in `doc/verification.rst`.
 
@@ -186,9 +189,22 @@ lists the tests that fail and do not fail CI.
 - Coverage in CI builds the top-level testbench for the full configuration alone, because four
   Verilator builds do not fit two cores. `make coverage COVERAGE_BUILDS="full nokeystream nodecomp
   tcmonly"` measures every build, and was last run before the dictionary swap.
-- `make pnr-budgets` missed its own agreement check (51.9 ps of port timing against 104.6 ps of
-  synthesis, where 25 ps are allowed) and its budgets were written with a 60 ps tolerance. No unit
-  has been laid out with the budgets that split each crossing's slack.
+- Layout: no unit has been laid out with the budgets that split each crossing's slack, so the
+  layout rows are from the tree before, with budgets that gave each end of a crossing its whole
+  slack. On the final RTL `make pnr-budgets` missed its own agreement check (-1.9 ps of port
+  timing against -28.0 ps of synthesis, where 25 ps are allowed), and the budgets were written
+  with `--tolerance 30`. Every timed crossing fits its two budgets, the worst setup crossing
+  (cache `o_req_valid[3]` to external port `i_req_valid[3]`) has -1.9 ps to share, and 4,058
+  crossings with an untimed end are not checked.
+- The reference model finds a loop fault at the cut and stops there, where the design cuts on until
+  the redirect and takes the ECC decisions of the bundles behind it, as the specification gives.
+  The model also keeps the `ECC_INJECT` mask off a partly written word that an uncorrectable error
+  leaves as it was, where the design and the specification apply it. No test reaches either case.
+- A correctable header error whose corrected length reaches a packet that the aligner does not yet
+  hold at the cut enters that row at a second retry, as the specification gives, and only the unit
+  testbench checks that case.
+- With one region that covers both the last page and page 0, the prefetcher does not offer line 0
+  after the last line of the address space. Only a prefetch is lost.
 - The cache unit is 50,377 cells in the layout build's synthesis, and the decompressor with its
   second bank 42,286, above the 40,000 that the layout runs otherwise keep a unit under. Both
   layouts pass, with +7.5 ps and +281.9 ps of setup slack.
