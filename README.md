@@ -141,8 +141,8 @@ report their own figures.
 | Macro enables of the TCM and cache during a loop replay, scrubber at its shortest interval (DR-16) | none | none in 35,261 sampled replay cycles | `make test` (`scrub_replay`) |
 | Released figures with the scrubber at its shortest interval | unchanged | throughput 1.0000, redirect, wake and loop figures unchanged | `make test` (`scrub_targets`, `scrub_busy`) |
 | Scrub pass at the shortest interval with no other traffic | 8R cycles in the TCM plus 4 a valid and 2 an invalid cache line, at most 17,408 with 64 KiB banks | exactly the rule's length with one corrected row: 16,897 cycles (full) and 2,561 (8 KiB banks) | `make test` (`scrub_drop`, `scrub_counts`) |
-| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | missed: -64.4 ps on the final RTL, from the cache's zeroize register (`u_icache.zeroize_r`) into the keystream's kill flags (`u_keystream.killed_r`), a path this change did not touch. The runs of this change gave -23.9, -102.4, +16.0, -348.6, -28.4, -244.0 and -64.4 ps (and +15.7 with a fix that was taken out again), the RTL was changed on three of the paths that missed (`doc/verification.rst`), and runs of nearly the same text move by up to about 300 ps | `make synth` |
-| Worst setup slack, 8 KiB-bank build | 0 ps or more | missed: -139.7 ps on the final RTL, from the cache fill's cover flags (`u_fill.fb_covered_r`) through the cache's clear notice into the correction buffer's write-back pointer (`u_cbuf.wb_slot_r`); +65.7 ps on the tree before the count's adder was split | `make synth SYNTH_BUILD=full8k` |
+| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | missed: -64.4 ps on the tree before the last change (not run on the final RTL), from the cache's zeroize register (`u_icache.zeroize_r`) into the keystream's kill flags (`u_keystream.killed_r`), a path this change did not touch. The runs of this change gave -23.9, -102.4, +16.0, -348.6, -28.4, -244.0 and -64.4 ps (and +15.7 with a fix that was taken out again), the RTL was changed on three of the paths that missed (`doc/verification.rst`), and runs of nearly the same text move by up to about 300 ps | `make synth` |
+| Worst setup slack, 8 KiB-bank build | 0 ps or more | missed: -28.0 ps on the final RTL in the synthesis of `make pnr-budgets`, which keeps each laid-out unit as its own module (`make synth SYNTH_BUILD=full8k` was not run on it); before the last change -139.7 ps, from the cache fill's cover flags (`u_fill.fb_covered_r`) through the cache's clear notice into the correction buffer's write-back pointer (`u_cbuf.wb_slot_r`); +65.7 ps on the tree before the count's adder was split | `make pnr-budgets`, `make synth SYNTH_BUILD=full8k` |
 | Cells, area and memories of the full build | | 311,398 cells, 107,448 um2, 32 x fakeram_256x128 for the TCM and 4 for the cache data, each with a fakeram7_256x32 for its check bits (36), and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, both dictionary banks, cache tags and BTB stay in flops | `make synth` |
 | Paths from `i_exe_redirect` into the dictionary (DR-21) | none | none among its 12,019 endpoints | `make synth` |
 | Synthesized full design against its RTL | equal | equal on the final RTL (229 s with the synthesis, two threads) | `make synth-lec` |
