@@ -592,6 +592,23 @@ Unit testbenches
        ``INV_BUSY`` must be low, and the line must be read again by a later
        lookup.
      - written
+   * - ``unit/icache/zeroize_shown``
+     - The last packet of one encrypted line and the first of the next miss
+       together. The port takes the first read at once and shows the second
+       without taking it, as the spacing of encrypted reads does, and the
+       slot is zeroized one to three cycles later. The second read must leave
+       the port in the cycle after the write, never issue, and complete its
+       beats with the key fault. A miss looked up in the cycle of the
+       zeroize write must never be shown. A second read already held on AR
+       when the zeroize comes stays there and issues.
+     - written
+   * - ``unit/icache/prefetch_top``
+     - The last page of the address space as one region and page 0 as
+       another. From each of the last four lines the prefetcher must offer
+       only the lines that follow in the last page, a two-packet lookup whose
+       second packet wraps to line 0 must offer lines 1 and 2, and no
+       assertion may fire on the wrap.
+     - written
    * - ``unit/ftg/wake_pair``
      - Two wait bundles released and not yet resolved, each fetched and
        released by a wake in a parked cycle, fetched and released by a
