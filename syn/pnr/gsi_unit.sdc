@@ -3,16 +3,17 @@
 set clock_period 2500
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
-# A unit alone must meet its share of the timing it has inside the full design. Each port bit is
-# budgeted at the midpoint between its arrival and its requirement in the synthesized full design,
-# for setup at the slow corner and for hold at the fast one. An input is taken to arrive at that
-# point, and an output must leave by it (and not before the hold midpoint), so the two ends of a
-# crossing between units each get half of its slack. make pnr-budgets writes the budgets per unit
-# into budgets/ and fails if the budgets of the two ends leave any crossing over the period or under
-# its hold requirement. A bit that the full design does not time (a constant, an open output, the
-# asynchronous Q-Channel request) gets the budget of a path that ends at the pin: no other unit
-# reads such an output and no flop drives such an input, so it takes 0 ps outside the unit for
-# both delays.
+# A unit alone must meet its share of the timing it has inside the full design. Each crossing
+# between two units is split at the midpoint of its own slack, for setup at the slow corner and for
+# hold at the fast one: an output must leave by the earliest midpoint of its crossings (and not
+# before the latest hold midpoint), and an input is taken to arrive at the latest midpoint of the
+# crossings into it, so the two ends of a crossing each get half of its slack. A bit that crosses
+# to no other unit meets only the top level, which no layout holds, and gives its unit the whole
+# slack. make pnr-budgets writes the budgets per unit into budgets/ and fails if the budgets of the
+# two ends leave any crossing over the period or under its hold requirement. A bit that the full
+# design does not time (a constant, an open output, the asynchronous Q-Channel request) gets the
+# budget of a path that ends at the pin: no other unit reads such an output and no flop drives
+# such an input, so it takes 0 ps outside the unit for both delays.
 set default_max 0
 set default_min 0
 
