@@ -60,6 +60,9 @@ UTILIZATION_icache := 40
 UTILIZATION_scrub  := 30
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
 export CORE_ASPECT_RATIO = 1
+# The cache's cells are spread thinner than the others': at 0.60 its router left 56 spacing and
+# short violations after its last round.
+DENSITY_icache := 0.50
 export PLACE_DENSITY = $(or $(DENSITY_$(UNIT)),0.60)
 
 # Hold is fixed with a small margin at the fast corner, where the flow checks it.
