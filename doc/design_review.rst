@@ -1015,8 +1015,11 @@ specification and one in the port budgets of the unit layouts.
        fetch unit's ``i_cache_clear_valid[1]`` arriving at 1,515 ps allowed
        2,905 ps against 2,500).
      - timing
-     - Each pin is budgeted at the midpoint of its slack for setup and hold,
-       and the budget script times every crossing from its two budgets and
-       fails on one that does not fit.
-     - ``make pnr-budgets`` on the final RTL (every timed crossing fits)
-     - Fixed in the budgets. The units were not laid out again with them.
+     - Each crossing is split at the midpoint of its own slack for setup
+       and hold, a pin that crosses to no other unit gives its unit the
+       whole slack, and the budget script times every crossing from its two
+       budgets and fails on one that does not fit.
+     - ``make pnr-budgets`` on the final RTL (every timed crossing fits),
+       then ``make pnr`` of all 14 units with these budgets
+     - Fixed in the budgets. With them six unit layouts miss setup or hold
+       (README, Known issues), at the second attempt.

@@ -29,7 +29,8 @@ both lists on the simulator, outside CI. It is run on the final RTL of every cha
 placed by the same rule. The two lists together hold exactly the 388 rows of the single
 list they were split from (329 in CI and 59 further), which was checked by comparing the
 sorted rows. The unit test lists are not split, because their 125 runs together take
-about a minute of the simulator's time. The last ``make regress`` result is given in the section on the dictionary swap below.
+about a minute of the simulator's time. The last ``make regress`` result is given in the
+section on the faults of the laid-out design below.
 
 The profile below ran each target alone on two cores (``taskset -c 0,1``, ``JOBS=2``) on
 a clean clone of the tree with ECC, before the split, while the other six cores were
@@ -333,8 +334,8 @@ packet and it follows the first one (``a_second_row_held``). For this change we 
 ``ecc_version``'s harness gained a free input for whether the packet after the head follows it,
 and asserts the version of that packet in X as well. ``ecc_retry``'s harness reads a row held
 in an entry as its correction left it, so a check-bit pattern that aliases a length bit comes
-back with the corrected length. The change was not synthesized or laid out, and coverage, the
-planted faults and ``make regress`` were not run on it.
+back with the corrected length. The change is part of the final RTL, and the section below gives
+what was run on that.
 
 Faults of the laid-out design
 -----------------------------
@@ -351,28 +352,71 @@ prefetch stops, and the formal jobs ``keystream_slots``, ``qchannel_quiesce``, `
 RTL, the proofs, the cover points and the monitors were read for the same wrap, and none other can
 fire on it. The cache proofs keep their lookups in lines 0 to 4, so they do not reach the wrap.
 
-``make pnr-budgets`` on the final RTL gave -1.9 ps of worst setup slack in its port timing against
--28.0 ps in its synthesis, which misses the 25 ps agreement check, so the budgets were written by
-the budget script with ``--tolerance 30``. Every one of the 10,063 timed crossings fits its two
-budgets, pin times were moved by up to 16.1 ps to cover rise and fall through the glue, and 4,058
-crossings with an untimed end are not checked. The worst setup crossing, from the cache's
-``o_req_valid[3]`` to the external port's ``i_req_valid[3]``, has -1.9 ps to share, and the worst
-hold crossing, from the decompressor's ``o_bundle[498]`` to loop control, 20.9 ps. The units were
-not laid out again with these budgets, and ``make synth``, ``make synth-lec``, ``make gls`` and
-``make regress`` were not run on the final RTL.
+On the final RTL we ran:
+
+- ``make regress`` (the rows of ``dv/tests/tests.list`` and ``dv/tests/regress.list``, every
+  listed seed, on the simulator, four jobs beside the layouts): 420 passed, 0 failed;
+- ``make synth-lec``: its synthesis gives -59.2 ps of worst setup slack, from the cache fill's
+  ``u_fill.fb_killed_r`` into the correction buffer's write-back pointer
+  (``u_fetch.u_cbuf.wb_slot_r``), 311,154 cells and 107,435.9 um2, and the netlist is equal to
+  the RTL; ``make gls`` on that netlist passed its
+  reset check and the smoke test;
+- ``make synth SYNTH_BUILD=full8k``: -37.6 ps, from loop replay's ``rep_r`` into the
+  correction buffer's rows (``u_fetch.u_cbuf.row_r``), 308,801 cells; the target fails on its
+  negative slack;
+- ``make pnr-budgets``: -1.9 ps of worst setup slack in the port timing against -28.0 ps in its
+  synthesis, which misses the 25 ps agreement check, so the budgets were written by the budget
+  script from the same two reports with ``--tolerance 30``. Every one of the 10,063 timed
+  crossings fits its two budgets, pin times were moved by up to 16.1 ps to cover rise and fall
+  through the glue, and 4,058 crossings with an untimed end are not checked. The worst setup
+  crossing, from the cache's ``o_req_valid[3]`` to the external port's ``i_req_valid[3]``, has
+  -1.9 ps to share, and the worst hold crossing, from the decompressor's ``o_bundle[498]`` to
+  loop control, 20.9 ps;
+- ``make pnr`` of all 14 units, twice (``make -j4 pnr PNR_AFTER= PNR_THREADS=2``, then
+  ``PNR_THREADS=3``).
+
+The first layout run took budgets that split every pin at the midpoint of its own worst
+path. The cache's router left 56 spacing and short violations, and 8 of the other 13 units
+had negative slack, from -0.5 ps (external port) to -27.5 ps (decompressor) at WC, with
+-11.9 and -6.5 ps of hold at BC in the register file and the decompressor. Three of them (the
+Q-Channel unit, the external port, the in-flight queue) missed on paths that start in
+top-level logic, the reset synchronizer or an execute input, whose pin midpoint gave half of
+the slack to logic that no layout holds. The budgets
+now split each crossing at the midpoint of its own slack and give a pin that crosses to no
+other unit the whole slack (the Layout chapter), and the cache is placed at 0.50 density.
+
+The second run is the one in the Layout chapter. Every unit has all nets routed, no router
+DRC violation, and its routed netlist equal to its RTL. Eight units meet setup and hold at
+both corners, and six do not:
+
+- register file, fetch unit, decompressor, loop control (-13.0, -4.7, -28.2 and -16.5 ps at
+  WC): each worst path runs from an input to an output of the unit with no flop, on a path
+  between two other units (for example loop control's ``o_decomp_hold`` into the
+  decompressor's ``i_hold`` and on through ``o_raw_ready`` to the fetch unit and the FTG). Both
+  crossings of such a path are split at their midpoints, so the unit in the middle gets little
+  more than the delay that synthesis gave it, and the port buffers that its layout adds at the input and the output
+  (about 25 ps each) do not fit. The decompressor also misses hold by 6.5 ps and setup by
+  1.7 ps at BC, and loop control hold by 0.4 ps;
+- FTG (-24.1 ps at WC): the path from ``i_x_bundle[291]`` into the loop predictor's
+  ``x_lpred_r`` takes 1,299 ps in the layout from its input budget, against 849 ps in the
+  synthesis that the budgets come from;
+- cache (-147.8 ps at WC): its paths from flops to outputs, such as ``u_fill.fb_read_r[33]``
+  to ``o_req[33]``, start 364 ps late behind the cache's clock tree, while its output budgets
+  are times after an ideal clock edge.
+
+This is the second attempt at the layouts with split budgets, and the layout figure is left
+missed with these values. The first two causes are limits of budgets taken from pin times
+alone, and the last one of constraints relative to an ideal clock (Limits of the checks). No
+ECO script or patch exists for any unit layout.
 
 Layout and netlist checks
 -------------------------
 
-- ``make pnr-budgets`` was run on the tree with ECC, the scrubber included as a unit of its
-  own, and passed its agreement check, so every budget file was written again. Before ECC
-  the two timers were 41.6 ps apart and the budgets were written past the check.
-- ``make -j3 pnr`` then laid out all 14 units from these budgets and ran
-  ``scripts/check_layout.py`` over them, beside other runs on the machine, in about 40
-  minutes. Every unit has all nets routed, no router DRC violation and no negative setup or
-  hold slack at either corner, and each routed netlist is equal to its RTL. The cache, with
-  four check-bit macros, is 50,377 cells in the layout build's synthesis, above the 40,000
-  that the layout runs otherwise keep a unit under. ``make gls`` was not run after ECC.
+- ``make pnr`` of the final RTL gives the figures of the Layout chapter: every unit routed
+  with no router DRC violation and its routed netlist equal to its RTL, but six of the 14
+  units with negative slack (above). The cache, with four check-bit macros, is 50,983 cells
+  in the layout build's synthesis and the decompressor 40,360, above the 40,000 that the
+  layout runs otherwise keep a unit under.
 
 - Synthesis results move by 100 to 300 ps between runs of nearly the same text. Release
   1.0 had +120.1 ps on the full build. After the module splits and the 128-bit key
@@ -419,17 +463,22 @@ submodules.
 
 Every port bit of a unit has its own budget, taken from the synthesized 8 KiB-bank design
 with each laid-out unit kept as its own module. At each unit pin we read the arrival at the
-driver of its net and the requirement of the loads on the far side of the pin, and the
-budget is the midpoint of the two, so that the two ends of a path from one unit to another
-share its slack. For example, a bit that the cache drives at 1,000 ps and that the fetch
-unit needs by 1,800 ps has 800 ps of slack. The cache's layout must then present it by
-1,400 ps (a maximum output delay of 1,100 ps), and the fetch unit's layout takes it to
-arrive at 1,400 ps. Hold is split in the same way, between the earliest arrival and the
-latest hold requirement. Maximum delays come from the slow corner and minimum delays from
-the fast corner, in 5 ps steps rounded toward the tighter budget. ``make pnr-budgets``
-writes them into ``syn/pnr/budgets/``, and the SDC reads the unit's file and fails on a
-port without a budget. A bit that the full design does not time (a constant input, an
-output that nothing reads) has no path outside the unit and takes 0 ps.
+driver of its net and the requirement of the loads on the far side of the pin. Each crossing
+from one unit to another is split at the midpoint of its own slack, from the driver's arrival
+plus the glue delay to the load's requirement, so that its two ends share that slack. For
+example, a bit that the cache drives at 1,000 ps and that the fetch unit needs by 1,800 ps has
+800 ps of slack. The cache's layout must then present it by 1,400 ps (a maximum output delay of
+1,100 ps), and the fetch unit's layout takes it to arrive at 1,400 ps. An output that crosses to
+several inputs must meet the earliest of their midpoints, and an input fed by several outputs
+takes the latest. A bit that crosses to no other unit meets only top-level logic or ports,
+which no layout holds, and its unit gets the whole slack: an input arrives when it does in the
+full design, and an output must leave by its requirement there (1,333 of the 19,955 timed bits
+on the final RTL). Hold is split in the same way, between the earliest arrival and the latest
+hold requirement. Maximum delays come from the slow corner and minimum delays from the fast
+corner, in 5 ps steps rounded toward the tighter budget. ``make pnr-budgets`` writes them into
+``syn/pnr/budgets/``, and the SDC reads the unit's file and fails on a port without a budget. A
+bit that the full design does not time (a constant input, an output that nothing reads) has no
+path outside the unit and takes 0 ps.
 
 The same timing run lists the crossings: every unit output bit with the unit input bits
 that it reaches, on the same net or through combinational glue of the top level or of
@@ -439,24 +488,20 @@ driving unit may present the bit, plus the longest glue delay, must not be later
 input budget of the receiving unit, and the earliest time plus the shortest glue delay
 must not be earlier than its minimum input budget. A crossing that misses either fails
 ``make pnr-budgets`` with the two pins named. Note that the timing run keeps rise and fall
-apart and a budget does not, so before the midpoints are taken the arrival at each
-crossing's input and the requirement at its output are moved to cover the glue delay of
-either edge (by up to 30.7 ps in ``make pnr-budgets`` on the current RTL). A crossing with
+apart and a budget does not, so the arrival at each crossing's input and the requirement
+at its output, which bound their budgets, are moved to cover the glue delay of either edge (by up to 16.1 ps in ``make pnr-budgets`` on the current RTL). A crossing with
 negative slack in synthesis gives both ends a negative share and still fits, so the script
 prints the worst setup and hold crossing and how its slack was split.
 
 The glue logic of the top level is in no unit layout. ``make synth-lec`` proves the whole
 synthesized netlist equal to the RTL, which covers that logic before layout. The flow's own
 steps run in order (``-j1``), because its makefile stops with no rule for the floorplan SDC
-under a parallel make, so ``make -j3 pnr`` lays out three units side by side.
+under a parallel make, so ``make -j4 pnr`` lays out four units side by side.
 
-The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-budgets``).
-Every row was laid out with budgets that gave each end of a crossing its whole slack. The
-budgets now in ``syn/pnr/budgets/`` split it, and no unit has been laid out with them yet.
-The rows of regs, fetch, tcm, decomp and scrub are from the final RTL with the dictionary
-swap and its budgets. The other nine units' RTL did not change, and their rows are from
-the tree before, laid out with that tree's budgets. The budgets of the final tree moved
-for them too, and their layouts were not run again with those.
+The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-budgets``), all
+from the final RTL and the budgets now in ``syn/pnr/budgets/``. Cells are the laid-out count.
+Negative slack misses the requirements' sign-off, and six units miss (see the section on the
+faults of the laid-out design for the paths).
 
 .. list-table::
    :header-rows: 1
@@ -469,109 +514,111 @@ for them too, and their layouts were not run again with those.
      - BC setup (ps)
      - BC hold (ps)
    * - regs
-     - 3,160
-     - 382.8
-     - +196.4
+     - 3,369
+     - 401.5
+     - -13.0
+     - +19.6
      - +22.8
-     - +248.1
-     - +18.3
+     - +13.2
    * - ftg (BTB 16 sets a bank)
-     - 40,787
-     - 5,476.7
-     - +99.8
-     - +35.5
-     - +207.0
-     - +14.1
+     - 45,932
+     - 5,887.3
+     - -24.1
+     - +43.0
+     - +35.2
+     - +15.8
    * - btb (32 sets a bank)
-     - 30,851
-     - 4,377.0
-     - +1090.5
-     - +90.9
-     - +1427.3
-     - +42.4
+     - 30,805
+     - 4,374.7
+     - +634.5
+     - +91.4
+     - +893.3
+     - +42.5
    * - fetch
-     - 49,159
-     - 6,016.7
-     - +87.3
-     - +46.5
-     - +202.5
-     - +28.1
+     - 53,668
+     - 6,403.5
+     - -4.7
+     - +36.2
+     - +21.8
+     - +6.8
    * - tcm
-     - 12,304
-     - 8,394.8
-     - +110.8
-     - +55.9
-     - +268.5
-     - +23.1
+     - 11,861
+     - 8,361.3
+     - +53.0
+     - +69.5
+     - +117.6
+     - +30.6
    * - loop
-     - 14,915
-     - 3,129.3
-     - +134.1
-     - +28.5
-     - +323.2
-     - +12.7
+     - 18,837
+     - 3,469.8
+     - -16.5
+     - +26.2
+     - +17.2
+     - -0.4
    * - decomp (two banks of 128 words)
-     - 51,009
-     - 7,060.3
-     - +281.9
-     - +34.3
-     - +317.4
-     - +24.9
+     - 52,936
+     - 7,323.5
+     - -28.2
+     - +10.6
+     - -1.7
+     - -6.5
    * - inflight
-     - 41,769
-     - 5,918.8
-     - +286.9
-     - +35.5
-     - +473.7
-     - +36.1
+     - 46,653
+     - 6,371.6
+     - +46.1
+     - +47.2
+     - +159.8
+     - +28.1
    * - icache
-     - 68,648
-     - 15,652.7
-     - +7.5
-     - +65.1
-     - +165.4
-     - +32.5
+     - 80,902
+     - 16,903.9
+     - -147.8
+     - +30.7
+     - +23.4
+     - +2.8
    * - prefetch
-     - 1,693
-     - 203.3
-     - +431.2
-     - +25.3
-     - +459.3
-     - +31.1
+     - 1,865
+     - 217.9
+     - +2.5
+     - +20.5
+     - +28.7
+     - +13.7
    * - xfetch
-     - 7,608
-     - 949.3
-     - +176.8
-     - +30.9
-     - +283.5
-     - +25.9
+     - 7,666
+     - 952.4
+     - +103.1
+     - +16.7
+     - +191.1
+     - +14.2
    * - keystream
-     - 23,734
-     - 2,874.9
-     - +782.9
-     - +36.5
-     - +993.8
-     - +15.6
+     - 24,238
+     - 2,915.1
+     - +135.2
+     - +46.9
+     - +215.7
+     - +14.3
    * - qchannel
      - 22
      - 2.2
-     - +590.9
-     - +69.1
-     - +686.9
-     - +42.3
+     - +217.1
+     - +32.0
+     - +303.2
+     - +23.2
    * - scrub
-     - 2,339
-     - 282.1
-     - +435.0
-     - +47.7
-     - +547.4
-     - +37.4
+     - 2,363
+     - 285.3
+     - +77.0
+     - +27.8
+     - +135.2
+     - +22.3
 
 Cells are counted after the flow's buffering, so the FTG, in-flight queue and fetch unit
 end above 40,000 although each is under 40,000 when synthesized. The cache and the
 decompressor, whose second bank doubles its flops, are above it in both. The TCM is
 laid out at a core utilization of 35%, because at 30% its cells sat so thinly between
-the macros that the clock tree grew and an event output missed its budget. The one timing exception is
+the macros that the clock tree grew and an event output missed its budget. The cache's cells
+are placed at 0.50 density instead of 0.60, where its router left 56 violations after its last
+round with the current budgets. The one timing exception is
 the false path from ``i_qreq_n``, the asynchronous Q-Channel request, which enters only
 through its two-flop synchronizer.
 
@@ -714,6 +761,29 @@ ECC
   package's ``ecc_encode_row``, which ``unit/ecc`` compares with the reference model.
 - The Verilator build of ``unit/regs_decomp``, which holds the register blocks of the
   four builds side by side, is slow. It takes about 6 minutes on two jobs.
+
+Layout
+------
+
+- The budgets come from pin times alone: the latest arrival and the requirement at each unit
+  pin, and the glue delays between unit pins. A path that runs through a unit from an input
+  to an output with no flop, between two other units, is split at the midpoints of both of its
+  crossings, so that unit gets little more than the delay that synthesis gave it, and nothing
+  for the port buffers that its layout adds. The register file, fetch unit, decompressor and loop
+  control miss on such paths. Sharing such a path's slack among all three units needs the
+  paths through each unit, which the timing run does not list.
+- A unit's input and output delays are times after an ideal clock edge, while its flops are
+  clocked through its own clock tree after layout. A path from a flop to an output therefore
+  pays the unit's clock insertion delay (364 ps in the cache), and a path from an input to a
+  flop gains it. Against an assembled design whose clock tree reaches every unit's flops at
+  about the same time, the layouts are pessimistic for the first kind of path and optimistic
+  for the second, by that unit's insertion delay less the skew. The cache misses on the first
+  kind; no unit layout was checked with its I/O referred to its own insertion delay.
+- The budgets take wire delays from the wire load of synthesis. The FTG's path from
+  ``i_x_bundle[291]`` into the loop predictor takes 450 ps more in its layout than there.
+- The agreement check of ``make pnr-budgets`` misses on the final RTL (-1.9 ps of port timing
+  against -28.0 ps of its synthesis, 25 ps allowed), so the committed budgets were written with
+  a 30 ps tolerance.
 
 Other
 -----
