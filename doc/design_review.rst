@@ -1022,4 +1022,4 @@ specification and one in the port budgets of the unit layouts.
      - ``make pnr-budgets`` on the final RTL (every timed crossing fits),
        then ``make pnr`` of all 14 units with these budgets
      - Fixed in the budgets. With them six unit layouts miss setup or hold
-       (README, Known issues), at the second attempt.
+       (README, Known issues); of three layout runs the second is kept.

@@ -372,7 +372,7 @@ On the final RTL we ran:
   crossing, from the cache's ``o_req_valid[3]`` to the external port's ``i_req_valid[3]``, has
   -1.9 ps to share, and the worst hold crossing, from the decompressor's ``o_bundle[498]`` to
   loop control, 20.9 ps;
-- ``make pnr`` of all 14 units, twice (``make -j4 pnr PNR_AFTER= PNR_THREADS=2``, then
+- ``make pnr`` of all 14 units, three times (``make -j4 pnr PNR_AFTER= PNR_THREADS=2``, then
   ``PNR_THREADS=3``).
 
 The first layout run took budgets that split every pin at the midpoint of its own worst
@@ -398,16 +398,22 @@ both corners, and six do not:
   (about 25 ps each) do not fit. The decompressor also misses hold by 6.5 ps and setup by
   1.7 ps at BC, and loop control hold by 0.4 ps;
 - FTG (-24.1 ps at WC): the path from ``i_x_bundle[291]`` into the loop predictor's
-  ``x_lpred_r`` takes 1,299 ps in the layout from its input budget, against 849 ps in the
-  synthesis that the budgets come from;
+  ``x_lpred_r`` carries eight buffers of the layout's hold repair (249 ps). The input's minimum
+  delay (25 ps) is a time after an ideal clock edge, while the flop's clock comes 157 ps late
+  behind the FTG's clock tree, so hold is repaired against a skew that a design with one
+  balanced clock tree would not have;
 - cache (-147.8 ps at WC): its paths from flops to outputs, such as ``u_fill.fb_read_r[33]``
   to ``o_req[33]``, start 364 ps late behind the cache's clock tree, while its output budgets
   are times after an ideal clock edge.
 
-This is the second attempt at the layouts with split budgets, and the layout figure is left
-missed with these values. The first two causes are limits of budgets taken from pin times
-alone, and the last one of constraints relative to an ideal clock (Limits of the checks). No
-ECO script or patch exists for any unit layout.
+A third run gave a crossing pin two parts of its crossings' slack, against one for the other
+end, wherever a path through its unit came within 60 ps of the pin's worst path, taken from a
+timing of each unit alone. It met the decompressor (+22.6 ps) but missed by more elsewhere
+(loop control -178.5 ps, the cache -249.3 ps, the fetch unit -13.3 ps), because a part per pin
+cannot tell which of its paths runs through the unit, and it was not kept. The layout figure
+is left missed with the values of the second run. The first cause is a limit of budgets taken
+from pin times alone, and the other two of constraints relative to an ideal clock (Limits of
+the checks). No ECO script or patch exists for any unit layout.
 
 Layout and netlist checks
 -------------------------
@@ -775,12 +781,12 @@ Layout
 - A unit's input and output delays are times after an ideal clock edge, while its flops are
   clocked through its own clock tree after layout. A path from a flop to an output therefore
   pays the unit's clock insertion delay (364 ps in the cache), and a path from an input to a
-  flop gains it. Against an assembled design whose clock tree reaches every unit's flops at
-  about the same time, the layouts are pessimistic for the first kind of path and optimistic
-  for the second, by that unit's insertion delay less the skew. The cache misses on the first
-  kind; no unit layout was checked with its I/O referred to its own insertion delay.
-- The budgets take wire delays from the wire load of synthesis. The FTG's path from
-  ``i_x_bundle[291]`` into the loop predictor takes 450 ps more in its layout than there.
+  flop gains it for setup and must make it up for hold. Against an assembled design whose
+  clock tree reaches every unit's flops at about the same time, the layouts are pessimistic for
+  the first kind of path and optimistic for the second at setup, and the hold repair delays the
+  second kind by up to that insertion delay. The cache misses on the first kind, and the FTG on
+  a path of the second kind that the hold repair lengthened. No unit layout was checked with
+  its I/O referred to its own insertion delay.
 - The agreement check of ``make pnr-budgets`` misses on the final RTL (-1.9 ps of port timing
   against -28.0 ps of its synthesis, 25 ps allowed), so the committed budgets were written with
   a 30 ps tolerance.

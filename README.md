@@ -192,12 +192,14 @@ lists the tests that fail and do not fail CI.
   between two other units: both crossings are split at their midpoints, so the unit in the
   middle gets little more than its delay in synthesis and nothing for its port buffers. The
   budgets are taken from pin times alone, and sharing such a path among three units needs the
-  paths through each unit, which the timing run does not list. The cache misses on paths from
-  its flops to its outputs, which start behind its 364 ps clock tree while the output budgets are
-  times after an ideal clock edge; the same convention makes paths from an input to a flop
-  optimistic by the unit's insertion delay, and no layout was checked with its I/O referred to
-  that delay. The FTG misses on a path from `i_x_bundle[291]` that takes 450 ps more in its
-  layout than in the synthesis behind the budgets.
+  paths through each unit, which the timing run does not list (a third run that gave a unit two
+  parts at every pin near such a path missed by more, and was not kept). The cache misses on
+  paths from its flops to its outputs, which start behind its 364 ps clock tree while the output
+  budgets are times after an ideal clock edge. The FTG misses on a path from `i_x_bundle[291]`
+  that the hold repair lengthened by 249 ps, because the input's minimum delay is also a time
+  after the ideal edge while the flop's clock comes 157 ps late. The same convention makes paths
+  from an input to a flop optimistic at setup by the unit's insertion delay, and no layout was
+  checked with its I/O referred to that delay.
 - `make pnr-budgets` misses its own agreement check on the final RTL (-1.9 ps of port timing
   against -28.0 ps of synthesis, where 25 ps are allowed), and the budgets were written with
   `--tolerance 30`. Every timed crossing fits its two budgets, the worst setup crossing (cache
