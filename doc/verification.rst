@@ -100,12 +100,13 @@ run in the profile, before the dictionary swap.
 On a clean clone with an empty HOME, ``.ci/run`` took 2,177 s (36 minutes) on two cores
 (``taskset -c 0,1``) with the tree before its last three fixes (the count's adder, the
 header case taken out again and the APB master's one transfer at a time), and failed there
-only on ``dict_targets.full.1161`` on Verilator, which is listed since. On the final tree it
-passed in 1,182 s (20 minutes) on six cores (``taskset -c 0-5``), with 487 tests passed and
-three known failures, the planted faults (100 killed, 6 equivalent, 2 waived), 20 of 20
-formal jobs in 91 s and coverage over 250 tests with all 299 cover points hit, while two
-cores ran other work. Eight cores were not timed. Both figures are inside the aims of 60
-minutes on two cores and half an hour on eight.
+only on ``dict_targets.full.1161`` on Verilator, which is listed since. On the tree before
+the last change it passed in 1,182 s (20 minutes) on six cores (``taskset -c 0-5``). On the
+final tree it passed in 1,560 s (26 minutes) on all eight cores while unit layouts ran beside
+it, with 499 tests passed and one known failure, the planted faults (100 killed,
+6 equivalent, 2 waived), 20 of 20 formal jobs in 197 s and coverage over 256 tests with all
+299 cover points hit. The final tree was not run on two cores. The figures are inside the
+aims of 60 minutes on two cores and half an hour on eight.
 
 Earlier runs of ``.ci/run`` and its targets:
 
