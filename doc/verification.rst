@@ -105,7 +105,8 @@ the last change it passed in 1,182 s (20 minutes) on six cores (``taskset -c 0-5
 final tree it passed in 1,560 s (26 minutes) on all eight cores while unit layouts ran beside
 it, with 499 tests passed and one known failure, the planted faults (100 killed,
 6 equivalent, 2 waived), 20 of 20 formal jobs in 197 s and coverage over 256 tests with all
-299 cover points hit. The final tree was not run on two cores. The figures are inside the
+299 cover points hit. On two cores (``taskset -c 0,1``) the same tree passed in 2,526 s
+(42 minutes), with the same counts and the formal jobs in 293 s. The figures are inside the
 aims of 60 minutes on two cores and half an hour on eight.
 
 Earlier runs of ``.ci/run`` and its targets:

@@ -87,8 +87,8 @@ installing what is missing. `make regress`, `make synth`, `make synth-lec`, `mak
 `dv/tests/tests.list`, and `make regress` runs them together with the further seeds of
 `dv/tests/regress.list` on the final RTL of every change to `rtl/`. The tools, their versions and
 the tool behind each step are listed in `tools/README.rst`. On a clean clone `.ci/run`
-took 26 minutes on eight cores with the final tree, beside unit layouts, and 36 minutes on two
-cores with an earlier tree (`doc/verification.rst`); the final tree was not run on two cores.
+took 42 minutes on two cores (`taskset -c 0,1`) and 26 minutes on eight cores beside unit
+layouts, both with the final tree (`doc/verification.rst`).
 
 | Target | What it does |
 | --- | --- |
