@@ -396,8 +396,8 @@ both corners, and six do not:
   between two other units (for example loop control's ``o_decomp_hold`` into the
   decompressor's ``i_hold`` and on through ``o_raw_ready`` to the fetch unit and the FTG). Both
   crossings of such a path are split at their midpoints, so the unit in the middle gets little
-  more than the delay that synthesis gave it, and the port buffers that its layout adds at the input and the output
-  (about 25 ps each) do not fit. The decompressor also misses hold by 6.5 ps and setup by
+  more than the delay that synthesis gave it, and the port buffers that its layout adds at the
+  input and the output (about 25 ps each) do not fit. The decompressor also misses hold by 6.5 ps and setup by
   1.7 ps at BC, and loop control hold by 0.4 ps;
 - FTG (-24.1 ps at WC): the path from ``i_x_bundle[291]`` into the loop predictor's
   ``x_lpred_r`` carries eight buffers of the layout's hold repair (249 ps). The input's minimum
@@ -497,9 +497,10 @@ input budget of the receiving unit, and the earliest time plus the shortest glue
 must not be earlier than its minimum input budget. A crossing that misses either fails
 ``make pnr-budgets`` with the two pins named. Note that the timing run keeps rise and fall
 apart and a budget does not, so the arrival at each crossing's input and the requirement
-at its output, which bound their budgets, are moved to cover the glue delay of either edge (by up to 16.1 ps in ``make pnr-budgets`` on the current RTL). A crossing with
-negative slack in synthesis gives both ends a negative share and still fits, so the script
-prints the worst setup and hold crossing and how its slack was split.
+at its output, which bound their budgets, are moved to cover the glue delay of either edge
+(by up to 16.1 ps in ``make pnr-budgets`` on the current RTL). A crossing with negative
+slack in synthesis gives both ends a negative share and still fits, so the script prints the
+worst setup and hold crossing and how its slack was split.
 
 The glue logic of the top level is in no unit layout. ``make synth-lec`` proves the whole
 synthesized netlist equal to the RTL, which covers that logic before layout. The flow's own

@@ -9,8 +9,9 @@ create_clock -name core_clk -period $clock_period [get_ports i_clk]
 # before the latest hold midpoint), and an input is taken to arrive at the latest midpoint of the
 # crossings into it. Every crossing then fits, and its two ends each get half of its slack unless
 # another crossing of the same pin leaves one of them less. A bit that crosses to no other unit
-# meets only the top level, which no layout holds, and gives its unit the whole slack. make pnr-budgets writes the budgets per unit into budgets/ and fails if the budgets of the
-# two ends leave any crossing over the period or under its hold requirement. A bit that the full
+# meets only the top level, which no layout holds, and gives its unit the whole slack. make
+# pnr-budgets writes the budgets per unit into budgets/ and fails if the budgets of the two ends
+# leave any crossing over the period or under its hold requirement. A bit that the full
 # design does not time (a constant, an open output, the asynchronous Q-Channel request) gets the
 # budget of a path that ends at the pin: no other unit reads such an output and no flop drives
 # such an input, so it takes 0 ps outside the unit for both delays.

@@ -169,7 +169,8 @@ between the port budgets of its two units. The sign-off is not met: `make synth`
 59.2 ps and the 8 KiB-bank synthesis by 37.6 ps, and with the split budgets six of the 14 unit
 layouts have negative slack, although every one routes cleanly and is equal to its RTL. No data
 corruption or hang is known. The known issues are these missed timing figures, performance notes,
-limits of the checks and one check of the reference documents that their own S-box does not meet. The two-bundle mode, integrity tags on encrypted lines and branch trace are not built.
+limits of the checks and one check of the reference documents that their own S-box does not meet.
+The two-bundle mode, integrity tags on encrypted lines and branch trace are not built.
 
 What was run, and the limits of the checks, are in `doc/verification.rst`.
 
