@@ -291,7 +291,8 @@ The fetch buffer holds four packets. In each cycle the fetch side reads one or t
 packets, as many as were free at the start of the cycle after counting those in
 flight, so a block can be read in two parts. The aligner frees at most two packets a
 cycle. Together the buffer and the packets in flight never hold fewer than two packets,
-and these always contain the next bundle.
+and these always contain the next bundle, except after a retried fall-through of a
+buffered loop whose block was read before the replay (see `Cost of a retry`_).
 
 Cycle rules
 -----------
@@ -1508,15 +1509,28 @@ it in w+6 instead of w+3.
      - the retry misses, and the miss takes its usual time
 
 Under backpressure the retry's cycles are absorbed like those of a correction. When the
-retried bundle is the fall-through of a buffered loop, it is decided before the replay
-starts, and its read waits until the replay ends, as every fetch does. With the last
-replayed bundle accepted in cycle r, the fall-through is cut in r+2 and presented in r+4
-instead of r+1, so that loop exit costs 3 cycles. When the last replayed bundle is a wait
-bundle, the retried fall-through is presented 3 cycles after the cycle that `Wait
-bundles in replay`_ gives it, for example in w+6 for a wake in cycle w. The buffer holds
-four entries and
-replaces the oldest, so a loop body whose errors lie in more than four rows pays the
-retry again for each row whose entry was replaced.
+retried bundle is the fall-through of a buffered loop, it is decided in its first X cycle
+x, before the replay starts. The replay holds the fetch side from the cycle after decode
+accepts the loop-end bundle that starts it, so the cost depends on that cycle. With the
+last replayed bundle accepted in cycle r:
+
+* Loop end accepted in x: the retry's read waits until the replay ends, as every fetch
+  does. The fall-through is cut in r+2 and presented in r+4 instead of r+1, so that loop
+  exit costs 3 cycles, and the bundles after it follow the cut rules from that cut.
+* Loop end accepted in x+1: the retry reads the fall-through's block before the replay.
+  The fall-through is cut in r and presented in r+2, and the fetch side reads again from
+  r+1, so a bundle after it that needs a packet outside that block is cut no earlier
+  than r+2.
+* Loop end accepted in x+2 or later: the retry is over before the replay starts, and the
+  fall-through and the bundles after it come as without the error.
+
+When the last replayed bundle is a wait bundle, the fall-through is presented 3, 1 or 0
+cycles after the cycle that `Wait bundles in replay`_ gives it, in the same three cases,
+for example in w+6, w+4 or w+3 for a wake in cycle w. In the second case a bundle after it
+that needs a packet outside its block is cut no earlier than the cycle in which the
+fall-through is presented. The buffer holds four entries and replaces the oldest, so a
+loop body whose errors lie in more than four rows pays the retry again for each row whose
+entry was replaced.
 
 Loops, wait bundles and capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
