@@ -1628,10 +1628,22 @@ package gsi_model_pkg;
     protected bit [31:0] x_retry_rows[$];
     int unsigned retries;
 
-    // A retried fall-through bundle of a replay is cut again two cycles after the last
-    // replayed bundle is accepted.
+    // A retried fall-through of a replay is decided in its real first X cycle, the cycle after the
+    // first replayed bundle is cut here. What it costs depends on when decode accepts the loop
+    // end that starts the replay, so we keep that bundle's serial and acceptance cycle.
+    protected bit ft_loop_end_valid;
+    protected int unsigned ft_loop_end_serial;
+    protected bit ft_loop_end_taken;
+    protected longint unsigned ft_loop_end_accept;
+    protected longint unsigned ft_first_x;
     protected bit ft_retry_wait;
     protected int unsigned ft_retry_serial;
+    protected int unsigned ft_retry_gap;
+
+    // After a retry that read the fall-through's block before the replay, a successor that needs
+    // a packet outside that block is cut two cycles after the fall-through at the earliest.
+    protected bit ft_block_check;
+    protected bit [31:0] ft_block_base;
 
     // No TCM read is made while the initialization runs, so nothing is cut before this cycle.
     protected longint unsigned tcm_ready_cycle;
@@ -1685,7 +1697,10 @@ package gsi_model_pkg;
       x_retry = 0;
       x_retry_rows.delete();
       retries = 0;
+      ft_loop_end_valid = 0;
+      ft_loop_end_taken = 0;
       ft_retry_wait = 0;
+      ft_block_check = 0;
       tcm_ready_cycle = 0;
     endfunction
 
@@ -1880,7 +1895,12 @@ package gsi_model_pkg;
       fstack[level].count = fstack[level].count - 1;
       case (fstack[level].mode)
         LOOP_CAPTURED: begin
-          if (!replayed) ft_sample_pending = 1;
+          if (!replayed) begin
+            ft_sample_pending = 1;
+            ft_loop_end_valid = 1;
+            ft_loop_end_serial = x_serial;
+            ft_loop_end_taken = 0;
+          end
           fstack[level].looped = 1;
           replay_loop_backs = replay_loop_backs + 1;
           return fstack[level].start;
@@ -1907,6 +1927,7 @@ package gsi_model_pkg;
 
     protected function void cut();
       exp_bundle_t bundle;
+      exp_bundle_t successor;
       bit [31:0] next;
       int unsigned gap;
       bit fall_through;
@@ -1914,6 +1935,7 @@ package gsi_model_pkg;
       if (ft_sample_pending) begin
         ft_lbuf_en = model.lbuf_en;
         ft_sample_pending = 0;
+        ft_first_x = cycle + 1;
       end
       fall_through = ft_next;
       ft_next = 0;
@@ -1926,6 +1948,34 @@ package gsi_model_pkg;
                  fall_through ? " (fall-through of a replay)" : "", fstack.size(), capture_active(), replaying());
       end
       replayed = model.loops_enabled && replaying();
+
+      // retried fall-through, loop end accepted after its first X cycle
+      if (fall_through && (ft_retry_case() != 1) && model.tcm_retry(fetch_pc, x_retry_rows)) begin
+        if (trace) begin
+          $display("timing %0d: fall-through 0x%08h retried before the replay, case %0d", cycle, fetch_pc,
+                   ft_retry_case());
+        end
+        retries = retries + 1;
+        model.tcm_retry_enter(x_retry_rows);
+        x_retry_rows.delete();
+        if (model.ecc_unknown) out_of_scope = 1;
+        if (ft_retry_case() == 2) begin
+          // cut when the last replayed bundle is accepted, or in the next cycle if it already was
+          ft_next = 1;
+          ft_block_check = 1;
+          ft_block_base = {fetch_pc[31:4], 4'h0};
+          if (d_valid && (d_serial == next_serial - 1)) begin
+            ft_retry_wait = 1;
+            ft_retry_serial = d_serial;
+            ft_retry_gap = 0;
+            earliest_cut = '1;
+          end else begin
+            earliest_cut = cycle + 1;
+          end
+          return;
+        end
+      end
+
       x_bundle = bundle;
       x_valid = 1;
       x_serial = next_serial;
@@ -1941,9 +1991,12 @@ package gsi_model_pkg;
         retries = retries + 1;
         ft_next = fall_through;
         earliest_cut = cycle + 3;
-        if (fall_through) begin
+        // A fall-through whose last replayed bundle is still in D is cut two cycles after its
+        // acceptance. A replayed wait bundle can be accepted before this cut.
+        if (fall_through && d_valid && (d_serial == x_serial - 1)) begin
           ft_retry_wait = 1;
-          ft_retry_serial = x_serial - 1;
+          ft_retry_serial = d_serial;
+          ft_retry_gap = 2;
           earliest_cut = '1;
         end
         x_fall_through = 0;
@@ -1992,8 +2045,23 @@ package gsi_model_pkg;
         fetch_pc = next;
         earliest_cut = cycle + gap;
       end
+      if (fall_through && ft_block_check) begin
+        ft_block_check = 0;
+        successor = model.decode(fetch_pc);
+        if (!fetch_ended && ((fetch_pc < ft_block_base) || (successor.seq_next > ft_block_base + 32))
+            && (earliest_cut < cycle + 2)) begin
+          earliest_cut = cycle + 2;
+        end
+      end
       x_fall_through = fall_through;
       x_fall_through_gap = 32'(earliest_cut - cycle);
+    endfunction
+
+    // loop end accepted in x or before (1), in x+1 (2), later (3)
+    protected function int unsigned ft_retry_case();
+      if (!ft_loop_end_valid || !ft_loop_end_taken || (ft_loop_end_accept <= ft_first_x)) return 1;
+      if (ft_loop_end_accept == ft_first_x + 1) return 2;
+      return 3;
     endfunction
 
     protected function bit holds(int unsigned serial);
@@ -2037,6 +2105,8 @@ package gsi_model_pkg;
       d_restart = 0;
       ft_sample_pending = 0;
       ft_next = 0;
+      ft_loop_end_valid = 0;
+      ft_block_check = 0;
       park_at_present = 0;
       x_fall_through = 0;
       parked = still_parked;
@@ -2103,6 +2173,8 @@ package gsi_model_pkg;
         d_restart = 0;
         ft_sample_pending = 0;
         ft_next = 0;
+        ft_loop_end_valid = 0;
+        ft_block_check = 0;
         park_at_present = 0;
         x_fall_through = 0;
         inflight.delete();
@@ -2123,8 +2195,12 @@ package gsi_model_pkg;
         inflight.push_back(d_serial);
         d_valid = 0;
         d_logged = 0;
+        if (ft_loop_end_valid && (d_serial == ft_loop_end_serial)) begin
+          ft_loop_end_taken = 1;
+          ft_loop_end_accept = cycle;
+        end
         if (ft_retry_wait && (d_serial == ft_retry_serial)) begin
-          earliest_cut = cycle + 2;
+          earliest_cut = cycle + ft_retry_gap;
           ft_retry_wait = 0;
         end
         if (d_restart) loop_restart();

@@ -1156,6 +1156,7 @@ module tb_model;
     longint unsigned seen_cycle[$];
     bit [31:0] rows[$];
     bit pending[$];
+    bit waiting;
 
     model = new(1, 1, 1, 8192);
     model.set_static_all(1);
@@ -1226,6 +1227,47 @@ module tb_model;
                       '{32'h1000, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C,
                         32'h1012, 32'h1018, 32'h101E},
                       '{4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 17, 18});
+
+    // The same loop with decode holding the loop end 0x1012 at its first presentation (7, the
+    // fall-through's first X cycle) for one cycle: the retry reads before the replay, and the
+    // fall-through is cut when the last replayed bundle is accepted (14) and presented in 16.
+    // Held for two cycles, the retry is over before the replay and costs nothing.
+    for (int held = 1; held <= 2; held++) begin
+      loop_model = new();
+      loop_model.loops_enabled = 1;
+      loop_model.set_static_all(1);
+      void'(put_bundle(loop_model, 32'h1000, make_header(1, 0, KIND_LOOP), loop_slot(3, 9, 1)));
+      for (int i = 0; i < 8; i++) begin
+        void'(put_bundle(loop_model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+      end
+      loop_model.tcm_flip(32'h1018, 70);
+      timing = new(loop_model);
+      seen_addr.delete();
+      seen_cycle.delete();
+      waiting = 0;
+      for (int cycle = 0; cycle < 26; cycle++) begin
+        inputs = '{default: 0};
+        inputs.rst_n = 1;
+        inputs.bundle_ready = (cycle < 7) || (cycle >= 7 + held);
+        inputs.exe_redirect = cycle == 0;
+        inputs.exe_target = 32'h1000;
+        inputs.exe_valid = timing.expect_unresolved() > 2;
+        if (timing.expect_valid() && !waiting) begin
+          seen_addr.push_back(timing.expect_bundle().addr);
+          seen_cycle.push_back(longint'(cycle));
+        end
+        waiting = timing.expect_valid() && !inputs.bundle_ready;
+        timing.step(inputs);
+      end
+      check_loop_timing($sformatf("ECC retry of a fall-through bundle, loop end held %0d", held), seen_addr, seen_cycle,
+                        '{32'h1000, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C,
+                          32'h1012, 32'h1018, 32'h101E},
+                        (held == 1) ? '{4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 16, 17}
+                                    : '{4, 5, 6, 7, 10, 11, 12, 13, 14, 15, 16, 17});
+      check(timing.retries == 1 && loop_model.ecc_ce_count == 1,
+            $sformatf("ECC timing: fall-through held %0d, %0d retries, %0d counted", held, timing.retries,
+                      loop_model.ecc_ce_count));
+    end
 
     // A redirect in the retried bundle's X cycle drops the decision: no entry, no count, and
     // the bundle retries again after the redirect.
