@@ -1972,6 +1972,22 @@ the loader off the bank it spins in.
        enters both rows, and the next two in t+12 and t+13. ``ECC_CE_COUNT``
        must read 2.
      - written
+   * - A retried fall-through of a buffered loop
+     - ``ecc_loop_fall_retry``
+     - Static TCM code from 0x400 under the timing model: a buffered loop of
+       12 iterations over a one-bundle body at 0x42C, and a fall-through F of
+       three full slots at 0x432 whose word at 0x438 holds a check-bit error.
+       Decode accepts the loop end in F's first X cycle x or one, two or
+       three cycles later, and can hold the last replayed bundle as well.
+       With r the acceptance of the last replayed bundle, F comes in r+4
+       for a loop end accepted in x, in r+2 for x+1 and in r+1 from x+2 on,
+       as without the error. The bundle after F comes one cycle after it,
+       or two after F's r+2 when it needs the packet at 0x450.
+       Three more copies of the loop have a wait-for-frame body, with wakes
+       made by the test, or a bundle after F that stays inside F's block.
+       After a wait bundle F comes 3, 1 or 0 cycles after w+3 or r+1,
+       whichever is later. Each retry adds 1 to ``ECC_CE_COUNT``.
+     - written
 
 The fault cover point counts fault 6 as well. The other cover points of these tests are in
 ``dv/coverage/gsi_ecc_row_cover.sv``, which is bound into every ECC data array.

@@ -1771,6 +1771,243 @@ task automatic test_ecc_header_length();
   ecc_expect_status("header length", ECC_STATUS_TCM_CE);
 endtask
 
+// a retried fall-through of a buffered loop
+
+// Four copies of one loop, 256 bytes apart from 0x400: three plain bundles of 7, 7 and 5
+// parcels, a buffered setup at +0x26 with a count of 12 over the one-bundle body at +0x2C (the
+// loop end), the fall-through F at +0x32 with three full slots and the bundle after it at
+// +0x40, then plain bundles and a jump to the spin loop. The copies differ in the body, plain
+// or wait-for-frame, and in the bundle after F, four full slots that run into the packet at
+// +0x50 or two that stay inside F's block.
+localparam logic [31:0] ECC_FALL_CODE = TCM_BASE + 32'h0400;
+localparam int unsigned ECC_FALL_COUNT = 12;
+
+function automatic bundle_desc ecc_fall_bundle(code_image p, int unsigned addr, int slots,
+                                               wait_kind_e wait_kind = WAIT_NONE);
+  bundle_desc b;
+  b = new();
+  b.slots = slots;
+  b.wait_kind = wait_kind;
+  b.addr = addr;
+  b.decode = 2'(rng32());
+  p.add_placed(b);
+  return b;
+endfunction
+
+function automatic void ecc_fall_layout(code_image p, int unsigned base, bit wait_body, bit outside);
+  bundle_desc  b;
+  int unsigned addr;
+  int          slots[3];
+  addr = base;
+  slots = '{3, 3, 2};
+  foreach (slots[i]) begin
+    b = ecc_fall_bundle(p, addr, slots[i]);
+    addr += 2 * b.len();
+  end
+
+  b = new();
+  b.slots = 1;
+  b.ctrl = CTRL_LOOP;
+  b.loop_count = 16'(ECC_FALL_COUNT);
+  b.loop_buffered = 1'b1;
+  b.loop_length = 10'd3;
+  b.addr = addr;
+  b.decode = 2'(rng32());
+  p.add_placed(b);
+  addr += 2 * b.len();
+
+  b = ecc_fall_bundle(p, addr, 1, wait_body ? WAIT_FRAME : WAIT_NONE);
+  addr += 2 * b.len();
+  b = ecc_fall_bundle(p, addr, 3);
+  addr += 2 * b.len();
+  b = ecc_fall_bundle(p, addr, outside ? 4 : 2);
+  addr += 2 * b.len();
+  for (int i = 0; i < 4; i++) begin
+    b = ecc_fall_bundle(p, addr, 2);
+    addr += 2 * b.len();
+  end
+  void'(ecc_add_jump(p, addr, BANK1 + ECC_SPIN_OFFSET));
+
+  if (!p.at.exists(base + 32'h2C) || !p.at.exists(base + 32'h32) || !p.at.exists(base + 32'h40)) begin
+    tb_fail($sformatf("ecc_loop_fall_retry: layout at 0x%08h misplaced", base));
+  end
+endfunction
+
+function automatic int ecc_fall_presented(int unsigned addr);
+  int n;
+  n = 0;
+  foreach (u_core.present_log[i]) if (u_core.present_log[i].addr == addr) n++;
+  return n;
+endfunction
+
+function automatic int ecc_fall_delivered(int unsigned addr);
+  int n;
+  n = 0;
+  foreach (u_core.deliver_log[i]) if (u_core.deliver_log[i].addr == addr) n++;
+  return n;
+endfunction
+
+// One run of a layout. Decode holds the loop end at its first presentation so that it is
+// accepted held cycles after F's first X cycle x. In the plain layout x is that first
+// presentation. In the wait layout the loop end parks the front end on F, so F is cut in w+1 for
+// the wake w that releases it, and x is w+2. Every replayed wait bundle gets a wake two cycles
+// after it is presented. Decode can also hold the last replayed bundle for late cycles, which
+// for a wait bundle (late of 5) makes its acceptance decide F's cycle instead of the wake.
+task automatic ecc_fall_case(input code_image p, input int unsigned base, input bit wait_body, input bit outside,
+                             input int held, input int late, input bit error);
+  string           label;
+  int unsigned     loop_end;
+  int unsigned     fall;
+  int unsigned     after;
+  int unsigned     count_before;
+  int unsigned     count_after;
+  int unsigned     model_before;
+  int unsigned     retries_before;
+  int              index;
+  int              deliveries;
+  longint unsigned x;
+  longint unsigned wake;
+  longint unsigned first_accept;
+  longint unsigned r;
+  longint unsigned last_shown;
+  longint unsigned fall_expected;
+  longint unsigned after_expected;
+  longint unsigned fall_seen;
+  longint unsigned after_seen;
+
+  label = $sformatf("ecc_loop_fall_retry %s body, %s successor, loop end accepted in x+%0d, last held %0d, %s",
+                    wait_body ? "wait" : "plain", outside ? "outside" : "inside", held, late,
+                    error ? "error" : "no error");
+  loop_end = base + 32'h2C;
+  fall = base + 32'h32;
+  after = base + 32'h40;
+  ecc_ce_count(count_before);
+  model_before = model.ecc_ce_count;
+  retries_before = timing.retries;
+
+  ecc_restore_row(p, fall + 6);
+  @(negedge clk);
+  if (error) bd_tcm_flip(fall + 6, rng_range(64, 71));
+  u_core.clear_logs();
+  u_core.hold_addr <= loop_end;
+  u_core.hold_en <= wait_body || (held > 0);
+  u_core.redirect(base);
+
+  // loop end and the release of decode
+  restart_wait_presented(loop_end, 0, index);
+  x = u_core.present_log[index].cycle;
+  if (wait_body) begin
+    restart_wake_in(u_core.cycle + 2, wake);
+    x = wake + 2;
+  end
+  if (wait_body || (held > 0)) begin
+    restart_wait_until(x + held - 1);
+    u_core.hold_en <= 1'b0;
+  end
+
+  // replays, their wakes and the hold of the last one
+  for (int n = 2; n <= ECC_FALL_COUNT; n++) begin
+    if ((n == ECC_FALL_COUNT) && (late > 0)) begin
+      while (ecc_fall_delivered(loop_end) < n - 1) @(negedge clk);
+      u_core.hold_en <= 1'b1;
+    end
+    if (wait_body || ((n == ECC_FALL_COUNT) && (late > 0))) begin
+      while (ecc_fall_presented(loop_end) < n) @(negedge clk);
+      last_shown = u_core.cycle;
+    end
+    if (wait_body) restart_wake_in(u_core.cycle + 2, wake);
+  end
+  if (late > 0) begin
+    restart_wait_until(last_shown + late - 1);
+    u_core.hold_en <= 1'b0;
+  end
+  restart_wait_presented(after, 0, index);
+  after_seen = u_core.present_log[index].cycle;
+  fall_seen = u_core.present_log[present_index(fall, 0)].cycle;
+
+  deliveries = 0;
+  foreach (u_core.deliver_log[i]) begin
+    if (u_core.deliver_log[i].addr != loop_end) continue;
+    if (deliveries == 0) first_accept = u_core.deliver_log[i].cycle;
+    r = u_core.deliver_log[i].cycle;
+    deliveries++;
+  end
+  if (deliveries != ECC_FALL_COUNT) tb_fail($sformatf("%s: loop end delivered %0d times", label, deliveries));
+  if (first_accept != x + held) begin
+    tb_fail($sformatf("%s: loop end first accepted in x+%0d, x in cycle %0d", label, first_accept - x, x));
+  end
+  if ((late > 0) && (r != last_shown + late)) begin
+    tb_fail($sformatf("%s: last replayed bundle accepted %0d cycles after its presentation", label, r - last_shown));
+  end
+
+  // F without the error comes in r+1, or for a last replayed wait bundle in w+3 or r+1,
+  // whichever is later. A retry adds 3 cycles when the loop end is accepted in x, and 1 when it
+  // is accepted in x+1, and then a successor outside F's block is cut no earlier than the cycle
+  // in which F is presented.
+  fall_expected = r + 1;
+  if (wait_body && (wake + 3 > fall_expected)) fall_expected = wake + 3;
+  if (error && (held == 0)) fall_expected += 3;
+  if (error && (held == 1)) fall_expected += 1;
+  after_expected = fall_expected + ((error && (held == 1) && outside) ? 2 : 1);
+  $display("%s: x %0d, r x+%0d, last wake x+%0d, F in r+%0d, after it in r+%0d", label, x, r - x,
+           wait_body ? wake - x : 0, fall_seen - r, after_seen - r);
+  if (fall_seen != fall_expected || after_seen != after_expected) begin
+    tb_fail($sformatf("%s: F presented in r+%0d and the bundle after it in r+%0d, expected r+%0d and r+%0d",
+                      label, fall_seen - r, after_seen - r, fall_expected - r, after_expected - r));
+  end
+
+  repeat (8) @(posedge clk);
+  ecc_park();
+  ecc_ce_count(count_after);
+  if (count_after != count_before + error || model.ecc_ce_count != model_before + error) begin
+    tb_fail($sformatf("%s: ECC_CE_COUNT went from %0d to %0d and the model's count from %0d to %0d", label,
+                      count_before, count_after, model_before, model.ecc_ce_count));
+  end
+  if (timing.retries != retries_before + error) begin
+    tb_fail($sformatf("%s: the timing model counts %0d retries", label, timing.retries - retries_before));
+  end
+endtask
+
+task automatic test_ecc_loop_fall_retry();
+  code_image   p;
+  int unsigned base;
+
+  p = new();
+  for (int layout = 0; layout < 4; layout++) begin
+    ecc_fall_layout(p, ECC_FALL_CODE + 256 * layout, layout >= 2, layout % 2 == 0);
+  end
+  p.base = ECC_FALL_CODE;
+  p.entry = ECC_FALL_CODE;
+  prog = p;
+
+  use_core_defaults();
+  bring_up(p, 1'b1, 1'b0);
+  model.loops_enabled = 1'b1;
+  ecc_registers_quiet();
+  ecc_load_spin(BANK1 + ECC_SPIN_OFFSET);
+  u_core.auto_wake = 1'b0;
+  u_core.timing_check = 1'b1;
+  boot_at(ecc_park_addr);
+  repeat (20) @(posedge clk);
+
+  for (int layout = 0; layout < 4; layout++) begin
+    base = ECC_FALL_CODE + 256 * layout;
+    for (int held = 0; held <= 3; held++) begin
+      for (int late = 0; late < 2; late++) begin
+        for (int error = 0; error < 2; error++) begin
+          ecc_fall_case(p, base, layout >= 2, layout % 2 == 0, held, late * ((layout >= 2) ? 5 : 2), error);
+        end
+      end
+    end
+  end
+
+  stop_core();
+  repeat (4) @(posedge clk);
+  u_core.timing_check = 1'b0;
+  tb_measure("ecc_loop_fall_retry_retries", $sformatf("%0d", timing.retries));
+  ecc_expect_status("loop fall-through", ECC_STATUS_TCM_CE);
+endtask
+
 // dispatch
 
 task automatic run_ecc_test(input string test, output bit found);
@@ -1784,6 +2021,7 @@ task automatic run_ecc_test(input string test, output bit found);
     "ecc_special": fork test_ecc_special(); join
     "ecc_two_rows": fork test_ecc_two_rows(); join
     "ecc_header_length": fork test_ecc_header_length(); join
+    "ecc_loop_fall_retry": fork test_ecc_loop_fall_retry(); join
     default: found = 1'b0;
   endcase
 endtask
