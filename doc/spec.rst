@@ -1465,7 +1465,8 @@ illegal encoding of the same bundle, because its bytes may be wrong. A retried b
 changes no loop, park, history or return-stack state, raises no correction of its own
 and does not train or remove a BTB entry. A bundle that a redirect, a correction or a
 park drops before its decision raises nothing, and neither does a word that no bundle
-uses. A decision taken in a cycle with a redirect is dropped with the bundle.
+uses. A decision taken in a cycle with a redirect or a loop restart is dropped with the
+bundle.
 
 The row of every correctable word that a retried bundle uses is entered into the
 correction buffer, unless the packet is stale. The entry holds both words of the row,
@@ -1514,9 +1515,10 @@ x, before the replay starts. The replay holds the fetch side from the cycle afte
 accepts the loop-end bundle that starts it, so the cost depends on that cycle. With the
 last replayed bundle accepted in cycle r:
 
-* Loop end accepted in x: the retry's read waits until the replay ends, as every fetch
-  does. The fall-through is cut in r+2 and presented in r+4 instead of r+1, so that loop
-  exit costs 3 cycles, and the bundles after it follow the cut rules from that cut.
+* Loop end accepted in x or earlier: the retry's read waits until the replay ends, as
+  every fetch does. The fall-through is cut in r+2 and presented in r+4 instead of r+1, so
+  that loop exit costs 3 cycles, and the bundles after it follow the cut rules from that
+  cut.
 * Loop end accepted in x+1: the retry reads the fall-through's block before the replay.
   The fall-through is cut in r and presented in r+2, and the fetch side reads again from
   r+1, so a bundle after it that needs a packet outside that block is cut no earlier
@@ -1528,9 +1530,9 @@ When the last replayed bundle is a wait bundle, the fall-through is presented 3,
 cycles after the cycle that `Wait bundles in replay`_ gives it, in the same three cases,
 for example in w+6, w+4 or w+3 for a wake in cycle w. In the second case a bundle after it
 that needs a packet outside its block is cut no earlier than the cycle in which the
-fall-through is presented. The buffer holds four entries and replaces the oldest, so a
-loop body whose errors lie in more than four rows pays the retry again for each row whose
-entry was replaced.
+fall-through is presented, or could be presented when only the in-flight limit holds it
+back. The buffer holds four entries and replaces the oldest, so a loop body whose errors
+lie in more than four rows pays the retry again for each row whose entry was replaced.
 
 Loops, wait bundles and capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
