@@ -413,9 +413,6 @@ package gsi_model_pkg;
     protected bit [143:0] cbuf_data[$];  // word 1 in 143:72, word 0 in 71:0
     protected bit cbuf_written[$];
 
-    // rows that may or may not have an entry, after a retry dropped in its decision cycle
-    protected bit cbuf_maybe[bit [27:0]];
-
     protected bit [15:0] inject_mask;
 
     // ECC registers
@@ -453,7 +450,6 @@ package gsi_model_pkg;
     // a read whose outcome the test relies on
     protected function void tcm_observe(bit [31:0] addr);
       if (tcm_unknown.exists(addr >> 3)) ecc_unknown = 1;
-      if (cbuf_maybe.exists(addr[31:4]) && (ecc_decode(tcm_raw_read(addr)).status != ECC_CLEAN)) ecc_unknown = 1;
     endfunction
 
     protected function int cbuf_find(bit [31:0] addr);
@@ -554,7 +550,6 @@ package gsi_model_pkg;
       for (int unsigned addr = tcm_start; addr < tcm_start + 2 * bank_bytes; addr++) memory.delete(addr);
       tcm_error.delete();
       tcm_unknown.delete();
-      cbuf_maybe.delete();
       cbuf_row.delete();
       cbuf_data.delete();
       cbuf_written.delete();
@@ -670,19 +665,7 @@ package gsi_model_pkg;
       int n;
       n = cbuf_find(addr);
       if (n >= 0) cbuf_remove(n);
-      cbuf_maybe.delete(addr[31:4]);
     endfunction
-
-    // A retry dropped in the cycle of its decision may or may not have made its entries.
-    function void cbuf_make_unknown(bit [31:0] rows[$]);
-      foreach (rows[i]) begin
-        if (cbuf_find(rows[i]) >= 0) cbuf_remove(cbuf_find(rows[i]));
-        cbuf_maybe[rows[i][31:4]] = 1;
-      end
-      ce_count_unknown = 1;
-    endfunction
-
-    bit ce_count_unknown;
 
     function int unsigned bundle_parcels(bit [15:0] header);
       int unsigned parcels;
@@ -1640,6 +1623,15 @@ package gsi_model_pkg;
     protected int unsigned ft_retry_serial;
     protected int unsigned ft_retry_gap;
 
+    // The fall-through's retry is decided in its first X cycle, so its rows are entered and counted
+    // there, before the replay, and a redirect or loop restart in that cycle drops the decision.
+    protected bit [31:0] ft_pc;
+    protected bit ft_decided;
+    protected bit ft_decision_pending;
+    protected bit ft_retried;
+    protected bit [31:0] ft_rows[$];
+    int unsigned fall_through_retries[3];  // by case, loop end accepted in x or earlier, x+1, later
+
     // After a retry that read the fall-through's block before the replay, a successor that needs
     // a packet outside that block is cut two cycles after the fall-through at the earliest.
     protected bit ft_block_check;
@@ -1701,6 +1693,11 @@ package gsi_model_pkg;
       ft_loop_end_taken = 0;
       ft_retry_wait = 0;
       ft_block_check = 0;
+      ft_decided = 0;
+      ft_decision_pending = 0;
+      ft_retried = 0;
+      ft_rows.delete();
+      fall_through_retries = '{0, 0, 0};
       tcm_ready_cycle = 0;
     endfunction
 
@@ -1710,14 +1707,14 @@ package gsi_model_pkg;
       tcm_ready_cycle = first_cycle + model.tcm_rows() + 1;
     endfunction
 
-    // X is emptied by a redirect or a loop restart. A retry decided in the cycle of a redirect
-    // is dropped with its bundle and makes no entry. For a loop restart in that cycle the
-    // specification does not say, so the entries are left unknown.
-    protected function void drop_x(bit redirect);
-      if (x_valid && x_retry && !redirect) model.cbuf_make_unknown(x_retry_rows);
+    // X is emptied by a redirect or a loop restart. A retry decided in the cycle of either is
+    // dropped with its bundle and makes no entry, and so is a fall-through's decision.
+    protected function void drop_x();
       x_valid = 0;
       x_retry = 0;
       ft_retry_wait = 0;
+      ft_decided = 0;
+      ft_decision_pending = 0;
     endfunction
 
     // The front end is parked on a wait bundle that was delivered and has resolved, so a wake
@@ -1900,6 +1897,7 @@ package gsi_model_pkg;
             ft_loop_end_valid = 1;
             ft_loop_end_serial = x_serial;
             ft_loop_end_taken = 0;
+            ft_pc = bundle.seq_next;
           end
           fstack[level].looped = 1;
           replay_loop_backs = replay_loop_backs + 1;
@@ -1932,10 +1930,14 @@ package gsi_model_pkg;
       int unsigned gap;
       bit fall_through;
       bit replayed;
+      bit retry;
       if (ft_sample_pending) begin
         ft_lbuf_en = model.lbuf_en;
         ft_sample_pending = 0;
         ft_first_x = cycle + 1;
+        ft_decided = 0;
+        ft_retried = model.tcm_retry(ft_pc, ft_rows);
+        ft_decision_pending = 1;
       end
       fall_through = ft_next;
       ft_next = 0;
@@ -1949,31 +1951,28 @@ package gsi_model_pkg;
       end
       replayed = model.loops_enabled && replaying();
 
-      // retried fall-through, loop end accepted after its first X cycle
-      if (fall_through && (ft_retry_case() != 1) && model.tcm_retry(fetch_pc, x_retry_rows)) begin
-        if (trace) begin
-          $display("timing %0d: fall-through 0x%08h retried before the replay, case %0d", cycle, fetch_pc,
-                   ft_retry_case());
+      // A fall-through was decided before the replay. With the loop end accepted in x+1 its retry
+      // read the block then, so it is cut when the last replayed bundle is accepted, or in the
+      // next cycle if that already was.
+      if (fall_through && ft_decided && (fetch_pc != ft_pc)) out_of_scope = 1;
+      if (fall_through && ft_decided && ft_retried) begin
+        if (trace) $display("timing %0d: fall-through 0x%08h retried, case %0d", cycle, fetch_pc, ft_retry_case());
+        fall_through_retries[ft_retry_case() - 1] = fall_through_retries[ft_retry_case() - 1] + 1;
+      end
+      if (fall_through && ft_decided && ft_retried && (ft_retry_case() == 2)) begin
+        ft_decided = 0;
+        ft_next = 1;
+        ft_block_check = 1;
+        ft_block_base = {fetch_pc[31:4], 4'h0};
+        if (d_valid && (d_serial == next_serial - 1)) begin
+          ft_retry_wait = 1;
+          ft_retry_serial = d_serial;
+          ft_retry_gap = 0;
+          earliest_cut = '1;
+        end else begin
+          earliest_cut = cycle + 1;
         end
-        retries = retries + 1;
-        model.tcm_retry_enter(x_retry_rows);
-        x_retry_rows.delete();
-        if (model.ecc_unknown) out_of_scope = 1;
-        if (ft_retry_case() == 2) begin
-          // cut when the last replayed bundle is accepted, or in the next cycle if it already was
-          ft_next = 1;
-          ft_block_check = 1;
-          ft_block_base = {fetch_pc[31:4], 4'h0};
-          if (d_valid && (d_serial == next_serial - 1)) begin
-            ft_retry_wait = 1;
-            ft_retry_serial = d_serial;
-            ft_retry_gap = 0;
-            earliest_cut = '1;
-          end else begin
-            earliest_cut = cycle + 1;
-          end
-          return;
-        end
+        return;
       end
 
       x_bundle = bundle;
@@ -1984,11 +1983,19 @@ package gsi_model_pkg;
       if (!model.in_tcm(fetch_pc)) out_of_scope = 1;
 
       // A retried bundle changes no state and is cut again two cycles after its X cycle. A
-      // replayed bundle comes from the loop buffer, which has no check bits.
-      if (!replayed && model.tcm_retry(fetch_pc, x_retry_rows)) begin
+      // replayed bundle comes from the loop buffer, which has no check bits. A fall-through
+      // retried with the loop end accepted in x or earlier made its entries before the replay.
+      if (fall_through && ft_decided) begin
+        retry = ft_retried && (ft_retry_case() == 1);
+        x_retry_rows.delete();
+        ft_decided = 0;
+      end else begin
+        retry = !replayed && model.tcm_retry(fetch_pc, x_retry_rows);
+        if (retry) retries = retries + 1;
+      end
+      if (retry) begin
         if (trace) $display("timing %0d: 0x%08h retried for a corrected error", cycle, fetch_pc);
         x_retry = 1;
-        retries = retries + 1;
         ft_next = fall_through;
         earliest_cut = cycle + 3;
         // A fall-through whose last replayed bundle is still in D is cut two cycles after its
@@ -2100,7 +2107,7 @@ package gsi_model_pkg;
       foreach (latch_parks[i]) begin
         if (x_valid && (latch_parks[i] == x_serial)) wake_latch = 1;
       end
-      drop_x(0);
+      drop_x();
       x_restart = 0;
       d_restart = 0;
       ft_sample_pending = 0;
@@ -2166,7 +2173,7 @@ package gsi_model_pkg;
           if (dropped_by_redirect(latch_parks[i], in)) wake_latch = 1;
         end
         latch_parks.delete();
-        drop_x(1);
+        drop_x();
         d_valid = 0;
         d_logged = 0;
         x_restart = 0;
@@ -2207,6 +2214,18 @@ package gsi_model_pkg;
       end
 
       wake(in.wake);
+
+      // the fall-through's rows entered in its first X cycle
+      if (ft_decision_pending && (cycle == ft_first_x)) begin
+        ft_decision_pending = 0;
+        ft_decided = 1;
+        if (ft_retried) begin
+          if (trace) $display("timing %0d: fall-through 0x%08h retried in its first X cycle", cycle, ft_pc);
+          model.tcm_retry_enter(ft_rows);
+          retries = retries + 1;
+          if (model.ecc_unknown) out_of_scope = 1;
+        end
+      end
 
       // a retried bundle makes its entries and leaves X without moving on
       if (x_valid && x_retry) begin
