@@ -332,6 +332,20 @@ Features
        through every retry, entry and replacement, and fault 6, and
        ``ECC_CE_COUNT`` matches the model at the end. The scrubber is off.
      - written
+   * - Random errors in static loop programs
+     - ``ecc_loop_random``
+     - Random nested loop programs, buffered and run from fetch, some loop ends
+       and fall-through bundles made wait bundles, with flipped, stuck and
+       double bits in up to 48 words, most of them in loop setups, loop ends,
+       fall-through bundles and loop bodies. Backpressure on odd seeds holds
+       the loop end that starts a replay for zero, one or more cycles. Every
+       bundle and its cycle match the timing model, and ``ECC_CE_COUNT``
+       matches the model at the end. The scrubber is off. Double bits are kept
+       out of loop setups, loop ends and wait bundles, because the fault
+       handler resumes at the next bundle and would leave a level on the stack
+       or skip a park. The model's count of retried fall-throughs by case is
+       measured.
+     - written
    * - Layout configuration with 8 KiB banks
      - ``smoke``, ``throughput``, ``redirect_latency``, ``static_timing``,
        ``random_dynamic``, ``regs``

@@ -166,8 +166,159 @@ task automatic test_ecc_static_random();
   tb_measure("ecc_static_random_corrected", $sformatf("%0d", model.ecc_ce_count));
   tb_measure("ecc_static_random_faults", $sformatf("%0d", u_core.faults));
   if (timing.retries == 0) tb_fail("no retry in the run");
-  if (!model.ce_count_unknown) u_apb.read_expect(REG_ECC_CE_COUNT, model.ecc_ce_count, 1'b0);
+  u_apb.read_expect(REG_ECC_CE_COUNT, model.ecc_ce_count, 1'b0);
   check_apb("corrected count");
+endtask
+
+// Random loop programs in static TCM code with flipped, stuck and double bits, biased towards the
+// words of loop setups, loop ends, their fall-through bundles and loop bodies. Every bundle is
+// checked on the timing model's cycle, with backpressure on odd seeds. The scrubber is off.
+
+// words of a bundle, first and last
+function automatic void bundle_words(input bundle_desc b, output logic [31:0] first, output logic [31:0] last);
+  first = b.addr & ~32'h7;
+  last = (b.addr + 2 * b.len() - 1) & ~32'h7;
+endfunction
+
+// a random word of one of the bundles listed, or of the whole image when the list is empty
+function automatic logic [31:0] ecc_loop_pick_word(input int indices[$]);
+  logic [31:0] first;
+  logic [31:0] last;
+  if (indices.size() == 0) return (prog.base + 8 * rng_range(0, (prog.limit - prog.base) / 8)) & ~32'h7;
+  bundle_words(prog.bundles[indices[rng_range(0, indices.size() - 1)]], first, last);
+  return first + 8 * rng_range(0, (last - first) / 8);
+endfunction
+
+task automatic test_ecc_loop_random();
+  gen_cfg      cfg;
+  logic [31:0] addr;
+  logic [31:0] first;
+  logic [31:0] last;
+  int          setups[$];
+  int          buffered_setups[$];
+  int          ends[$];
+  int          falls[$];
+  int          bodies[$];
+  int          chosen[$];
+  int          errors;
+  int unsigned bit_index;
+  int unsigned stuck;
+  int unsigned doubles;
+  int unsigned waits;
+  bit          used[logic [31:0]];
+  bit          unsafe[logic [31:0]];
+  bit          is_end[int];
+
+  cfg = loop_random_cfg(rng_chance(30));
+  prog = new();
+  prog.build(cfg, TCM_BASE + 32'h800 + 2 * rng_range(0, 7));
+
+  // loops, and a wait bundle at some loop ends and fall-throughs
+  waits = 0;
+  foreach (prog.bundles[i]) begin
+    bundle_desc b;
+    b = prog.bundles[i];
+    if (b.ctrl != CTRL_LOOP || b.loop_body <= 0 || i + b.loop_body + 1 >= prog.main_count) continue;
+    setups.push_back(i);
+    if (b.loop_buffered && b.loop_count > 1) buffered_setups.push_back(i);
+    ends.push_back(i + b.loop_body);
+    falls.push_back(i + b.loop_body + 1);
+    is_end[i + b.loop_body] = 1'b1;
+    for (int k = i + 1; k <= i + b.loop_body; k++) bodies.push_back(k);
+  end
+  foreach (ends[k]) begin
+    if (prog.bundles[ends[k]].ctrl == CTRL_NONE && rng_chance(15)) begin
+      prog.bundles[ends[k]].wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
+      waits++;
+    end
+    if (prog.bundles[falls[k]].ctrl == CTRL_NONE && rng_chance(10)) begin
+      prog.bundles[falls[k]].wait_kind = rng_chance(50) ? WAIT_SLEEP : WAIT_FRAME;
+      waits++;
+    end
+  end
+  prog.place(prog.base);
+
+  use_core_defaults();
+  loop_core_random(100, 0);
+  u_core.spurious_wake_permille = 0;
+  u_core.ready_percent = seed[0] ? rng_range(40, 80) : 100;
+  u_core.fault_resume_next = 1'b1;
+  u_core.watchdog_limit = 3000;
+  loop_bring_up(1'b1, 1'b1, 1'b0);
+  ecc_write_ctrl(32'h0000_0901);
+  check_apb("scrubber off");
+
+  // A double error faults its bundle, and the fault handler resumes at the next bundle. Such a
+  // word is kept out of loop setups, loop ends and wait bundles, where skipping the bundle would
+  // leave a level on the stack or skip a park.
+  foreach (prog.bundles[i]) begin
+    if (prog.bundles[i].ctrl == CTRL_NONE && prog.bundles[i].wait_kind == WAIT_NONE && !is_end.exists(i)) continue;
+    bundle_words(prog.bundles[i], first, last);
+    for (addr = first; addr <= last; addr += 8) unsafe[addr] = 1'b1;
+  end
+
+  // errors, most of them in loop words
+  errors = ((prog.limit - prog.base) / 32 < 16) ? 16 : ((prog.limit - prog.base) / 32 > 48) ? 48 : (prog.limit - prog.base) / 32;
+  stuck = 0;
+  doubles = 0;
+  for (int i = 0; i < errors; i++) begin
+    int tries;
+    tries = 0;
+    do begin
+      case (rng_range(0, 19))
+        0, 1, 2, 3, 4, 5, 6: begin
+          chosen.delete();
+          foreach (buffered_setups[k]) chosen.push_back(buffered_setups[k] + prog.bundles[buffered_setups[k]].loop_body + 1);
+          if (chosen.size() == 0) chosen = falls;
+        end
+        7, 8, 9, 10: chosen = ends;
+        11, 12, 13: chosen = setups;
+        14, 15, 16: chosen = bodies;
+        default: chosen.delete();
+      endcase
+      addr = ecc_loop_pick_word(chosen);
+      tries++;
+    end while (used.exists(addr) && tries < 20);
+    if (used.exists(addr)) continue;
+    used[addr] = 1'b1;
+    bit_index = rng_range(0, 71);
+    if (i % 3 != 0) begin
+      bd_tcm_stick(addr, bit_index, !bd_tcm_peek(addr)[bit_index]);
+      stuck++;
+    end else begin
+      bd_tcm_flip(addr, bit_index);
+    end
+    if (i % 8 == 5 && !unsafe.exists(addr)) begin
+      bd_tcm_flip(addr, (bit_index + 1 + rng_range(0, 69)) % 72);
+      doubles++;
+    end
+  end
+
+  bd_sync_each_cycle = 1'b1;
+  boot_at(prog.entry);
+  run_until_checked(10000);
+  stop_core();
+
+  tb_measure("ecc_loop_random_bundles", $sformatf("%0d", u_core.checked));
+  tb_measure("ecc_loop_random_error_words", $sformatf("%0d", used.size()));
+  tb_measure("ecc_loop_random_stuck_words", $sformatf("%0d", stuck));
+  tb_measure("ecc_loop_random_double_words", $sformatf("%0d", doubles));
+  tb_measure("ecc_loop_random_wait_bundles_added", $sformatf("%0d", waits));
+  tb_measure("ecc_loop_random_retries", $sformatf("%0d", timing.retries));
+  tb_measure("ecc_loop_random_corrected", $sformatf("%0d", model.ecc_ce_count));
+  tb_measure("ecc_loop_random_faults", $sformatf("%0d", u_core.faults));
+  tb_measure("ecc_loop_random_replay_loop_backs", $sformatf("%0d", timing.replay_loop_backs));
+  tb_measure("ecc_loop_random_loop_restarts", $sformatf("%0d", timing.loop_restarts));
+  foreach (timing.fall_through_retries[k]) begin
+    tb_measure($sformatf("ecc_loop_random_fall_through_retries_case%0d", k + 1),
+               $sformatf("%0d", timing.fall_through_retries[k]));
+  end
+  check_loop_predictions("ecc_loop_random");
+  if (timing.retries == 0) tb_fail("no retry in the run");
+  u_apb.read_expect(REG_ECC_CE_COUNT, model.ecc_ce_count, 1'b0);
+  check_apb("corrected count");
+  u_core.timing_check = 1'b0;
+  bd_sync_each_cycle = 1'b0;
 endtask
 
 task automatic run_backdoor_test(input string test, output bit found);
@@ -175,6 +326,7 @@ task automatic run_backdoor_test(input string test, output bit found);
   case (test)
     "ram_backdoor": fork test_ram_backdoor(); join
     "ecc_static_random": fork test_ecc_static_random(); join
+    "ecc_loop_random": fork test_ecc_loop_random(); join
     default: found = 1'b0;
   endcase
 endtask
