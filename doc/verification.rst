@@ -339,6 +339,32 @@ in an entry as its correction left it, so a check-bit pattern that aliases a len
 back with the corrected length. The change is part of the final RTL, and the section below gives
 what was run on that.
 
+Retried fall-through of a buffered loop
+---------------------------------------
+
+The specification gave the cost of a retried fall-through only for a loop end that decode
+accepts in the fall-through's first X cycle. We drove the case of a held loop end with a probe
+test on the RTL: the fall-through came in r+2 with the loop end accepted one cycle late, and in
+r+1, as without the error, with it accepted two or more cycles late, and in w+6, w+4 and w+3
+after a replayed wait bundle. The specification now gives these three cases and the rule for the
+bundle after the fall-through, and the timing model follows it. No RTL changed.
+
+Two tests were added. ``ecc_loop_fall_retry`` drives the case at fixed cycles: four layouts
+(plain or wait body, the bundle after the fall-through inside or outside its block) with the
+loop end accepted in x to x+3 and the last replayed bundle held or not, 64 runs a seed, each
+compared with the specification's cycle and with the timing model. ``ecc_loop_random`` runs
+random static loop programs with correctable, stuck and double bits biased towards loop words,
+with backpressure on odd seeds, against the timing model. On 48 seeds (9201 to 9224 on the full
+build, 9231 to 9254 on the TCM-only build) it first failed 34, with the model as it was: 28 on
+the fall-through cases above, three whose ``ECC_CE_COUNT`` ended one above the model, because
+the model counted a retried fall-through when it cut it after the replay and not in its first X
+cycle, and three in which a retry was decided in the cycle of a loop restart, which the
+specification left open. The design drops such a decision as it drops one in a redirect's cycle,
+and the specification now says so. With the model changed all 48 passed, with 1,433, 149 and 104
+retried fall-throughs of the three cases. On the final tree we ran the model self-test and
+that sweep again, with the four listed seeds of ``ecc_loop_fall_retry`` and two of
+``ecc_static_random`` (54 runs), which passed with the same measures.
+
 Faults of the laid-out design
 -----------------------------
 
@@ -659,6 +685,14 @@ Formal proofs
 Simulation
 ----------
 
+- ``ecc_loop_random`` keeps double errors out of loop setups, loop ends and wait bundles,
+  because the fault handler resumes at the next bundle and would leave a level on the stack or
+  skip a park, so fault 6 on those bundles is reached by no random test. A retry decided in the
+  cycle of a loop restart is reached only by chance, in seed 9208 of ``dv/tests/regress.list``
+  and seeds 9222 and 9248 of the sweep, and by no directed test.
+- The bundle after a retried fall-through whose loop end is accepted one cycle late is not run
+  with the in-flight limit holding the fall-through back, so that rule rests on the
+  specification and the timing model alone.
 - The page-boundary phases of ``static_timing`` start their timing model at the boot
   redirect, so the cycle of that redirect itself is not compared. ``static_timing``
   crosses only from static pages into dynamic ones, because the timing model has no rule

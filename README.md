@@ -132,6 +132,8 @@ report their own figures.
 | Cost of a correctable error in a word a bundle uses, TCM and cache hit, every word, alignment and straddle | exactly 3 cycles, once | 3 cycles in each of 1,368 cases (full) and 912 (TCM-only), data and check bits, and nothing on the next fetch of the row | `make test` (`ecc_single`) |
 | Stuck data or check bit (DR-12) | one retry, later fetches of the row cost nothing | one retry, then six fetches at the released cost before and after the write-back, in every TCM bank and half and cache way and half | `make test` (`ecc_stuck`) |
 | Every bundle's cycle in the TCM-only static mode with random correctable and uncorrectable errors | the timing model's cycle, retries included | every bundle on the model's cycle, 141 to 198 retries a run | `make test` (`ecc_static_random`) |
+| Retried fall-through of a buffered loop, loop end accepted in x or earlier, x+1, later (r: last replayed bundle accepted, w: its wake) | r+4, r+2, r+1, and w+6, w+4, w+3 after a replayed wait bundle, as the specification gives | as specified in all 64 cases of each seed, plain and wait bodies, the bundle after it inside and outside the fall-through's block | `make test` (`ecc_loop_fall_retry`) |
+| Every bundle's cycle in random static loop programs with errors in loop words | the timing model's cycle, retries included | every bundle on the model's cycle over the four listed seeds, 10,000 bundles each, with 5, 13, 8 and 17 retried fall-throughs (four of them with the loop end accepted one cycle late) | `make test` (`ecc_loop_random`) |
 | `ECC_CE_COUNT` after one retry with a correctable error in each of the four words of two rows | 4 | 4, as the model counts | `make test` (`ecc_two_rows`) |
 | `CACHE_STATUS.INV_BUSY` against the specification's bound | set until the last covered beat reaches the cache, clear from the cycle the specification gives | as specified in each of 768 trials, short latencies and reordered, interleaved replies among them, where the earlier 16-cycle allowance would have failed | `make test` (`inv_busy_clears`) |
 | Released figures with dictionary swaps and `DICT_ALT` writes running | unchanged | throughput 1.0000, first bundle 4 cycles after a redirect at all 16 offsets, wake 3 cycles, 0 extra loop cycles at depths 1 to 3, 65,535 cycles for a count of 65,535 | `make test` (`dict_targets`) |
@@ -162,10 +164,11 @@ This is release 1.0 with three of the later features: 128-bit PRESENT key slots,
 scrubbing on the TCM and the cache, and a dictionary swap in operation. The cache, loop control,
 FTG and TCM controller are split into modules of their own. On the final RTL lint, the tests,
 `make regress`, elaboration, planted faults, formal proofs, coverage, `make synth-lec` and `make
-gls` pass. The last change mends three faults against the specification (a killed demand read
-held by the spacing of encrypted reads, the rows of a retry whose header length is corrected, and
-the prefetcher's offer window at the top of the address space) and splits each crossing's slack
-between the port budgets of its two units. The sign-off is not met: `make synth` misses by
+gls` pass. The last change gives the cost of a retried fall-through of a buffered loop for every
+cycle in which decode can accept the loop end, and states that a retry decided in the cycle of a
+loop restart is dropped, as the design does. The timing model follows both, and a directed and a
+random test check them. The RTL did not change, so the synthesis and layout figures stand. The
+sign-off is not met: `make synth` misses by
 59.2 ps and the 8 KiB-bank synthesis by 37.6 ps, and with the split budgets six of the 14 unit
 layouts have negative slack, although every one routes cleanly and is equal to its RTL. No data
 corruption or hang is known. The known issues are these missed timing figures, performance notes,
@@ -210,6 +213,10 @@ lists the tests that fail and do not fail CI.
   the redirect and takes the ECC decisions of the bundles behind it, as the specification gives.
   The model also keeps the `ECC_INJECT` mask off a partly written word that an uncorrectable error
   leaves as it was, where the design and the specification apply it. No test reaches either case.
+- ECC with loops: the random test keeps double errors out of loop setups, loop ends and wait
+  bundles, and a retry decided in the cycle of a loop restart is reached only by chance in its
+  seeds. The bundle after a retried fall-through whose loop end is accepted one cycle late is not
+  run with the in-flight limit holding the fall-through back (`doc/verification.rst`).
 - A correctable header error whose corrected length reaches a packet that the aligner does not yet
   hold at the cut enters that row at a second retry, as the specification gives, and only the unit
   testbench checks that case.
