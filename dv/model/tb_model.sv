@@ -758,26 +758,46 @@ module tb_model;
   // Static-mode timing of loops
 
   // presented bundles of a run that starts with a redirect to target in cycle 0
-  function automatic void run_loop_timing(gsi_model model, bit [31:0] target, int cycles,
-                                          ref bit [31:0] seen_addr[$], ref longint unsigned seen_cycle[$]);
+  // presentations after a redirect in cycle 0, with decode not ready for held cycles from hold_at
+  function automatic gsi_timing_model run_loop_timing(gsi_model model, bit [31:0] target, int cycles,
+                                                      ref bit [31:0] seen_addr[$], ref longint unsigned seen_cycle[$],
+                                                      input int hold_at = 0, input int held = 0);
     gsi_timing_model timing;
     timing_inputs_t inputs;
+    bit waiting;
     timing = new(model);
     seen_addr.delete();
     seen_cycle.delete();
+    waiting = 0;
     for (int cycle = 0; cycle < cycles; cycle++) begin
       inputs = '{default: 0};
       inputs.rst_n = 1;
-      inputs.bundle_ready = 1;
+      inputs.bundle_ready = (cycle < hold_at) || (cycle >= hold_at + held);
       inputs.exe_redirect = cycle == 0;
       inputs.exe_target = target;
       inputs.exe_valid = timing.expect_unresolved() > 2;
-      if (timing.expect_valid()) begin
+      if (timing.expect_valid() && !waiting) begin
         seen_addr.push_back(timing.expect_bundle().addr);
         seen_cycle.push_back(longint'(cycle));
       end
+      waiting = timing.expect_valid() && !inputs.bundle_ready;
       timing.step(inputs);
     end
+    return timing;
+  endfunction
+
+  // a buffered loop of three bundles at 0x1006 with one flipped bit
+  function automatic gsi_model ecc_loop_model(bit [31:0] setup_slot, bit [31:0] flip_addr, int flip_bit);
+    gsi_model model;
+    model = new();
+    model.loops_enabled = 1;
+    model.set_static_all(1);
+    void'(put_bundle(model, 32'h1000, make_header(1, 0, KIND_LOOP), setup_slot));
+    for (int i = 0; i < 8; i++) begin
+      void'(put_bundle(model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
+    end
+    model.tcm_flip(flip_addr, flip_bit);
+    return model;
   endfunction
 
   function automatic void check_loop_timing(string label, bit [31:0] seen_addr[$], longint unsigned seen_cycle[$],
@@ -805,7 +825,7 @@ module tb_model;
       model.set_static_all(1);
       void'(put_bundle(model, 32'h1000, make_header(1, 0, KIND_LOOP), loop_slot(3, 6, buffered)));
       for (int i = 0; i < 8; i++) void'(put_bundle(model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
-      run_loop_timing(model, 32'h1000, 20, seen_addr, seen_cycle);
+      void'(run_loop_timing(model, 32'h1000, 20, seen_addr, seen_cycle));
       if (buffered) begin
         check_loop_timing("buffered", seen_addr, seen_cycle,
                           '{32'h1000, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012},
@@ -826,7 +846,7 @@ module tb_model;
     level.from_fetch = 0;
     stack.push_back(level);
     model.load_loop_stack(stack);
-    run_loop_timing(model, 32'h1006, 20, seen_addr, seen_cycle);
+    void'(run_loop_timing(model, 32'h1006, 20, seen_addr, seen_cycle));
     check_loop_timing("redirect into a buffered loop", seen_addr, seen_cycle,
                       '{32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012},
                       '{4, 5, 9, 10, 11, 12, 13});
@@ -839,7 +859,7 @@ module tb_model;
     model.set_static_all(1);
     void'(put_bundle(model, 32'h3000, make_header(1, 0, KIND_LOOP), loop_slot(3, 12)));
     for (int i = 0; i < 6; i++) void'(put_bundle(model, 32'h3006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
-    run_loop_timing(model, 32'h3000, 24, seen_addr, seen_cycle);
+    void'(run_loop_timing(model, 32'h3000, 24, seen_addr, seen_cycle));
     check_loop_timing("setup from fetch", seen_addr, seen_cycle,
                       '{32'h3000, 32'h3006, 32'h300C, 32'h3012, 32'h3018, 32'h3006, 32'h300C, 32'h3012, 32'h3018,
                         32'h3006, 32'h300C, 32'h3012, 32'h3018, 32'h301E},
@@ -854,7 +874,7 @@ module tb_model;
     void'(put_bundle(model, 32'h2006, make_header(1, 0, KIND_LOOP), loop_slot(1, 6, 1)));
     void'(put_bundle(model, 32'h200C, make_header(1, 0, KIND_LOOP), loop_slot(2, 3, 1)));
     for (int i = 0; i < 4; i++) void'(put_bundle(model, 32'h2012 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
-    run_loop_timing(model, 32'h2000, 24, seen_addr, seen_cycle);
+    void'(run_loop_timing(model, 32'h2000, 24, seen_addr, seen_cycle));
     check_loop_timing("shared end", seen_addr, seen_cycle,
                       '{32'h2000, 32'h2006, 32'h200C, 32'h2012, 32'h2012, 32'h2006, 32'h200C, 32'h2012, 32'h2012,
                         32'h2018},
@@ -1156,7 +1176,6 @@ module tb_model;
     longint unsigned seen_cycle[$];
     bit [31:0] rows[$];
     bit pending[$];
-    bit waiting;
 
     model = new(1, 1, 1, 8192);
     model.set_static_all(1);
@@ -1198,15 +1217,8 @@ module tb_model;
 
     // A buffered loop whose body uses a flipped word: the capture takes the retry once, the
     // replays come from the loop buffer, and the fall-through bundle finds the row's entry.
-    loop_model = new();
-    loop_model.loops_enabled = 1;
-    loop_model.set_static_all(1);
-    void'(put_bundle(loop_model, 32'h1000, make_header(1, 0, KIND_LOOP), loop_slot(3, 6, 1)));
-    for (int i = 0; i < 8; i++) begin
-      void'(put_bundle(loop_model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
-    end
-    loop_model.tcm_flip(32'h1010, 3);
-    run_loop_timing(loop_model, 32'h1000, 20, seen_addr, seen_cycle);
+    loop_model = ecc_loop_model(loop_slot(3, 6, 1), 32'h1010, 3);
+    void'(run_loop_timing(loop_model, 32'h1000, 20, seen_addr, seen_cycle));
     check_loop_timing("ECC retry in a captured body", seen_addr, seen_cycle,
                       '{32'h1000, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1006, 32'h100C, 32'h1012},
                       '{4, 5, 9, 10, 11, 12, 13, 14});
@@ -1214,15 +1226,8 @@ module tb_model;
 
     // A retried fall-through bundle of a replay is cut two cycles after the last replayed
     // bundle is accepted (13), and presented in 17 instead of 14.
-    loop_model = new();
-    loop_model.loops_enabled = 1;
-    loop_model.set_static_all(1);
-    void'(put_bundle(loop_model, 32'h1000, make_header(1, 0, KIND_LOOP), loop_slot(3, 9, 1)));
-    for (int i = 0; i < 8; i++) begin
-      void'(put_bundle(loop_model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
-    end
-    loop_model.tcm_flip(32'h1018, 70);
-    run_loop_timing(loop_model, 32'h1000, 24, seen_addr, seen_cycle);
+    loop_model = ecc_loop_model(loop_slot(3, 9, 1), 32'h1018, 70);
+    void'(run_loop_timing(loop_model, 32'h1000, 24, seen_addr, seen_cycle));
     check_loop_timing("ECC retry of a fall-through bundle", seen_addr, seen_cycle,
                       '{32'h1000, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C,
                         32'h1012, 32'h1018, 32'h101E},
@@ -1233,32 +1238,8 @@ module tb_model;
     // fall-through is cut when the last replayed bundle is accepted (14) and presented in 16.
     // Held for two cycles, the retry is over before the replay and costs nothing.
     for (int held = 1; held <= 2; held++) begin
-      loop_model = new();
-      loop_model.loops_enabled = 1;
-      loop_model.set_static_all(1);
-      void'(put_bundle(loop_model, 32'h1000, make_header(1, 0, KIND_LOOP), loop_slot(3, 9, 1)));
-      for (int i = 0; i < 8; i++) begin
-        void'(put_bundle(loop_model, 32'h1006 + 6 * i, make_header(1, 0, KIND_NONE), 32'h0));
-      end
-      loop_model.tcm_flip(32'h1018, 70);
-      timing = new(loop_model);
-      seen_addr.delete();
-      seen_cycle.delete();
-      waiting = 0;
-      for (int cycle = 0; cycle < 26; cycle++) begin
-        inputs = '{default: 0};
-        inputs.rst_n = 1;
-        inputs.bundle_ready = (cycle < 7) || (cycle >= 7 + held);
-        inputs.exe_redirect = cycle == 0;
-        inputs.exe_target = 32'h1000;
-        inputs.exe_valid = timing.expect_unresolved() > 2;
-        if (timing.expect_valid() && !waiting) begin
-          seen_addr.push_back(timing.expect_bundle().addr);
-          seen_cycle.push_back(longint'(cycle));
-        end
-        waiting = timing.expect_valid() && !inputs.bundle_ready;
-        timing.step(inputs);
-      end
+      loop_model = ecc_loop_model(loop_slot(3, 9, 1), 32'h1018, 70);
+      timing = run_loop_timing(loop_model, 32'h1000, 26, seen_addr, seen_cycle, 7, held);
       check_loop_timing($sformatf("ECC retry of a fall-through bundle, loop end held %0d", held), seen_addr, seen_cycle,
                         '{32'h1000, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C, 32'h1012, 32'h1006, 32'h100C,
                           32'h1012, 32'h1018, 32'h101E},
