@@ -102,12 +102,16 @@ On a clean clone with an empty HOME, ``.ci/run`` took 2,177 s (36 minutes) on tw
 header case taken out again and the APB master's one transfer at a time), and failed there
 only on ``dict_targets.full.1161`` on Verilator, which is listed since. On the tree before
 the last change it passed in 1,182 s (20 minutes) on six cores (``taskset -c 0-5``). On the
-final tree it passed in 1,560 s (26 minutes) on all eight cores while unit layouts ran beside
-it, with 499 tests passed and one known failure, the planted faults (100 killed,
-6 equivalent, 2 waived), 20 of 20 formal jobs in 197 s and coverage over 256 tests with all
-299 cover points hit. On two cores (``taskset -c 0,1``) the same tree passed in 2,526 s
-(42 minutes), with the same counts and the formal jobs in 293 s. The figures are inside the
-aims of 60 minutes on two cores and half an hour on eight.
+tree of the last RTL change it passed in 1,560 s (26 minutes) on all eight cores while unit
+layouts ran beside it, and in 2,526 s (42 minutes) on two cores. With the tests of the retried
+fall-through (``ecc_loop_fall_retry`` and ``ecc_loop_random``) and the model changes it passed
+in 2,351 s (39 minutes) on two cores (``taskset -c 0,1``) and in 1,318 s (22 minutes) on the
+other six (``taskset -c 2-7``) at the same time, each with 507 tests passed and one known
+failure, the planted faults (100 killed, 6 equivalent, 2 waived), 20 of 20 formal jobs (225 s
+and 120 s) and coverage over 258 tests with all 299 cover points hit. Only the model
+self-test's runner and the documents changed after those runs, and the model self-test passed
+on the final tree. The figures are inside the aims of 60 minutes on two cores and half an hour
+on eight.
 
 Earlier runs of ``.ci/run`` and its targets:
 
@@ -363,7 +367,8 @@ specification left open. The design drops such a decision as it drops one in a r
 and the specification now says so. With the model changed all 48 passed, with 1,433, 149 and 104
 retried fall-throughs of the three cases. On the final tree we ran the model self-test and
 that sweep again, with the four listed seeds of ``ecc_loop_fall_retry`` and two of
-``ecc_static_random`` (54 runs), which passed with the same measures.
+``ecc_static_random`` (54 runs), which passed with the same measures, and ``make regress``,
+whose 436 runs of both lists passed.
 
 Faults of the laid-out design
 -----------------------------

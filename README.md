@@ -87,8 +87,8 @@ installing what is missing. `make regress`, `make synth`, `make synth-lec`, `mak
 `dv/tests/tests.list`, and `make regress` runs them together with the further seeds of
 `dv/tests/regress.list` on the final RTL of every change to `rtl/`. The tools, their versions and
 the tool behind each step are listed in `tools/README.rst`. On a clean clone `.ci/run`
-took 42 minutes on two cores (`taskset -c 0,1`) and 26 minutes on eight cores beside unit
-layouts, both with the final tree (`doc/verification.rst`).
+took 39 minutes on two cores (`taskset -c 0,1`) and 22 minutes on six cores beside it, both with
+the final tests and model (`doc/verification.rst`).
 
 | Target | What it does |
 | --- | --- |
@@ -148,9 +148,9 @@ report their own figures.
 | Cells, area and memories of the full build | | 311,154 cells, 107,436 um2, 32 x fakeram_256x128 for the TCM and 4 for the cache data, each with a fakeram7_256x32 for its check bits (36), and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, both dictionary banks, cache tags and BTB stay in flops | `make synth-lec` (its `make synth`) |
 | Paths from `i_exe_redirect` into the dictionary (DR-21) | none | none among its 12,021 endpoints | `make synth-lec` (its `make synth`) |
 | Synthesized full design against its RTL | equal | equal on the final RTL (about 7 minutes with the synthesis, eight threads, beside other runs) | `make synth-lec` |
-| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.94% of lines and 99.73% of branches over 256 tests (the full build's top-level tests, 99.56% and 98.56%, and the unit testbenches, 99.21% and 98.64%), 33 exclusions with reasons, in CI, which builds the full configuration alone | `make coverage` |
+| Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.94% of lines and 99.73% of branches over 258 tests (the full build's top-level tests, 99.56% and 98.56%, and the unit testbenches, 99.21% and 98.64%), 33 exclusions with reasons, in CI, which builds the full configuration alone | `make coverage` |
 | Cover points of the test plan | every point hit | all 299 cover points hit, the ECC unit events and the dictionary swap's points included | `make coverage` |
-| Formal proofs | every job passes | 20 of 20 pass in 197 s inside the eight-core `.ci/run`, beside unit layouts: 14 unbounded (k-induction or PDR, `ecc_cbuf`, `ecc_version` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
+| Formal proofs | every job passes | 20 of 20 pass in 120 s inside the six-core `.ci/run` and in 225 s on two cores: 14 unbounded (k-induction or PDR, `ecc_cbuf`, `ecc_version` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
 | Planted faults (108 rows of `dv/mutants/mutants.tsv`, M105 to M110 on the dictionary swap's lines) | every row killed or proved equivalent, at most two waived | 100 killed, 6 proved equivalent (M24 and M57 with eqy, M47, M67, M68 and M108 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
 | Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | passes on the final RTL's netlist | `make gls` |
 | Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | missed, on the final RTL with the split budgets, at the second attempt: every unit routed with no router DRC violation and its routed netlist equal to its RTL, and 8 of 14 units (TCM, BTB, in-flight queue, prefetcher, external port, keystream, Q-Channel, scrubber) with no negative slack; the cache -147.8 ps, decompressor -28.2, FTG -24.1, loop control -16.5, register file -13.0 and fetch unit -4.7 ps of setup at WC, and the decompressor -6.5 and loop control -0.4 ps of hold at BC (causes under Known issues) | `make pnr` |
