@@ -174,28 +174,19 @@ endtask
 // words of loop setups, loop ends, their fall-through bundles and loop bodies. Every bundle is
 // checked on the timing model's cycle, with backpressure on odd seeds. The scrubber is off.
 
-// words of a bundle, first and last
-function automatic void bundle_words(input bundle_desc b, output logic [31:0] first, output logic [31:0] last);
-  first = b.addr & ~32'h7;
-  last = (b.addr + 2 * b.len() - 1) & ~32'h7;
-endfunction
-
 // a random word of one of the bundles listed, or of the whole image when the list is empty
 function automatic logic [31:0] ecc_loop_pick_word(input int indices[$]);
-  logic [31:0] first;
-  logic [31:0] last;
+  bundle_desc b;
   if (indices.size() == 0) return (prog.base + 8 * rng_range(0, (prog.limit - prog.base) / 8)) & ~32'h7;
-  bundle_words(prog.bundles[indices[rng_range(0, indices.size() - 1)]], first, last);
-  return first + 8 * rng_range(0, (last - first) / 8);
+  b = prog.bundles[indices[rng_range(0, indices.size() - 1)]];
+  return ecc_first_word(b) + 8 * rng_range(0, (ecc_last_word(b) - ecc_first_word(b)) / 8);
 endfunction
 
 task automatic test_ecc_loop_random();
   gen_cfg      cfg;
   logic [31:0] addr;
-  logic [31:0] first;
-  logic [31:0] last;
   int          setups[$];
-  int          buffered_setups[$];
+  int          buffered_falls[$];
   int          ends[$];
   int          falls[$];
   int          bodies[$];
@@ -220,7 +211,7 @@ task automatic test_ecc_loop_random();
     b = prog.bundles[i];
     if (b.ctrl != CTRL_LOOP || b.loop_body <= 0 || i + b.loop_body + 1 >= prog.main_count) continue;
     setups.push_back(i);
-    if (b.loop_buffered && b.loop_count > 1) buffered_setups.push_back(i);
+    if (b.loop_buffered && b.loop_count > 1) buffered_falls.push_back(i + b.loop_body + 1);
     ends.push_back(i + b.loop_body);
     falls.push_back(i + b.loop_body + 1);
     is_end[i + b.loop_body] = 1'b1;
@@ -253,8 +244,7 @@ task automatic test_ecc_loop_random();
   // leave a level on the stack or skip a park.
   foreach (prog.bundles[i]) begin
     if (prog.bundles[i].ctrl == CTRL_NONE && prog.bundles[i].wait_kind == WAIT_NONE && !is_end.exists(i)) continue;
-    bundle_words(prog.bundles[i], first, last);
-    for (addr = first; addr <= last; addr += 8) unsafe[addr] = 1'b1;
+    for (addr = ecc_first_word(prog.bundles[i]); addr <= ecc_last_word(prog.bundles[i]); addr += 8) unsafe[addr] = 1'b1;
   end
 
   // errors, most of them in loop words
@@ -266,11 +256,7 @@ task automatic test_ecc_loop_random();
     tries = 0;
     do begin
       case (rng_range(0, 19))
-        0, 1, 2, 3, 4, 5, 6: begin
-          chosen.delete();
-          foreach (buffered_setups[k]) chosen.push_back(buffered_setups[k] + prog.bundles[buffered_setups[k]].loop_body + 1);
-          if (chosen.size() == 0) chosen = falls;
-        end
+        0, 1, 2, 3, 4, 5, 6: if (buffered_falls.size() > 0) chosen = buffered_falls; else chosen = falls;
         7, 8, 9, 10: chosen = ends;
         11, 12, 13: chosen = setups;
         14, 15, 16: chosen = bodies;
