@@ -1840,13 +1840,6 @@ function automatic int ecc_fall_presented(int unsigned addr);
   return n;
 endfunction
 
-function automatic int ecc_fall_delivered(int unsigned addr);
-  int n;
-  n = 0;
-  foreach (u_core.deliver_log[i]) if (u_core.deliver_log[i].addr == addr) n++;
-  return n;
-endfunction
-
 // One run of a layout. Decode holds the loop end at its first presentation so that it is
 // accepted held cycles after F's first X cycle x. In the plain layout x is that first
 // presentation. In the wait layout the loop end parks the front end on F, so F is cut in w+1 for
@@ -1908,7 +1901,7 @@ task automatic ecc_fall_case(input code_image p, input int unsigned base, input 
   // replays, their wakes and the hold of the last one
   for (int n = 2; n <= ECC_FALL_COUNT; n++) begin
     if ((n == ECC_FALL_COUNT) && (late > 0)) begin
-      while (ecc_fall_delivered(loop_end) < n - 1) @(negedge clk);
+      while (reg_delivered_count(loop_end) < n - 1) @(negedge clk);
       u_core.hold_en <= 1'b1;
     end
     if (wait_body || ((n == ECC_FALL_COUNT) && (late > 0))) begin
