@@ -1715,6 +1715,8 @@ package gsi_model_pkg;
       ft_retry_wait = 0;
       ft_decided = 0;
       ft_decision_pending = 0;
+      ft_loop_end_valid = 0;
+      ft_block_check = 0;
     endfunction
 
     // The front end is parked on a wait bundle that was delivered and has resolved, so a wake
@@ -2112,8 +2114,6 @@ package gsi_model_pkg;
       d_restart = 0;
       ft_sample_pending = 0;
       ft_next = 0;
-      ft_loop_end_valid = 0;
-      ft_block_check = 0;
       park_at_present = 0;
       x_fall_through = 0;
       parked = still_parked;
@@ -2180,8 +2180,6 @@ package gsi_model_pkg;
         d_restart = 0;
         ft_sample_pending = 0;
         ft_next = 0;
-        ft_loop_end_valid = 0;
-        ft_block_check = 0;
         park_at_present = 0;
         x_fall_through = 0;
         inflight.delete();
