@@ -108,9 +108,11 @@ fall-through (``ecc_loop_fall_retry`` and ``ecc_loop_random``) and the model cha
 in 2,351 s (39 minutes) on two cores (``taskset -c 0,1``) and in 1,318 s (22 minutes) on the
 other six (``taskset -c 2-7``) at the same time, each with 507 tests passed and one known
 failure, the planted faults (100 killed, 6 equivalent, 2 waived), 20 of 20 formal jobs (225 s
-and 120 s) and coverage over 258 tests with all 299 cover points hit. Only the model
-self-test's runner and the documents changed after those runs, and the model self-test passed
-on the final tree. The figures are inside the aims of 60 minutes on two cores and half an hour
+and 120 s) and coverage over 258 tests with all 299 cover points hit. After those runs the
+model self-test's runner, two helpers of the new tests and the model's clearing of its
+fall-through state were tidied without a change of behaviour. On the final tree the model
+self-test, the 369 top-level runs of ``dv/tests/tests.list`` and the 48-seed sweep passed, the
+sweep with the same measures. The figures are inside the aims of 60 minutes on two cores and half an hour
 on eight.
 
 Earlier runs of ``.ci/run`` and its targets:
