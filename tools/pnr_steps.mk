@@ -6,9 +6,9 @@ LEC_IN = $(LEC_DIR)/in
 LEC_LIBS = $(WC_LIB_FILES)
 LEC_BUDGET_S ?= 1800
 
-.PHONY: unit-synth unit-lec
+.PHONY: pnr-synth pnr-lec
 
-unit-synth:
+pnr-synth:
 	rm -rf $(RESULTS_DIR) $(REPORTS_DIR) $(LOG_DIR) $(OBJECTS_DIR) $(LEC_DIR)
 	mkdir -p $(RESULTS_DIR) $(REPORTS_DIR) $(LOG_DIR) $(OBJECTS_DIR) $(LEC_IN)
 	SYNTH_GATESYN_STAGES=$(LEC_IN)/stages gatesyn --orfs -o $(RESULTS_DIR)/1_2_yosys.v \
@@ -23,7 +23,7 @@ unit-synth:
 
 # eqcheck refuses inputs in its own folder and paths through links, so it runs in LEC_DIR on copies
 # one folder below.
-unit-lec:
+pnr-lec:
 	test -f $(RESULTS_DIR)/6_final.v || { echo "$(DESIGN_NAME): no routed netlist"; exit 1; }
 	cp $(RESULTS_DIR)/6_final.v $(LEC_IN)/routed.v
 	printf '%s\n' \

@@ -72,17 +72,4 @@ define SYNTH_LEC
 		if [ $$status -ne 0 ]; then echo "synth-lec: equivalence not proved (exit $$status)"; exit 1; fi
 endef
 
-# Port timing of the units laid out alone: synthesis of the full design with the units kept in
-# place, then OpenSTA at their pins. Synthesis times its netlist with 0.39 fF of wire a sink before
-# layout (load less pin capacitance, over the fan-out, on its path reports), so OpenSTA gets the
-# same wire load and the two agree.
-BUDGET_SYNTH = SYNTH_KEEP_MODULES="$(1)" SYNTH_SLACK_INFO=1 $(SYNTH)
-# The latest times come from the slow corner and the earliest from the fast one, because the
-# minimum delays also bound hold at the fast corner of the layout.
-STA ?= sta
-FAST_LIBS = $(subst _SS_,_FF_,$(SYNTH_LIBS))
-PORT_TIMING = PORT_TIMING_WIRE_PER_SINK=0.39 $(STA) -no_splash -exit syn/pnr/port_timing.tcl
-PORT_TIMING_SLOW = PORT_TIMING_CORNER=slow PORT_TIMING_LIBS="$(SYNTH_LIBS)" $(PORT_TIMING)
-PORT_TIMING_FAST = PORT_TIMING_CORNER=fast PORT_TIMING_LIBS="$(FAST_LIBS)" $(PORT_TIMING)
-
 include tools/pnr.mk
