@@ -98,59 +98,22 @@ model:
 		timeout 300 $(OUT)/model/$$name || { echo "model $$name: failed or ran past 5 minutes"; exit 1; }; \
 	done
 
-# layout of each unit of the 8 KiB-bank build, outside CI
-# The external path is laid out as its four units, because it is about 61,000 cells as one. The
-# BTB is laid out alone too, larger than it is inside the FTG's layout.
-PNR_UNITS ?= regs ftg btb fetch tcm loop decomp inflight icache prefetch xfetch keystream qchannel scrub
+# Layout of the whole design, 8 KiB-bank build, outside CI. The flow synthesizes it, lays it out at
+# both corners and proves the routed netlist equal to its RTL. The proof's result is left to the
+# layout check, so that a failed proof still shows the layout's table. PNR_DESIGN is the short name
+# that syn/pnr/config.mk gives the design.
+PNR_DESIGN := ifu
 
-# Port budgets of the units, from the timing at their pins in the synthesized full design of the
-# layout build. The budget files are committed, and a layout never remakes them, so a change of
-# budget is always its own step.
-BUDGET_BUILD ?= full8k
-BUDGET_DIR := syn/pnr/budgets
-BUDGET_WORK = $(OUT)/budget
-
-$(BUDGET_DIR)/%.sdc:
-	@echo "pnr: no port budgets for $*; make pnr-budgets writes them"; exit 1
-
-pnr-budgets:
-	@if [ -z "$(FLOW_HOME)" ]; then echo "pnr-budgets: FLOW_HOME is not set, so the PDK libraries can't be found"; exit 1; fi
-	@rm -rf $(BUDGET_WORK)
-	@mkdir -p $(BUDGET_WORK)
-	$(call BUDGET_SYNTH,$(addprefix gsi_,$(PNR_UNITS) xip)) $(TOP) syn/gsi_ifu.sdc $(BUDGET_WORK)/synth \
-		$(RTL_LIST) rtl/build/$(BUDGET_BUILD).f > $(BUDGET_WORK)/synth.log 2>&1 \
-		|| { tail -20 $(BUDGET_WORK)/synth.log; echo "pnr-budgets: synthesis failed"; exit 1; }
-	@if grep -E "$(SYNTH_LOG_ERRORS)" $(BUDGET_WORK)/synth.log; then echo "pnr-budgets: constraints not applied or clock out of reach"; exit 1; fi
-	@export PORT_TIMING_NETLIST=$(BUDGET_WORK)/synth/$(TOP).v PORT_TIMING_TOP=$(TOP) \
-		PORT_TIMING_SDC=syn/gsi_ifu.sdc PORT_TIMING_UNITS="$(PNR_UNITS)"; \
-		echo "port timing at the slow and fast corners"; \
-		PORT_TIMING_REPORT=$(BUDGET_WORK)/port_timing_slow.rpt $(PORT_TIMING_SLOW) \
-			> $(BUDGET_WORK)/port_timing_slow.log 2>&1 & slow=$$!; \
-		PORT_TIMING_REPORT=$(BUDGET_WORK)/port_timing_fast.rpt $(PORT_TIMING_FAST) \
-			> $(BUDGET_WORK)/port_timing_fast.log 2>&1 & fast=$$!; \
-		slow_status=0; wait $$slow || slow_status=$$?; fast_status=0; wait $$fast || fast_status=$$?; \
-		if [ $$slow_status -ne 0 ] || [ $$fast_status -ne 0 ]; then \
-			tail -5 $(BUDGET_WORK)/port_timing_*.log; echo "pnr-budgets: port timing failed"; exit 1; fi
-	python3 scripts/pnr_budgets.py --late $(BUDGET_WORK)/port_timing_slow.rpt \
-		--early $(BUDGET_WORK)/port_timing_fast.rpt --synth-results $(BUDGET_WORK)/synth/results.rpt \
-		--out $(BUDGET_DIR) $(PNR_UNITS)
-
-# targets run once every layout passes, such as the gate-level simulation
+# targets run once the layout passes, such as the gate-level simulation
 PNR_AFTER ?= gls
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-budgets
-
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	python3 scripts/check_layout.py $(OUT)/pnr $(PNR_UNITS)
-	$(if $(PNR_AFTER),$(MAKE) $(PNR_AFTER))
-
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUDGET_DIR)/%.sdc
+pnr:
 	@$(PNR_CHECK_TOOLS)
-	@if [ -n "$$(find rtl -name '*.sv' -newer $(BUDGET_DIR)/$*.sdc)" ]; then \
-		echo "pnr-$*: note: the RTL is newer than the port budgets; make pnr-budgets updates them"; fi
-	$(call PNR_SYNTH,$*)
-	$(call PNR_LAYOUT,$*)
-	$(call PNR_LEC,$*)
+	$(PNR_SYNTH)
+	$(PNR_LAYOUT)
+	$(PNR_LEC) || true
+	python3 scripts/check_layout.py $(OUT)/pnr $(PNR_DESIGN)
+	$(if $(PNR_AFTER),$(MAKE) $(PNR_AFTER))
 
 clean:
 	rm -rf $(addprefix $(OUT)/,elab sim regress verilator mutants formal coverage synth model pnr gls)

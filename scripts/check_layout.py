@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the layout reports of every unit and print one table of them."""
+"""Check the layout reports and print one table of them, a row for each laid-out design."""
 import json
 import re
 import sys
@@ -17,28 +17,28 @@ DRC_ENTRY = re.compile(r"^\s*violation type:")
 DRC_METRIC = "detailedroute__route__drc_errors"
 
 
-def read_unit(work, unit):
-    reports = work / "reports" / "asap7" / unit / "base"
-    logs = work / "logs" / "asap7" / unit / "base"
+def read_design(work, design):
+    reports = work / "reports" / "asap7" / design / "base"
+    logs = work / "logs" / "asap7" / design / "base"
     faults = []
-    row = {"unit": unit}
+    row = {"design": design}
 
     synth_report = reports / "synth_stat.txt"
     if not synth_report.is_file():
-        faults.append(f"{unit}: missing {synth_report}")
+        faults.append(f"{design}: missing {synth_report}")
     else:
         for line in synth_report.read_text().splitlines():
             if match := SYNTH_CELLS.match(line):
                 row["synth cells"] = int(match[1])
                 break
         else:
-            faults.append(f"{unit}: no cell count in {synth_report}")
+            faults.append(f"{design}: no cell count in {synth_report}")
 
-    unit_report = reports / "6_unit.rpt"
-    if not unit_report.is_file():
-        return row, faults + [f"{unit}: missing {unit_report}"]
+    layout_report = reports / "6_layout.rpt"
+    if not layout_report.is_file():
+        return row, faults + [f"{design}: missing {layout_report}"]
     slack = {}
-    for line in unit_report.read_text().splitlines():
+    for line in layout_report.read_text().splitlines():
         line = line.strip()
         if match := SLACK.match(line):
             corner, check, worst, total = match.groups()
@@ -50,51 +50,51 @@ def read_unit(work, unit):
         elif UNROUTED.match(line):
             pass
         else:
-            faults.append(f"{unit}: unparsed line in 6_unit.rpt: {line!r}")
+            faults.append(f"{design}: unparsed line in 6_layout.rpt: {line!r}")
     for key in ("nets", "cells"):
         if key not in row:
-            faults.append(f"{unit}: no {key} line in 6_unit.rpt")
+            faults.append(f"{design}: no {key} line in 6_layout.rpt")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slack:
-                faults.append(f"{unit}: no {check} slack at corner {corner}")
+                faults.append(f"{design}: no {check} slack at corner {corner}")
                 continue
             worst, total = slack[(corner, check)]
             row[f"{corner} {check}"] = (worst, total)
             if worst < 0 or total < 0:
-                faults.append(f"{unit}: negative {check} slack at {corner} ({worst:.1f} ps)")
+                faults.append(f"{design}: negative {check} slack at {corner} ({worst:.1f} ps)")
     if row.get("unrouted", 0) > 0:
-        faults.append(f"{unit}: {row['unrouted']} unrouted nets")
+        faults.append(f"{design}: {row['unrouted']} unrouted nets")
     if row.get("nets") == 0:
-        faults.append(f"{unit}: no signal nets")
+        faults.append(f"{design}: no signal nets")
 
     # Router DRC: the report lists each violation, and the route step's metrics count them.
     drc_report = reports / "5_route_drc.rpt"
     route_metrics = logs / "5_2_route.json"
     if not drc_report.is_file():
-        faults.append(f"{unit}: missing {drc_report}")
+        faults.append(f"{design}: missing {drc_report}")
     elif not route_metrics.is_file():
-        faults.append(f"{unit}: missing {route_metrics}")
+        faults.append(f"{design}: missing {route_metrics}")
     else:
         listed = sum(1 for line in drc_report.read_text().splitlines() if DRC_ENTRY.match(line))
         try:
             counted = int(json.loads(route_metrics.read_text())[DRC_METRIC])
         except (KeyError, ValueError) as error:
-            faults.append(f"{unit}: no router DRC count in {route_metrics} ({error})")
+            faults.append(f"{design}: no router DRC count in {route_metrics} ({error})")
             counted = listed
         row["drc"] = max(listed, counted)
         if row["drc"] > 0:
-            faults.append(f"{unit}: {row['drc']} router DRC violations")
+            faults.append(f"{design}: {row['drc']} router DRC violations")
 
     # equivalence of the routed netlist
-    status_file = work / "lec" / unit / "lec.status"
+    status_file = work / "lec" / design / "lec.status"
     if not status_file.is_file():
-        faults.append(f"{unit}: no equivalence result")
+        faults.append(f"{design}: no equivalence result")
     else:
         status = status_file.read_text().strip()
         row["lec"] = "equal" if status == "0" else f"exit {status}"
         if status != "0":
-            faults.append(f"{unit}: equivalence not proved (exit {status})")
+            faults.append(f"{design}: equivalence not proved (exit {status})")
     return row, faults
 
 
@@ -109,20 +109,20 @@ def cell(row, key, form):
 
 def main():
     if len(sys.argv) < 3:
-        print("usage: check_layout.py WORK_DIR UNIT..", file=sys.stderr)
+        print("usage: check_layout.py WORK_DIR DESIGN..", file=sys.stderr)
         return 2
     work = Path(sys.argv[1])
     rows = []
     faults = []
-    for unit in sys.argv[2:]:
-        row, unit_faults = read_unit(work, unit)
+    for design in sys.argv[2:]:
+        row, design_faults = read_design(work, design)
         rows.append(row)
-        faults += unit_faults
+        faults += design_faults
 
-    columns = [("unit", "{}"), ("synth cells", "{:,}"), ("cells", "{:,}"), ("area", "{:,.1f}")]
+    columns = [("design", "{}"), ("synth cells", "{:,}"), ("cells", "{:,}"), ("area", "{:,.1f}")]
     columns += [(f"{corner} {check}", "") for corner in CORNERS for check in CHECKS]
     columns += [("drc", "{}"), ("lec", "{}")]
-    heads = ["unit", "synthesized", "laid out", "area um2"]
+    heads = ["design", "synthesized", "laid out", "area um2"]
     heads += [f"{corner} {check} WNS / TNS ps" for corner in CORNERS for check in CHECKS]
     heads += ["DRC", "equivalence"]
     table = [heads] + [[cell(row, key, form) for key, form in columns] for row in rows]

@@ -1,6 +1,6 @@
 # Slack at each corner and unrouted nets of the final layout, for scripts/check_layout.py
 
-set report_file $::env(REPORTS_DIR)/6_unit.rpt
+set report_file $::env(REPORTS_DIR)/6_layout.rpt
 set handle [open $report_file w]
 
 # timing per corner
