@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Check the layout reports and print one table of them, a row for each laid-out design."""
+import filecmp
 import json
 import re
 import sys
@@ -8,10 +9,30 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 
+# the specification's 400 MHz clock
+CLOCK_PERIOD = 2500.0
+CLOCK_SOURCE = "i_clk"
+# The Q-Channel request is asynchronous and enters through the two-flop synchronizer, so the
+# constraints take it out of timing. No other exception is allowed.
+EXCEPTIONS = ("set_false_path -from [get_ports {i_qreq_n}]",)
+UNTIMED_KINDS = (
+    "unconstrained_endpoints", "no_clock", "multiple_clock", "loops", "generated_clocks"
+)
+# A corner that times no path at all reports an infinite slack.
+NO_PATH_SLACK = 1e9
+
 SLACK = re.compile(r"slack (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)$")
 NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
 SIZE = re.compile(r"cells (\d+) area ([\d.]+)$")
 UNROUTED = re.compile(r"unrouted_net (\S+)$")
+CLOCK = re.compile(r"clock (\S+) period ([\d.]+) sources (\S+) propagated ([01])$")
+DELAY = r"(-?[\d.]+|none)"
+PORTS = re.compile(rf"ports (input|output) (\d+) missing_max (\d+) missing_min (\d+) "
+                   rf"unseparated (\d+) max {DELAY} {DELAY} min {DELAY} {DELAY}$")
+EXCEPTION_COUNT = re.compile(r"exceptions (\d+)$")
+EXCEPTION = re.compile(r"exception (.+)$")
+UNTIMED = re.compile(r"untimed (\w+) (-?\d+)$")
+PARASITICS = re.compile(r"parasitics extracted ([01]) unannotated (\d+) partial (\d+)$")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+[\d.]+\s+cells$")
 DRC_ENTRY = re.compile(r"^\s*violation type:")
 DRC_METRIC = "detailedroute__route__drc_errors"
@@ -38,11 +59,29 @@ def read_design(work, design):
     if not layout_report.is_file():
         return row, faults + [f"{design}: missing {layout_report}"]
     slack = {}
+    clocks = []
+    ports = {}
+    exception_count = None
+    exceptions = []
+    untimed = {}
+    parasitics = None
     for line in layout_report.read_text().splitlines():
         line = line.strip()
         if match := SLACK.match(line):
             corner, check, worst, total = match.groups()
             slack[(corner, check)] = (float(worst), float(total))
+        elif match := CLOCK.match(line):
+            clocks.append(match.groups())
+        elif match := PORTS.match(line):
+            ports[match[1]] = match.groups()[1:]
+        elif match := EXCEPTION_COUNT.match(line):
+            exception_count = int(match[1])
+        elif match := EXCEPTION.match(line):
+            exceptions.append(match[1])
+        elif match := UNTIMED.match(line):
+            untimed[match[1]] = int(match[2])
+        elif match := PARASITICS.match(line):
+            parasitics = tuple(int(value) for value in match.groups())
         elif match := NETS.match(line):
             row["nets"], row["unrouted"] = int(match[1]), int(match[2])
         elif match := SIZE.match(line):
@@ -63,6 +102,51 @@ def read_design(work, design):
             row[f"{corner} {check}"] = (worst, total)
             if worst < 0 or total < 0:
                 faults.append(f"{design}: negative {check} slack at {corner} ({worst:.1f} ps)")
+            elif worst >= NO_PATH_SLACK:
+                faults.append(f"{design}: no {check} path timed at {corner}")
+
+    # clock and port constraints as timed
+    if len(clocks) != 1:
+        faults.append(f"{design}: {len(clocks)} clocks timed, not one")
+    for name, period, sources, propagated in clocks:
+        row["clock"] = float(period)
+        if abs(float(period) - CLOCK_PERIOD) > 0.005 or sources != CLOCK_SOURCE:
+            faults.append(f"{design}: clock {name} of {period} ps on {sources}, "
+                          f"not {CLOCK_PERIOD:.0f} ps on {CLOCK_SOURCE}")
+        if propagated != "1":
+            faults.append(f"{design}: clock {name} is ideal, not propagated")
+    for direction in ("input", "output"):
+        if direction not in ports:
+            faults.append(f"{design}: no {direction} port delays in 6_layout.rpt")
+            continue
+        count, missing_max, missing_min, unseparated = ports[direction][:4]
+        if int(missing_max) or int(missing_min):
+            faults.append(f"{design}: of {count} {direction} ports, {missing_max} lack a max delay "
+                          f"and {missing_min} a min delay")
+        if int(unseparated):
+            faults.append(f"{design}: {unseparated} {direction} ports have a min delay not below "
+                          f"their max delay")
+    if exception_count is None or exception_count != len(exceptions):
+        faults.append(f"{design}: timing exceptions not listed in full in 6_layout.rpt")
+    for exception in exceptions:
+        if exception not in EXCEPTIONS:
+            faults.append(f"{design}: timing exception without a reason: {exception}")
+    for kind in UNTIMED_KINDS:
+        if kind not in untimed:
+            faults.append(f"{design}: no {kind} count in 6_layout.rpt")
+        elif untimed[kind] < 0:
+            faults.append(f"{design}: the {kind} check gave no count")
+        elif untimed[kind] > 0:
+            faults.append(f"{design}: {untimed[kind]} untimed ({kind})")
+    if parasitics is None:
+        faults.append(f"{design}: no parasitics line in 6_layout.rpt")
+    else:
+        extracted, unannotated, partial = parasitics
+        if not extracted:
+            faults.append(f"{design}: parasitics not extracted from the final layout")
+        if unannotated or partial:
+            faults.append(f"{design}: {unannotated} loaded drivers without parasitics and "
+                          f"{partial} with part of them")
     if row.get("unrouted", 0) > 0:
         faults.append(f"{design}: {row['unrouted']} unrouted nets")
     if row.get("nets") == 0:
@@ -88,8 +172,13 @@ def read_design(work, design):
 
     # equivalence of the routed netlist
     status_file = work / "lec" / design / "lec.status"
+    proved_netlist = work / "lec" / design / "in" / "routed.v"
+    routed_netlist = work / "results" / "asap7" / design / "base" / "6_final.v"
     if not status_file.is_file():
         faults.append(f"{design}: no equivalence result")
+    elif not (proved_netlist.is_file() and routed_netlist.is_file()
+              and filecmp.cmp(proved_netlist, routed_netlist, shallow=False)):
+        faults.append(f"{design}: the equivalence result is not for {routed_netlist}")
     else:
         status = status_file.read_text().strip()
         row["lec"] = "equal" if status == "0" else f"exit {status}"
@@ -120,9 +209,10 @@ def main():
         faults += design_faults
 
     columns = [("design", "{}"), ("synth cells", "{:,}"), ("cells", "{:,}"), ("area", "{:,.1f}")]
+    columns += [("clock", "{:.0f}")]
     columns += [(f"{corner} {check}", "") for corner in CORNERS for check in CHECKS]
     columns += [("drc", "{}"), ("lec", "{}")]
-    heads = ["design", "synthesized", "laid out", "area um2"]
+    heads = ["design", "synthesized", "laid out", "area um2", "clock ps"]
     heads += [f"{corner} {check} WNS / TNS ps" for corner in CORNERS for check in CHECKS]
     heads += ["DRC", "equivalence"]
     table = [heads] + [[cell(row, key, form) for key, form in columns] for row in rows]
