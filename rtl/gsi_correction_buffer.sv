@@ -99,6 +99,9 @@ module gsi_correction_buffer
   slots_t                stay;
   slots_t                cache_gone;
   logic   [1:0]          cache_refused;
+  logic   [1:0]          victim;
+  slots_t [3:0]          gone_if;
+  logic   [3:0][1:0]     refused_if;
   logic   [1:0]          alloc_chosen;
   slots_t [1:0]          stay_if;
   logic   [1:0][1:0]     keep_if;
@@ -112,13 +115,30 @@ module gsi_correction_buffer
     cache_notice            = i_notice;
     cache_notice.tcm_valid  = 1'b0;
     cache_notice.tcm_init   = 1'b0;
-    for (int slot = 0; slot < ENTRIES; slot++) begin
-      cache_gone[slot] = ecc_row_written(loc_r[slot], cache_notice);
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      cache_refused[lane] = ecc_row_written(i_alloc_loc[lane], cache_notice);
+  end
+
+  // The victim clear of a starting fill (clear port 0) comes last of all, because the cache picks
+  // the victim way from its tag store in that cycle. The cache removals are worked out for every
+  // value of its valid and way bits, and the clear only picks one.
+  for (genvar clear = 0; clear < 4; clear++) begin : g_victim
+    ecc_notice_t seen;
+
+    always_comb begin
+      seen                = cache_notice;
+      seen.clear_valid[0] = 1'(clear >> 1);
+      seen.clear_way[0]   = 1'(clear);
+      for (int slot = 0; slot < ENTRIES; slot++) begin
+        gone_if[clear][slot] = ecc_row_written(loc_r[slot], seen);
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        refused_if[clear][lane] = ecc_row_written(i_alloc_loc[lane], seen);
+      end
     end
   end
+
+  assign victim        = {i_notice.clear_valid[0], i_notice.clear_way[0]};
+  assign cache_gone    = gone_if[victim];
+  assign cache_refused = refused_if[victim];
 
   for (genvar tcm_write = 0; tcm_write < 2; tcm_write++) begin : g_notice
     ecc_notice_t seen;
@@ -266,18 +286,19 @@ module gsi_correction_buffer
   // write-back
   // The offer moves on every cycle to the next entry that will be pending, granted or not, so an
   // entry whose half fetch keeps busy holds up no other, and a new entry is offered in the cycle
-  // after its creation when no other one waits. The offered row comes from flops only. The grant
-  // and the TCM row-write notice come late from the arbiters, so the next offer is found for all
-  // four of their values and they only pick one.
+  // after its creation when no other one waits. The offered row comes from flops only. The search
+  // looks at the offered entry last, and the offer stays there when no other one is found, so the
+  // grant has no part in it. The TCM row-write notice and the victim clear come late, so the next
+  // offer is found for every value of both and they only pick one.
   slot_t                wb_slot_nxt;
-  slot_t  [1:0][1:0]    wb_slot_next;
+  slot_t  [1:0][3:0]    wb_slot_next;
   slots_t               waiting;
 
   assign waiting = valid_r & pending_r;
 
   always_comb begin
     for (int tcm_write = 0; tcm_write < 2; tcm_write++) begin
-      for (int taken = 0; taken < 2; taken++) begin
+      for (int clear = 0; clear < 4; clear++) begin
         slots_t loaded;
         slots_t fresh;
         slots_t pending_after;
@@ -285,23 +306,22 @@ module gsi_correction_buffer
         fresh = '0;
         for (int lane = 0; lane < 2; lane++) begin
           if (keep_if[tcm_write][lane]) loaded = loaded | take_if[tcm_write][lane];
-          if (keep_if[tcm_write][lane] && !cache_refused[lane]) begin
+          if (keep_if[tcm_write][lane] && !refused_if[clear][lane]) begin
             fresh = fresh | take_if[tcm_write][lane];
           end
         end
-        pending_after = fresh | (pending_r & stay_if[tcm_write] & ~cache_gone & ~loaded &
-                                 ~((taken != 0) ? (slots_t'(1) << wb_slot_r) : '0));
-        wb_slot_next[tcm_write][taken] = wb_slot_r;
-        for (int step = ENTRIES; step >= 1; step--) begin
+        pending_after = fresh | (pending_r & stay_if[tcm_write] & ~gone_if[clear] & ~loaded);
+        wb_slot_next[tcm_write][clear] = wb_slot_r;
+        for (int step = ENTRIES - 1; step >= 1; step--) begin
           if (pending_after[wb_slot_r+SLOT_W'(step)]) begin
-            wb_slot_next[tcm_write][taken] = wb_slot_r + SLOT_W'(step);
+            wb_slot_next[tcm_write][clear] = wb_slot_r + SLOT_W'(step);
           end
         end
       end
     end
   end
 
-  assign wb_slot_nxt = wb_slot_next[i_notice.tcm_valid][wb_taken];
+  assign wb_slot_nxt = wb_slot_next[i_notice.tcm_valid][victim];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
