@@ -234,6 +234,18 @@ module gsi_keystream
     end
   end
 
+  // The block's key is registered beside its slot, from the next values of both, so that the
+  // rounds take it from flops and not through a select that fans out to every key bit.
+  key_t seq_key_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_key_r <= '0;
+    end else begin
+      seq_key_r <= key_nxt[issue ? i_issue.key_slot : seq_slot_r];
+    end
+  end
+
   // pipeline input
   stage_t        in_block;
   cipher_block_t counter_block;
@@ -249,7 +261,7 @@ module gsi_keystream
     in_block.id     = seq_id_r;
     in_block.pos    = seq_pos_r;
     in_block.state  = counter_block;
-    in_block.key    = key_r[seq_slot_r];
+    in_block.key    = seq_key_r;
   end
 
   // Rounds. A killed block keeps moving so that its entry is written at the usual time, but its
