@@ -967,7 +967,8 @@ Faults found in the laid-out design
 ===================================
 
 Reading the RTL and the layout flow of the laid-out design found three faults against the
-specification and one in the port budgets of the unit layouts.
+specification and one in the port budgets of the unit layouts, which the layout of the whole
+design has since replaced.
 
 .. list-table::
    :header-rows: 1
@@ -1015,11 +1016,10 @@ specification and one in the port budgets of the unit layouts.
        fetch unit's ``i_cache_clear_valid[1]`` arriving at 1,515 ps allowed
        2,905 ps against 2,500).
      - timing
-     - Each crossing is split at the midpoint of its own slack for setup
-       and hold, a pin that crosses to no other unit gives its unit the
-       whole slack, and the budget script times every crossing from its two
-       budgets and fails on one that does not fit.
-     - ``make pnr-budgets`` on the final RTL (every timed crossing fits),
-       then ``make pnr`` of all 14 units with these budgets
-     - Fixed in the budgets. With them six unit layouts miss setup or hold
-       (README, Known issues); of three layout runs the second is kept.
+     - The whole design is laid out in one run with the top-level
+       constraints, so no layout takes a unit's budget alone.
+     - ``make pnr``, which now lays out the whole design with the
+       top-level constraints, so every crossing is timed end to end
+     - Closed. The budgets fitted every crossing, but six unit layouts
+       missed setup or hold with them. The whole-design layout has no unit
+       budgets and meets setup and hold at both corners (README).

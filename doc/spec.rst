@@ -2151,9 +2151,8 @@ document), and what it served becomes a fault:
 ``TCM_BANK_BYTES`` is 65,536 by default and 8,192 for the layout runs, which gives a
 16 KiB TCM.
 
-Two unit parameters exist only to keep the layout runs under 40,000 cells a unit.
-``BTB_BANK_SETS`` of the FTG sets the BTB's sets per bank (64 by default), and
-``DICT_DEPTH`` of the decompressor sets the words of each dictionary bank (256 by
-default). A
-smaller value drops the upper index bits, so entries alias. No shipped build sets
+Two unit parameters can make a table smaller than its full size. ``BTB_BANK_SETS`` of
+the FTG sets the BTB's sets per bank (64 by default), and ``DICT_DEPTH`` of the
+decompressor sets the words of each dictionary bank (256 by default). A smaller value
+drops the upper index bits, so entries alias. No shipped build and no layout run sets
 either of them.

@@ -3,9 +3,11 @@ Verification
 ============
 
 The test plan lists every test, cover point and proof. This page records what was run,
-how the units are laid out and checked, and where the checks stop. The README gives the
+how the design is laid out and checked, and where the checks stop. The README gives the
 measured figures. Most runs below were made on the tree before ECC and scrubbing were
-added, and the section on ECC says what was run for them.
+added, and the section on ECC says what was run for them. The sections on earlier trees name
+the unit layouts and their port budgets (``make pnr-budgets``), which the layout of the whole
+design has since replaced.
 
 What was run
 ============
@@ -387,7 +389,7 @@ prefetch stops, and the formal jobs ``keystream_slots``, ``qchannel_quiesce``, `
 RTL, the proofs, the cover points and the monitors were read for the same wrap, and none other can
 fire on it. The cache proofs keep their lookups in lines 0 to 4, so they do not reach the wrap.
 
-On the final RTL we ran:
+On the RTL of that change we ran:
 
 - ``make regress`` (the rows of ``dv/tests/tests.list`` and ``dv/tests/regress.list``, every
   listed seed, on the simulator, four jobs beside the layouts): 420 passed, 0 failed;
@@ -399,65 +401,70 @@ On the final RTL we ran:
 - ``make synth SYNTH_BUILD=full8k``: -37.6 ps, from loop replay's ``rep_r`` into the
   correction buffer's rows (``u_fetch.u_cbuf.row_r``), 308,801 cells; the target fails on its
   negative slack;
-- ``make pnr-budgets``: -1.9 ps of worst setup slack in the port timing against -28.0 ps in its
-  synthesis, which misses the 25 ps agreement check, so the budgets were written by the budget
-  script from the same two reports with ``--tolerance 30``. Every one of the 10,063 timed
-  crossings fits its two budgets, pin times were moved by up to 16.1 ps to cover rise and fall
-  through the glue, and 4,058 crossings with an untimed end are not checked. The worst setup
-  crossing, from the cache's ``o_req_valid[3]`` to the external port's ``i_req_valid[3]``, has
-  -1.9 ps to share, and the worst hold crossing, from the decompressor's ``o_bundle[498]`` to
-  loop control, 20.9 ps;
-- ``make pnr`` of all 14 units, three times (``make -j4 pnr PNR_AFTER= PNR_THREADS=2``, then
-  ``PNR_THREADS=3``).
+- ``make pnr`` of all 14 units, each laid out alone with port budgets split at the crossings
+  between units. Every unit routed with no router DRC violation and its routed netlist equal to
+  its RTL, but six of them missed setup or hold on paths that the budgets cut in ways the
+  assembled design does not. The whole-design layout that replaced them is in the Layout
+  chapter.
 
-The first layout run took budgets that split every pin at the midpoint of its own worst
-path. The cache's router left 56 spacing and short violations, and 8 of the other 13 units
-had negative slack, from -0.5 ps (external port) to -27.5 ps (decompressor) at WC, with
--11.9 and -6.5 ps of hold at BC in the register file and the decompressor. Three of them (the
-Q-Channel unit, the external port, the in-flight queue) missed on paths that start in
-top-level logic, the reset synchronizer or an execute input, whose pin midpoint gave half of
-the slack to logic that no layout holds. The budgets
-now split each crossing at the midpoint of its own slack and give a pin that crosses to no
-other unit the whole slack (the Layout chapter), and the cache is placed at 0.50 density.
+Whole-design layout and the last synthesis paths
+------------------------------------------------
 
-The second run is the one in the Layout chapter. Every unit has all nets routed, no router
-DRC violation, and its routed netlist equal to its RTL. Eight units meet setup and hold at
-both corners, and six do not:
+On the tree before this change ``make synth`` missed by 59.2 ps on one endpoint, the
+correction buffer's write-back pointer behind the cache's row-write notice, and ``make pnr``
+laid out 14 units with port budgets, of which six missed: the register file (-13.0 ps), fetch
+unit (-4.7), loop control (-16.5, and -0.4 ps of hold), decompressor (-28.2 and -1.7, and
+-6.5 ps of hold), FTG (-24.1) and cache (-147.8). Both gave the figures recorded for that RTL
+before, to the tenth of a picosecond. The misses of the register file, fetch unit,
+decompressor and loop control were all on paths from an input to an output (for example
+``i_cfg_write_ok`` to ``o_cfg_write``, ``i_hold`` to ``o_raw_ready``, ``i_exe_restart`` to
+``o_restart``), the cache's on 211 endpoints behind its clock tree of 364 ps, and the FTG's on
+a path that the hold repair had lengthened. The whole design laid out in one run with the
+constraints of ``make synth`` met setup and hold at both corners on that RTL (+113.5 ps of
+setup at WC, +13.6 ps of hold at BC), routed with no DRC violation, and its routed netlist was
+equal to the RTL. ``make pnr`` now runs that layout, and the report check was extended to the
+constraints that the timer held (the Layout chapter). Each added check was run on that layout,
+where it passed, and on a copy broken on purpose (one port's minimum delay removed, an
+output's delays removed, one delay for both, a clock of 3,000 ps, a second and a generated
+clock, no clock, an ideal clock, a multicycle path, a disabled clock buffer, no parasitics,
+old parasitics and another proved netlist), where it failed. Of these copies the check before
+passed 12 of 14.
 
-- register file, fetch unit, decompressor, loop control (-13.0, -4.7, -28.2 and -16.5 ps at
-  WC): each worst path runs from an input to an output of the unit with no flop, on a path
-  between two other units (for example loop control's ``o_decomp_hold`` into the
-  decompressor's ``i_hold`` and on through ``o_raw_ready`` to the fetch unit and the FTG). Both
-  crossings of such a path are split at their midpoints, so the unit in the middle gets little
-  more than the delay that synthesis gave it, and the port buffers that its layout adds at the
-  input and the output (about 25 ps each) do not fit. The decompressor also misses hold by 6.5 ps and setup by
-  1.7 ps at BC, and loop control hold by 0.4 ps;
-- FTG (-24.1 ps at WC): the path from ``i_x_bundle[291]`` into the loop predictor's
-  ``x_lpred_r`` carries eight buffers of the layout's hold repair (249 ps). The input's minimum
-  delay (25 ps) is a time after an ideal clock edge, while the flop's clock comes 157 ps late
-  behind the FTG's clock tree, so hold is repaired against a skew that a design with one
-  balanced clock tree would not have;
-- cache (-147.8 ps at WC): its paths from flops to outputs, such as ``u_fill.fb_read_r[33]``
-  to ``o_req[33]``, start 364 ps late behind the cache's clock tree, while its output budgets
-  are times after an ideal clock edge.
+Two RTL changes take the synthesis paths, with no change of behaviour. The correction
+buffer's write-back search looks at the offered entry last and stays there when no other
+entry waits, so the grant no longer takes part, and the cache's removals are worked out for
+each value of the starting fill's victim clear, which only picks one. The keystream engine
+registers the block's key beside its slot from the next values of both, so the first stage's
+rounds no longer wait for a select that fanned out to every key bit (about 600 ps before the
+first round). The new buffer was proved equal to the old one by k-induction of the two side by
+side from any common state, every register and output compared. That proof ran outside the
+project's targets, because it needs the old text. Texts of the same logic moved the full
+build's slack widely: a pointer search alone gave -34.9 ps, on the pointer again; a pointer
+that searches its offer from flops at the start of the cycle, proved equal in the same way,
+gave -96.4 ps on the keystream's select and, with the key register, -77.1 ps on the return
+stack's entries (``u_ftg.u_ras.ras_r``) through unbuffered nets of fan-out 24 to 61. The final
+text gives +72.7 ps on the full build and +32.5 ps on the 8 KiB-bank build, both worst on the
+write-back pointer. Planted fault M90 sits on the pointer's rewritten step, and M41, M81, M85
+and M97 moved with their lines.
 
-A third run gave a crossing pin two parts of its crossings' slack, against one for the other
-end, wherever a path through its unit came within 60 ps of the pin's worst path, taken from a
-timing of each unit alone. It met the decompressor (+22.6 ps) but missed by more elsewhere
-(loop control -178.5 ps, the cache -249.3 ps, the fetch unit -13.3 ps), because a part per pin
-cannot tell which of its paths runs through the unit, and it was not kept. The layout figure
-is left missed with the values of the second run. The first cause is a limit of budgets taken
-from pin times alone, and the other two of constraints relative to an ideal clock (Limits of
-the checks). No ECO script or patch exists for any unit layout.
+On the final RTL we ran:
+
+- ``make lint``, ``make elab``, the 136 unit runs, 133 top-level runs of the ECC, scrubber,
+  external fetch and cache tests of ``dv/tests/tests.list``, the formal jobs ``ecc_cbuf``,
+  ``ecc_version`` and the four keystream jobs, and the planted faults M40, M41, M81, M85, M90
+  and M97 (all killed): every one passed;
+- ``make synth`` then ``make pnr`` on a clean clone, the plain commands, in 18 minutes on
+  eight threads with ``make regress`` beside them: synthesis +72.7 ps; the layout of
+  the Layout chapter, which passed every check, its routed netlist equal to its RTL, and
+  ``make gls`` on the netlist of ``make synth``, which passed its reset check and the smoke
+  test;
+- ``make synth-lec`` on the same clone: its netlist equal to the RTL;
+- ``make regress``: 436 passed, 0 failed.
 
 Layout and netlist checks
 -------------------------
 
-- ``make pnr`` of the final RTL gives the figures of the Layout chapter: every unit routed
-  with no router DRC violation and its routed netlist equal to its RTL, but six of the 14
-  units with negative slack (above). The cache, with four check-bit macros, is 50,983 cells
-  in the layout build's synthesis and the decompressor 40,360, above the 40,000 that the
-  layout runs otherwise keep a unit under.
+- ``make pnr`` gives the figures of the Layout chapter for the whole design.
 
 - Synthesis results move by 100 to 300 ps between runs of nearly the same text. Release
   1.0 had +120.1 ps on the full build. After the module splits and the 128-bit key
@@ -476,193 +483,84 @@ Layout and netlist checks
   and with the fix of the cache added the text before ECC gives +94.5 ps. ECC first gave
   -238.2 ps (see above). Nine runs of the timing fixes gave -294.0 to +2.8 ps, each worst on
   another path (the TCM's write data behind the reset input, the correction buffer's age
-  order and write-back offer, the scrubber's request), and the final text gives +30.6 ps,
-  from the loop replay's ``rep_r`` into the correction buffer's rows.
-- The port budgets come from a synthesis that keeps each laid-out unit as its own module,
-  so its netlist places its worst paths differently from the flat synthesis of the same
-  build. Both are timed before layout, with ideal clocks.
+  order and write-back offer, the scrubber's request), and the text of that change gave
+  +30.6 ps, from the loop replay's ``rep_r`` into the correction buffer's rows. The dictionary
+  swap's text gave -59.2 ps on the write-back pointer, and this change's texts gave -96.4 to
+  +72.7 ps (the section above), with the keystream's first stage and the return stack's entries
+  among the paths to watch.
 - The equivalence runs leave registers free (not paired one to one). KLayout DRC, LVS and
-  IR drop were not run. The glue logic of the top level is checked by ``make synth-lec``
-  only, before layout.
+  IR drop were not run.
 - ``make model`` runs two protocol models written by hand from the specification. They do
   not read the RTL, did not change, and were not run again on this tree.
 
 Layout
 ======
 
-``make pnr`` takes the 8 KiB-bank build (``TCM_BANK_BYTES`` = 8,192) through synthesis,
-place and route on ASAP7 at 400 MHz at the slow (WC) and fast (BC) corners, and proves
-each routed netlist equal to its RTL. The full build is about 279,000 cells, so each unit
-is laid out alone from one configuration (``syn/pnr/config.mk``) and one constraint file
-(``syn/pnr/gsi_unit.sdc``). The external path is laid out as its four units. The FTG is
-laid out with 16 BTB sets a bank instead of 64, the BTB alone with 32, and the
-decompressor with a 128-word dictionary instead of 256, to stay near 40,000 cells a
-unit. These sizes are layout parameters whose defaults are the full sizes. Full-size
-timing is the ``make synth`` figure. A unit that is split into modules of its own (the
-cache, loop control, the FTG and the TCM controller) is laid out whole, with its
-submodules.
+``make pnr`` takes the 8 KiB-bank build (``TCM_BANK_BYTES`` = 8,192, the parameters of
+``rtl/build/full8k.f``) through synthesis, place and route on ASAP7 at 400 MHz, times it at
+the slow (WC) and fast (BC) corners, and proves the routed netlist equal to its RTL. The
+whole design is laid out in one run, from one configuration (``syn/pnr/config.mk``) and the
+constraints of ``make synth`` (``syn/gsi_ifu.sdc``): one clock of 2,500 ps, and on every
+data port a maximum delay of 750 ps and a minimum of 50 ps. Every unit is in the layout at
+its full size, the BTB with 64 sets a bank and both dictionary banks with 256 words, and so
+is the glue logic of the top level and of ``gsi_xip``. The requirements allow a block past
+40,000 cells to be laid out at reduced sizes or unit by unit. We lay it out whole, because
+it fits the flow in about a quarter of an hour and because a path between two units is then
+timed end to end through one clock tree, with no budget at the unit pins. The one timing
+exception is the false path from ``i_qreq_n``, the asynchronous Q-Channel request, which
+enters only through its two-flop synchronizer.
 
-Every port bit of a unit has its own budget, taken from the synthesized 8 KiB-bank design
-with each laid-out unit kept as its own module. At each unit pin we read the arrival at the
-driver of its net and the requirement of the loads on the far side of the pin. Each crossing
-from one unit to another is split at the midpoint of its own slack, from the driver's arrival
-plus the glue delay to the load's requirement, so that its two ends share that slack. For
-example, a bit that the cache drives at 1,000 ps and that the fetch unit needs by 1,800 ps has
-800 ps of slack. The cache's layout must then present it by 1,400 ps (a maximum output delay of
-1,100 ps), and the fetch unit's layout takes it to arrive at 1,400 ps. An output that crosses to
-several inputs must meet the earliest of their midpoints, and an input fed by several outputs
-takes the latest. A bit that crosses to no other unit meets only top-level logic or ports,
-which no layout holds, and its unit gets the whole slack: an input arrives when it does in the
-full design, and an output must leave by its requirement there (1,333 of the 19,955 timed bits
-on the final RTL). Hold is split in the same way, between the earliest arrival and the latest
-hold requirement. Maximum delays come from the slow corner and minimum delays from the fast
-corner, in 5 ps steps rounded toward the tighter budget. ``make pnr-budgets`` writes them into
-``syn/pnr/budgets/``, and the SDC reads the unit's file and fails on a port without a budget. A
-bit that the full design does not time (a constant input, an output that nothing reads) has no
-path outside the unit and takes 0 ps.
+The core is placed at 50% utilization and 0.60 density, with a 2 um halo around the 17
+macros (the TCM's and the cache's data and check-bit macros and the loop buffer). Hold is
+repaired to a margin of 10 ps at the fast corner. After the route the report hook
+(``syn/pnr/layout_report.tcl``) writes the worst and total slack of both checks at both
+corners, the signal nets with no wire, and the cell count and area, and
+``scripts/check_layout.py`` fails the target on negative slack, an unrouted net, a router DRC
+violation in the route report or its metrics, an equivalence result other than a proof, or
+a report line that it cannot read.
 
-The same timing run lists the crossings: every unit output bit with the unit input bits
-that it reaches, on the same net or through combinational glue of the top level or of
-``gsi_xip``, and the longest and shortest glue delay between the two pins. The budget
-script then times each crossing from its two budgets alone. The latest time at which the
-driving unit may present the bit, plus the longest glue delay, must not be later than the
-input budget of the receiving unit, and the earliest time plus the shortest glue delay
-must not be earlier than its minimum input budget. A crossing that misses either fails
-``make pnr-budgets`` with the two pins named. Note that the timing run keeps rise and fall
-apart and a budget does not, so the arrival at each crossing's input and the requirement
-at its output, which bound their budgets, are moved to cover the glue delay of either edge
-(by up to 16.1 ps in ``make pnr-budgets`` on the current RTL). A crossing with negative
-slack in synthesis gives both ends a negative share and still fits, so the script prints the
-worst setup and hold crossing and how its slack was split.
-
-The glue logic of the top level is in no unit layout. ``make synth-lec`` proves the whole
-synthesized netlist equal to the RTL, which covers that logic before layout. The flow's own
-steps run in order (``-j1``), because its makefile stops with no rule for the floorplan SDC
-under a parallel make, so ``make -j4 pnr`` lays out four units side by side.
-
-The layout figures of each unit (``make pnr``, with the budgets of ``make pnr-budgets``), all
-from the final RTL and the budgets now in ``syn/pnr/budgets/``. Cells are the laid-out count.
-Negative slack misses the requirements' sign-off, and six units miss (see the section on the
-faults of the laid-out design for the paths).
+The figures below are from ``make pnr`` on the RTL named with them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Cells
+   * - RTL
+     - Cells (synthesized / laid out)
      - Area (um2)
      - WC setup (ps)
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-   * - regs
-     - 3,369
-     - 401.5
-     - -13.0
-     - +19.6
-     - +22.8
-     - +13.2
-   * - ftg (BTB 16 sets a bank)
-     - 45,932
-     - 5,887.3
-     - -24.1
-     - +43.0
-     - +35.2
-     - +15.8
-   * - btb (32 sets a bank)
-     - 30,805
-     - 4,374.7
-     - +634.5
-     - +91.4
-     - +893.3
-     - +42.5
-   * - fetch
-     - 53,668
-     - 6,403.5
-     - -4.7
-     - +36.2
-     - +21.8
-     - +6.8
-   * - tcm
-     - 11,861
-     - 8,361.3
-     - +53.0
-     - +69.5
-     - +117.6
-     - +30.6
-   * - loop
-     - 18,837
-     - 3,469.8
-     - -16.5
-     - +26.2
-     - +17.2
-     - -0.4
-   * - decomp (two banks of 128 words)
-     - 52,936
-     - 7,323.5
-     - -28.2
-     - +10.6
-     - -1.7
-     - -6.5
-   * - inflight
-     - 46,653
-     - 6,371.6
-     - +46.1
-     - +47.2
-     - +159.8
-     - +28.1
-   * - icache
-     - 80,902
-     - 16,903.9
-     - -147.8
-     - +30.7
-     - +23.4
-     - +2.8
-   * - prefetch
-     - 1,865
-     - 217.9
-     - +2.5
-     - +20.5
-     - +28.7
-     - +13.7
-   * - xfetch
-     - 7,666
-     - 952.4
-     - +103.1
-     - +16.7
-     - +191.1
-     - +14.2
-   * - keystream
-     - 24,238
-     - 2,915.1
-     - +135.2
-     - +46.9
-     - +215.7
-     - +14.3
-   * - qchannel
-     - 22
-     - 2.2
-     - +217.1
-     - +32.0
-     - +303.2
-     - +23.2
-   * - scrub
-     - 2,363
-     - 285.3
-     - +77.0
-     - +27.8
-     - +135.2
-     - +22.3
+     - DRC
+     - Equivalence
+   * - before the write-back pointer's change
+     - 310,869 / 375,734
+     - 65,113.0
+     - +113.5
+     - +39.9
+     - +596.3
+     - +13.6
+     - 0
+     - equal
+   * - final
+     - 309,886 / 423,528
+     - 69,112.6
+     - +144.2
+     - +37.2
+     - +610.5
+     - +18.1
+     - 0
+     - equal
 
-Cells are counted after the flow's buffering, so the FTG, in-flight queue and fetch unit
-end above 40,000 although each is under 40,000 when synthesized. The cache and the
-decompressor, whose second bank doubles its flops, are above it in both. The TCM is
-laid out at a core utilization of 35%, because at 30% its cells sat so thinly between
-the macros that the clock tree grew and an event output missed its budget. The cache's cells
-are placed at 0.50 density instead of 0.60, where its router left 56 violations after its last
-round with the current budgets. The one timing exception is
-the false path from ``i_qreq_n``, the asynchronous Q-Channel request, which enters only
-through its two-flop synchronizer.
+On the final RTL the worst setup path at WC runs from the APB address ``i_paddr[4]`` into
+the register block's read data (``u_regs.read_data_r``), and the worst hold path at BC from
+the FTG's checkpoint (``u_ftg.t_ckpt_r``) into the loop predictor (``u_ftg.u_lpred.lpred_r``).
+The clock tree reaches the flops 320 to 518 ps after the clock pin (198 ps of skew), and the
+hold repair adds about 78,000 buffers, most of the difference between the synthesized and the
+laid-out cell count. The report check reads one clock of 2,500 ps on ``i_clk``, propagated, a
+maximum delay of 750 ps and a minimum of 50 ps on each of the 584 data inputs and 636 outputs,
+the false path from ``i_qreq_n`` as the one exception, no unconstrained endpoint, and
+parasitics extracted from the layout for every loaded net.
 
 Limits of the checks
 ====================
@@ -815,25 +713,14 @@ ECC
 Layout
 ------
 
-- The budgets come from pin times alone: the latest arrival and the requirement at each unit
-  pin, and the glue delays between unit pins. A path that runs through a unit from an input
-  to an output with no flop, between two other units, is split at the midpoints of both of its
-  crossings, so that unit gets little more than the delay that synthesis gave it, and nothing
-  for the port buffers that its layout adds. The register file, fetch unit, decompressor and loop
-  control miss on such paths. Sharing such a path's slack among all three units needs the
-  paths through each unit, which the timing run does not list.
-- A unit's input and output delays are times after an ideal clock edge, while its flops are
-  clocked through its own clock tree after layout. A path from a flop to an output therefore
-  pays the unit's clock insertion delay (364 ps in the cache), and a path from an input to a
-  flop gains it for setup and must make it up for hold. Against an assembled design whose
-  clock tree reaches every unit's flops at about the same time, the layouts are pessimistic for
-  the first kind of path and optimistic for the second at setup, and the hold repair delays the
-  second kind by up to that insertion delay. The cache misses on the first kind, and the FTG on
-  a path of the second kind that the hold repair lengthened. No unit layout was checked with
-  its I/O referred to its own insertion delay.
-- The agreement check of ``make pnr-budgets`` misses on the final RTL (-1.9 ps of port timing
-  against -28.0 ps of its synthesis, 25 ps allowed), so the committed budgets were written with
-  a 30 ps tolerance.
+- Only the 8 KiB-bank build is laid out. The full build, with 64 KiB banks and 32 TCM data
+  macros, is synthesized and timed before layout (``make synth``), not placed or routed.
+- The layout is one run of the flow with its default seed, so its slack is that of one
+  placement. The worst hold slack at BC (+18.1 ps) is close to the 10 ps margin to which hold
+  is repaired, and about 78,000 of the 423,528 cells are hold buffers against the clock tree's
+  skew of 198 ps, which no setting of the tree was tried to reduce.
+- Signal integrity, IR drop, KLayout's DRC and LVS are not run. The router's own DRC is the
+  only design-rule check.
 
 Other
 -----

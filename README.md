@@ -83,12 +83,13 @@ SystemVerilog, and the specification is in `doc/`.
 
 The test command is `make lint test elab mutants formal coverage`, which `.ci/run` calls after
 installing what is missing. `make regress`, `make synth`, `make synth-lec`, `make gls`,
-`make pnr-budgets`, `make pnr` and `make model` run outside CI. CI runs the top-level tests of
+`make pnr` and `make model` run outside CI. CI runs the top-level tests of
 `dv/tests/tests.list`, and `make regress` runs them together with the further seeds of
 `dv/tests/regress.list` on the final RTL of every change to `rtl/`. The tools, their versions and
 the tool behind each step are listed in `tools/README.rst`. On a clean clone `.ci/run`
-took 39 minutes on two cores (`taskset -c 0,1`) and 22 minutes on six cores beside it, both with
-the final tests and model (`doc/verification.rst`).
+took 39 minutes on two cores (`taskset -c 0,1`) and 22 minutes on six cores beside it, on the tree
+before the last change, which added no test. On the final tree it was run on all eight cores
+(`doc/verification.rst`).
 
 | Target | What it does |
 | --- | --- |
@@ -102,12 +103,15 @@ the final tests and model (`doc/verification.rst`).
 | `make synth` | synthesis of the full build at 400 MHz, ASAP7 slow corner (`SYNTH_BUILD=full8k` for the layout build) |
 | `make synth-lec` | `make synth`, then the equivalence of its netlist with the RTL |
 | `make gls` | the synthesized netlist from an unknown start through reset, and the smoke test on it |
-| `make pnr-budgets` | the port budgets of each laid-out unit, from the timing at its pins in the synthesized 8 KiB-bank build, with the slack of every crossing between units split between its two ends and the check that the two budgets fit it (`syn/pnr/budgets/`) |
-| `make pnr` | layout of each unit of the 8 KiB-bank build at both corners, the report check and the equivalence of each routed netlist, then `make gls` |
+| `make pnr` | layout of the whole 8 KiB-bank build at both corners, the equivalence of the routed netlist and the report check, then `make gls` |
 | `make model` | protocol models of the external fetch path |
 
 
-Layout runs unit by unit on the 8 KiB-bank build, as `doc/verification.rst` describes.
+`make pnr` lays out the whole design in one run, with 8 KiB TCM banks and every other size at
+its default, from `syn/pnr/config.mk` and the constraints of `make synth` (`syn/gsi_ifu.sdc`). It
+is about 311,000 cells when synthesized. The requirements allow a block past 40,000 cells to be
+laid out at reduced sizes or unit by unit. The whole layout takes about 17 minutes on eight threads with its proof,
+and it holds every unit and the top-level glue, as `doc/verification.rst` describes.
 
 ## Measured results
 
@@ -143,20 +147,20 @@ report their own figures.
 | Macro enables of the TCM and cache during a loop replay, scrubber at its shortest interval (DR-16) | none | none in 35,261 sampled replay cycles | `make test` (`scrub_replay`) |
 | Released figures with the scrubber at its shortest interval | unchanged | throughput 1.0000, redirect, wake and loop figures unchanged | `make test` (`scrub_targets`, `scrub_busy`) |
 | Scrub pass at the shortest interval with no other traffic | 8R cycles in the TCM plus 4 a valid and 2 an invalid cache line, at most 17,408 with 64 KiB banks | exactly the rule's length with one corrected row: 16,897 cycles (full) and 2,561 (8 KiB banks) | `make test` (`scrub_drop`, `scrub_counts`) |
-| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | missed: -59.2 ps on the final RTL, from the cache fill's kill flags (`u_icache.u_fill.fb_killed_r`) through the cache's clear notice into the correction buffer's write-back pointer (`u_fetch.u_cbuf.wb_slot_r`). Runs of nearly the same text move by up to about 300 ps (`doc/verification.rst`) | `make synth-lec` (its `make synth`) |
-| Worst setup slack, 8 KiB-bank build | 0 ps or more | missed: -37.6 ps on the final RTL, from loop replay's `rep_r` into the correction buffer's rows (`u_fetch.u_cbuf.row_r`); -28.0 ps in the synthesis of `make pnr-budgets`, which keeps each laid-out unit as its own module | `make synth SYNTH_BUILD=full8k`, `make pnr-budgets` |
-| Cells, area and memories of the full build | | 311,154 cells, 107,436 um2, 32 x fakeram_256x128 for the TCM and 4 for the cache data, each with a fakeram7_256x32 for its check bits (36), and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, both dictionary banks, cache tags and BTB stay in flops | `make synth-lec` (its `make synth`) |
-| Paths from `i_exe_redirect` into the dictionary (DR-21) | none | none among its 12,021 endpoints | `make synth-lec` (its `make synth`) |
+| Worst setup slack, full build, 400 MHz, ASAP7 slow corner | 0 ps or more | +72.7 ps on the final RTL, on the correction buffer's write-back pointer (`u_fetch.u_cbuf.wb_slot_r`). Runs of nearly the same text move by up to about 300 ps (`doc/verification.rst`) | `make synth` |
+| Worst setup slack, 8 KiB-bank build | 0 ps or more | +32.5 ps on the final RTL, from loop replay's `rep_r` into the correction buffer's write-back pointer | `make synth SYNTH_BUILD=full8k` |
+| Cells, area and memories of the full build | | 312,019 cells, 107,605 um2, 32 x fakeram_256x128 for the TCM and 4 for the cache data, each with a fakeram7_256x32 for its check bits (36), and 1 x fakeram7_64x256 for the loop buffer; the in-flight queue, both dictionary banks, cache tags and BTB stay in flops | `make synth` |
+| Paths from `i_exe_redirect` into the dictionary (DR-21) | none | none among its 12,021 endpoints | `make synth` |
 | Synthesized full design against its RTL | equal | equal on the final RTL (about 7 minutes with the synthesis, eight threads, beside other runs) | `make synth-lec` |
 | Line and branch coverage of `rtl/`, every build together | 90% and 90% | 99.94% of lines and 99.73% of branches over 258 tests (the full build's top-level tests, 99.56% and 98.56%, and the unit testbenches, 99.21% and 98.64%), 33 exclusions with reasons, in CI, which builds the full configuration alone | `make coverage` |
 | Cover points of the test plan | every point hit | all 299 cover points hit, the ECC unit events and the dictionary swap's points included | `make coverage` |
 | Formal proofs | every job passes | 20 of 20 pass in 120 s inside the six-core `.ci/run` and in 225 s on two cores: 14 unbounded (k-induction or PDR, `ecc_cbuf`, `ecc_version` and `scrub_writeback` among them), 5 bounded (aligner 8 and 7 cycles, `ecc_retry` 12, `keystream_reuse` 24, `xip_defer` 40) and the cover job `ftg_wake_pair` (24); the properties and sizes are in the test plan | `make formal` |
 | Planted faults (108 rows of `dv/mutants/mutants.tsv`, M105 to M110 on the dictionary swap's lines) | every row killed or proved equivalent, at most two waived | 100 killed, 6 proved equivalent (M24 and M57 with eqy, M47, M67, M68 and M108 with sby), 2 waived with their reasons (M20, M45) | `make mutants` |
 | Synthesized netlist from an unknown start | every control output known from the first reset edge, and the smoke test passes | passes on the final RTL's netlist | `make gls` |
-| Layout of each unit, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | missed, on the final RTL with the split budgets, at the second attempt: every unit routed with no router DRC violation and its routed netlist equal to its RTL, and 8 of 14 units (TCM, BTB, in-flight queue, prefetcher, external port, keystream, Q-Channel, scrubber) with no negative slack; the cache -147.8 ps, decompressor -28.2, FTG -24.1, loop control -16.5, register file -13.0 and fetch unit -4.7 ps of setup at WC, and the decompressor -6.5 and loop control -0.4 ps of hold at BC (causes under Known issues) | `make pnr` |
+| Layout of the whole design, 8 KiB banks, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, the routed netlist equal to its RTL | met on the final RTL: 309,886 cells synthesized and 423,528 laid out, every net routed, no router DRC violation, +144.2 ps of setup and +37.2 ps of hold at WC, +610.5 and +18.1 ps at BC, the routed netlist equal to its RTL, with one clock of 2,500 ps, a minimum and a maximum delay on each of the 1,220 data ports and the Q-Channel request's false path the one exception | `make pnr` |
 | Protocol models | each under 5 minutes | 902,907 and 15,284 states, no error, 36 s and 12 s, run on release 1.0; the models read no RTL, did not change and were not run again | `make model` |
 
-The layout figures of each unit are in `doc/verification.rst`.
+The layout's figures and settings are in `doc/verification.rst`.
 
 ## Release status
 
@@ -164,16 +168,13 @@ This is release 1.0 with three of the later features: 128-bit PRESENT key slots,
 scrubbing on the TCM and the cache, and a dictionary swap in operation. The cache, loop control,
 FTG and TCM controller are split into modules of their own. On the final RTL lint, the tests,
 `make regress`, elaboration, planted faults, formal proofs, coverage, `make synth-lec` and `make
-gls` pass. The last change gives the cost of a retried fall-through of a buffered loop for every
-cycle in which decode can accept the loop end, and states that a retry decided in the cycle of a
-loop restart is dropped, as the design does. The timing model follows both, and a directed and a
-random test check them. The RTL did not change, so the synthesis and layout figures stand. The
-sign-off is not met: `make synth` misses by
-59.2 ps and the 8 KiB-bank synthesis by 37.6 ps, and with the split budgets six of the 14 unit
-layouts have negative slack, although every one routes cleanly and is equal to its RTL. No data
-corruption or hang is known. The known issues are these missed timing figures, performance notes,
-limits of the checks and one check of the reference documents that their own S-box does not meet.
-The two-bundle mode, integrity tags on encrypted lines and branch trace are not built.
+gls` pass, and so do `make synth` and `make pnr`. The last change lays out the whole design in
+one run with the top-level constraints instead of unit by unit, and takes two late paths out of
+synthesis: the correction buffer's write-back pointer leaves the grant out of its search and
+takes the cache's victim clear only at its last select, and the keystream engine registers the key
+of its block. No data corruption or hang is known. The known issues are performance notes, limits
+of the checks and one check of the reference documents that their own S-box does not meet. The
+two-bundle mode, integrity tags on encrypted lines and branch trace are not built.
 
 What was run, and the limits of the checks, are in `doc/verification.rst`.
 
@@ -182,33 +183,14 @@ What was run, and the limits of the checks, are in `doc/verification.rst`.
 Each line is a missed target or a performance note, with its reason. `dv/tests/known_issues.txt`
 lists the tests that fail and do not fail CI.
 
-- Synthesis results move by 100 to 300 ps between runs of nearly the same text, before layout with
-  ideal clocks. On the final RTL the full build misses by 59.2 ps, from the cache fill's kill flags
-  into the correction buffer's write-back pointer, and the 8 KiB-bank build by 37.6 ps, from loop
-  replay into the correction buffer's rows. The paths to watch and the history of the figure are
-  in `doc/verification.rst`.
+- Synthesis results move by up to about 300 ps between runs of nearly the same text, before
+  layout with ideal clocks, because nets of high fan-out are left unbuffered until layout. The
+  final RTL meets the clock by 72.7 ps on the full build and 32.5 ps on the 8 KiB-bank build, but
+  texts of the same logic gave -96.4 to +72.7 ps on the full build, each worst on another path.
+  The paths to watch are in `doc/verification.rst`.
 - Coverage in CI builds the top-level testbench for the full configuration alone, because four
   Verilator builds do not fit two cores. `make coverage COVERAGE_BUILDS="full nokeystream nodecomp
   tcmonly"` measures every build, and was last run before the dictionary swap.
-- Layout: with budgets that split each crossing's slack between its two units, six unit layouts
-  miss setup or hold (the Measured results), at the second attempt. The register file, fetch
-  unit, decompressor and loop control miss on paths from an input to an output with no flop
-  between two other units: both crossings are split at their midpoints, so the unit in the
-  middle gets little more than its delay in synthesis and nothing for its port buffers. The
-  budgets are taken from pin times alone, and sharing such a path among three units needs the
-  paths through each unit, which the timing run does not list (a third run that gave a unit two
-  parts at every pin near such a path missed by more, and was not kept). The cache misses on
-  paths from its flops to its outputs, which start behind its 364 ps clock tree while the output
-  budgets are times after an ideal clock edge. The FTG misses on a path from `i_x_bundle[291]`
-  that the hold repair lengthened by 249 ps, because the input's minimum delay is also a time
-  after the ideal edge while the flop's clock comes 157 ps late. The same convention makes paths
-  from an input to a flop optimistic at setup by the unit's insertion delay, and no layout was
-  checked with its I/O referred to that delay.
-- `make pnr-budgets` misses its own agreement check on the final RTL (-1.9 ps of port timing
-  against -28.0 ps of synthesis, where 25 ps are allowed), and the budgets were written with
-  `--tolerance 30`. Every timed crossing fits its two budgets, the worst setup crossing (cache
-  `o_req_valid[3]` to external port `i_req_valid[3]`) has -1.9 ps to share, and 4,058 crossings
-  with an untimed end are not checked.
 - The reference model finds a loop fault at the cut and stops there, where the design cuts on until
   the redirect and takes the ECC decisions of the bundles behind it, as the specification gives.
   The model also keeps the `ECC_INJECT` mask off a partly written word that an uncorrectable error
@@ -222,9 +204,6 @@ lists the tests that fail and do not fail CI.
   testbench checks that case.
 - With one region that covers both the last page and page 0, the prefetcher does not offer line 0
   after the last line of the address space. Only a prefetch is lost.
-- The cache unit is 50,983 cells in the layout build's synthesis, and the decompressor with its
-  second bank 40,360, above the 40,000 that the layout runs otherwise keep a unit under. Both
-  route cleanly, and both miss setup (above).
 - `dict_targets.full.1161` fails on the Verilator coverage build only: a `DICT_ALT` read in cycle
   136,389 returns the right data with `PSLVERR` set. The same seed passes on the simulator. Its
   cause was not found, so a design fault is not ruled out (`dv/tests/known_issues.txt`).
