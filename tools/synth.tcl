@@ -45,12 +45,6 @@ foreach word [concat [read_file_list $rtl_list] [read_file_list $build_list]] {
   }
 }
 
-# Modules named in SYNTH_KEEP_MODULES keep their ports and are built in place, so that the timing
-# at their pins can be read from the netlist.
-set keep_modules [expr {[info exists ::env(SYNTH_KEEP_MODULES)] ? $::env(SYNTH_KEEP_MODULES) : ""}]
-if {$keep_modules ne ""} {
-  set_keep_hierarchy -in_place {*}$keep_modules
-}
 read_rtl -top $top {*}$parameters {*}$files
 set_reset_inputs i_rst_n
 
@@ -73,11 +67,7 @@ if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
 # reports
 file mkdir $out_dir
 report_results > $out_dir/results.rpt
-if {$keep_modules ne ""} {
-  report_cell_usage -flat > $out_dir/cells.rpt
-} else {
-  report_cell_usage > $out_dir/cells.rpt
-}
+report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
 report_checks -path_delay max -path_count 10 -as_given > $out_dir/timing.rpt
@@ -140,7 +130,7 @@ puts $handle $summary
 close $handle
 puts $summary
 
-# A run for the port timing of the units goes on past a negative slack, which its budgets then show.
+# The equivalence run goes on past a negative slack, since a missed clock does not change what it proves.
 if {$slack < 0 && !([info exists ::env(SYNTH_SLACK_INFO)] && $::env(SYNTH_SLACK_INFO))} {
   fail "setup slack is negative; see timing.rpt"
 }
