@@ -459,7 +459,12 @@ On the final RTL we ran:
   ``make gls`` on the netlist of ``make synth``, which passed its reset check and the smoke
   test;
 - ``make synth-lec`` on the same clone: its netlist equal to the RTL;
-- ``make regress``: 436 passed, 0 failed.
+- ``make regress``: 436 passed, 0 failed;
+- ``.ci/run`` on a clean clone with an empty HOME on all eight cores, before the synthesis
+  script's unused option for kept modules was removed (CI does not synthesize): passed in
+  1,797 s (30 minutes), with 507 tests passed and the one known failure, the planted faults
+  (100 killed, 6 equivalent, 2 waived), 20 of 20 formal jobs and coverage. The two-core time
+  was not measured again.
 
 Layout and netlist checks
 -------------------------
